@@ -1,0 +1,292 @@
+=====================================
+Scawtite-SCLDPC Interface Specification
+=====================================
+
+1 Ports
+=======
+
+The block has one clock and one active-low synchronous reset. Every port is
+sampled and driven on the rising edge of ``clk``. The widths below use the
+circulant size Z, which is 160 in the full build and 40 in the reduced build.
+The ports are listed in the table below.
+
+====================  =====  ==========  ==================================================
+Port                  Dir    Width       Meaning
+====================  =====  ==========  ==================================================
+``clk``               in     1           Clock, 384 MHz
+``rst_n``             in     1           Synchronous reset of the whole block, active low
+``paddr``             in     16          APB4 byte address
+``psel``              in     1           APB4 select
+``penable``           in     1           APB4 enable
+``pwrite``            in     1           APB4 write
+``pwdata``            in     32          APB4 write data
+``pstrb``             in     4           APB4 write strobes
+``pprot``             in     3           APB4 protection, ignored
+``prdata``            out    32          APB4 read data
+``pready``            out    1           APB4 ready
+``pslverr``           out    1           APB4 error
+``irq``               out    1           Interrupt, high while ``ERR & IRQ_EN`` is nonzero
+``s_axis_tdata``      in     1024        TX client block
+``s_axis_tvalid``     in     1           TX client valid
+``s_axis_tready``     out    1           TX client ready
+``tx_data``           out    4Z          Coded, scrambled line word
+``tx_valid``          out    1           Line word valid
+``rx_llr``            in     4Z x 6      Received LLRs, LLR i in bits 6i+5 to 6i
+``rx_valid``          in     1           Received word valid, low for an input gap
+``m_axis_tdata``      out    1024        RX client block
+``m_axis_tvalid``     out    1           RX client valid, no ready
+``m_axis_tuser``      out    1           Block carries bits of an uncorrectable position
+====================  =====  ==========  ==================================================
+
+In a receive-only build (``TX_PATH`` = 0) the TX ports are present,
+``s_axis_tready`` and ``tx_valid`` are held low and ``tx_data`` is zero.
+
+1.1 Line ports
+--------------
+
+Bit i of ``tx_data`` is line bit i of the word. A line bit of 1 is sent as the
+negative BPSK symbol, so a received LLR is positive for bit 0 and negative for
+bit 1. LLRs are 6-bit two's complement. The value -32 is taken as -31. A
+received word with ``rx_valid`` low is an input gap. It is counted and used as
+a word of zero LLRs, so the receive timing never slips on a gap.
+
+``tx_valid`` is high on every cycle while the TX path runs, including frames
+that carry no client block. It is low while the TX path is disabled, in reset
+or refused its start slot.
+
+1.2 Client ports
+----------------
+
+Bit n of ``s_axis_tdata`` is bit n of the client block. A block is taken on a
+cycle with ``s_axis_tvalid`` and ``s_axis_tready`` both high.
+``s_axis_tready`` is high only while the client FIFO has room for one more
+block and the TX path is enabled and out of reset. The FIFO holds 80 blocks.
+
+``m_axis_tvalid`` is high for one cycle per delivered block. There is no ready,
+so the sink must take every block. Blocks leave in the order in which they were
+sent, with none duplicated. ``m_axis_tuser`` is high with a block whose
+frame position was found uncorrectable or whose frame overhead was untrusted
+(section 5.4 of the functional specification).
+
+2 Registers
+===========
+
+The register file is reached over APB4 with zero wait states. ``pready`` is
+high in every cycle except while ``rst_n`` is low. An access to an address
+that is not listed, a write to a read-only register other than a command
+register, and every refused write described below end with ``pslverr`` high.
+A refused write changes no state except the sticky error bit that it sets.
+Write strobes apply per byte to read-write registers. A command register acts
+only when ``pstrb[0]`` and ``pstrb[1]`` are both high, and is otherwise
+ignored without an error.
+
+2.1 Register map
+----------------
+
+The registers are listed in the table below. Addresses are byte addresses.
+
+==========  ===============  ======  ===========================================================
+Address     Name             Access  Fields
+==========  ===============  ======  ===========================================================
+0x0000      ``ID``           RO      0x53434C44
+0x0004      ``BUILD``        RO      [7:0] Z, [11:8] N_PROC, [12] TX_PATH, [13] HISTOGRAM
+0x0008      ``CTRL``         RW      [0] TX_EN, [1] RX_EN, [2] TX_SLOT, [4] TX_SRST, [5] RX_SRST
+0x000C      ``DEC``          RW      [3:0] ITERS, [9:8] OFFSET
+0x0010      ``STATUS``       RO      see section 2.3
+0x0014      ``ERR``          W1C     sticky error bits, see section 2.4
+0x0018      ``IRQ_EN``       RW      [9:0] interrupt enable per error bit
+0x0020      ``PROF_CMD``     WO      [0] SLOT, [8] LOAD
+0x0024      ``PROF_STATUS``  RO      [1:0] VALID, [2] BUSY, [11:8] CAUSE0, [15:12] CAUSE1
+0x0030      ``ARM``          WO      [0] SLOT, [11:8] LEAD
+0x0040      ``SNAP``         WO      [0] TAKE, [1] CLEAR
+0x0044      ``CNT[0..13]``   RO      counter snapshot words, see section 2.6
+0x0100      ``HIST[0..N]``   RO      histogram snapshot, N = N_PROC, see section 2.6
+0x1000      ``SLOT0``        RW      profile slot 0, see section 2.5
+0x2000      ``SLOT1``        RW      profile slot 1
+==========  ===============  ======  ===========================================================
+
+The reset values are zero except ``DEC.ITERS`` (N_PROC) and ``DEC.OFFSET`` (1).
+
+2.2 Control
+-----------
+
+``TX_EN`` and ``RX_EN`` enable the two paths. ``TX_SLOT`` names the slot under
+which the TX path starts its first chain. ``TX_SRST`` and ``RX_SRST`` hold
+their path in reset for as long as they are 1 (section 4).
+
+``DEC.ITERS`` is the iteration count, 1 to N_PROC, and ``DEC.OFFSET`` the
+min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
+refused and sets ``ERR.ITER_RANGE``. Both values are tagged onto each
+position as its word 0 enters the window. A position that enters in the same
+cycle as the write takes the old values.
+
+2.3 Status
+----------
+
+The ``STATUS`` fields are listed below.
+
+========  ================  =====================================================
+Bits      Field             Meaning
+========  ================  =====================================================
+0         TX_RUN            TX path is sending frames
+1         TX_SLOT           Slot of the TX chain now being sent
+2         TX_PENDING        A switch is armed and not yet committed
+3         RX_LOCK           Aligner in lock
+4         RX_SLOT           Slot of the last frame that entered the window
+5         RX_RUN            The last frame entered the window valid
+6         RX_ARMED          The deframer vote has armed a switch
+9:8       SLOT_VALID        Valid bit of each slot
+11:10     TX_IN_USE         Slots in use by the TX path
+13:12     RX_IN_USE         Slots in use by the receive path
+19:16     COUNTDOWN         Countdown carried by the frame now being built
+31:24     CHAIN_FRAMES      Frames started in the TX chain, saturating at 255
+========  ================  =====================================================
+
+2.4 Error bits and interrupt
+----------------------------
+
+Each error bit is set by its event and stays set until software writes 1 to it.
+When an event and a clearing write meet in one cycle the bit stays set. The
+bits are listed below.
+
+=====  ===============  ============================================================
+Bit    Name             Set when
+=====  ===============  ============================================================
+0      SLOT_IN_USE      a write to a slot in use, or during a load, is refused
+1      PROF_ILLEGAL     a load finds the slot illegal
+2      ARM_REFUSED      an arm is refused
+3      ITER_RANGE       a ``DEC`` write is refused
+4      RX_SLOT_INV      a frame would enter under a slot that is not valid
+5      UNANNOUNCED      a receive chain starts with no matching arm
+6      TX_SLOT_INV      the TX path cannot start because its slot is not valid
+7      ADDR             an access to an unlisted address or a read-only register
+8      UNCORR           a position is found uncorrectable
+9      LOCK_LOSS        the aligner drops lock
+=====  ===============  ============================================================
+
+2.5 Profile slots
+-----------------
+
+Each slot window holds the row count at offset 0x000 (``ROWS``, bits [2:0])
+and one entry word per matrix m, row j and column c at offset
+0x400 + 4 x ((4m + j) x 24 + c). An entry holds the shift in bits [7:0] and the
+nonzero flag in bit 16.
+
+A slot is in use while the TX path encodes under it or has a switch armed to
+it, or while the receive path carries it anywhere from window entry to the
+client port, or has a switch armed to it. A write to a slot window that is in
+use is refused with ``ERR.SLOT_IN_USE``. A write to a slot window while a load
+is running is refused in the same way. An accepted write clears the slot's
+valid bit.
+
+A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT``. The load is
+refused like a slot write when the slot is in use or a load is running.
+``BUSY`` is high during the load, which takes 30 cycles. The load checks the
+rules of section 2.1 of the functional specification and sets the slot's valid
+bit, or sets ``ERR.PROF_ILLEGAL`` and leaves it clear. ``CAUSE`` reports the
+first rule that failed, in the order below.
+
+=====  ==============================================================
+Code   Cause
+=====  ==============================================================
+0      legal
+1      ``ROWS`` is not 3 or 4
+2      a column has fewer than 3 or more than 4 nonzero entries
+3      more than 80 nonzero entries
+4      the parity part of B0 is not lower bidiagonal
+5      a nonzero entry has a shift of Z or more
+=====  ==============================================================
+
+The receive path claims a slot when a frame starts to enter under it. When a
+slot write or a load command and a claim of the same slot meet in one cycle,
+the claim wins and the write is refused. The receive path never claims a slot
+that is not valid.
+
+2.6 Counters and histogram
+--------------------------
+
+Counters count from reset, saturate at their maximum, and are read through a
+snapshot. Writing ``SNAP.TAKE`` copies every counter and histogram bin to its
+snapshot word in one cycle. With ``SNAP.CLEAR`` also set the live counters
+restart from zero after the copy. An event in the cycle of the snapshot is not
+in the snapshot and is kept in the live counter, also when it is cleared. The
+counter words are listed below.
+
+=====  ===================  ===================================================
+Word   Name                 Counts
+=====  ===================  ===================================================
+0, 1   CORR_LO, CORR_HI     bits whose decision differs from the channel sign (48 bits)
+2, 3   DEC_LO, DEC_HI       decoded bits (48 bits)
+4      UNCORR_POS           positions found uncorrectable
+5      LOCK_GAIN            aligner lock gains
+6      LOCK_LOSS            aligner lock losses
+7      AW_MISS              alignment words missed in lock
+8      GAP_WORDS            input gap words
+9      RX_SWITCHES          receive chains started by a polarity change
+10     UNANNOUNCED          receive chains started with no matching arm
+11     RX_BLOCKS            client blocks delivered
+12     RX_MARKED            client blocks delivered with ``m_axis_tuser`` high
+13     TX_BLOCKS            client blocks taken at ``s_axis``
+=====  ===================  ===================================================
+
+Bin i of the histogram (``HIST[i]``, i below N_PROC) counts the row blocks
+leaving the window that processor i was the first to find satisfied. Bin
+N_PROC counts those that no processor found satisfied. Without the histogram
+(``HISTOGRAM`` = 0) the ``HIST`` addresses are unlisted.
+
+2.7 Profile switch
+------------------
+
+A write to ``ARM`` asks the TX path to switch to ``SLOT`` with lead ``LEAD``.
+It is refused with ``ERR.ARM_REFUSED`` when any of the following holds:
+
+* the TX path is not running, or the build has no TX path;
+* ``SLOT`` is not valid, or is the active TX slot;
+* a switch is already pending;
+* ``LEAD`` is outside 7 to 15;
+* the chain would end before its 20th frame, that is ``CHAIN_FRAMES`` + ``LEAD`` is below 20.
+
+An accepted arm is taken by the next frame start. That frame and the following
+frames carry the countdown ``LEAD``, ``LEAD`` - 1, down to 1, and the frame with
+countdown 1 ends the chain. The next frame starts a new chain under ``SLOT``.
+The arm rules are checked against the TX state after any frame start in the
+same cycle, so an arm in the cycle of a commit sees the new chain.
+
+3 Client blocks and frames
+==========================
+
+At each frame start the framer takes n = min(F, S) blocks, where F is the
+number of blocks taken at ``s_axis`` in cycles before the frame start and not
+yet framed, and S is the number of block slots of the frame. The frame start
+is exactly 48 cycles before word 0 of the frame leaves on ``tx_data``. A
+chain's last frame has fewer slots (section 3 of the functional
+specification).
+
+Blocks leave on ``m_axis`` in order. Outside a reset window and outside the
+priming frame after each lock, every block that entered ``s_axis`` leaves
+exactly once. A block may be marked with ``m_axis_tuser`` but is still
+delivered.
+
+4 Resets
+========
+
+``rst_n`` low resets every register and both paths. ``pready`` is low while
+``rst_n`` is low.
+
+``CTRL.TX_SRST`` holds the TX path in reset. The client FIFO is emptied,
+``s_axis_tready`` is low, ``tx_valid`` is low, and any pending switch is
+cancelled. When the bit is cleared the TX path starts a new chain under
+``CTRL.TX_SLOT`` at frame count zero. The TX reset window covers the blocks in
+the FIFO and in frames not yet sent when the reset is asserted. They are lost.
+Blocks sent before the reset arrive unharmed.
+
+``CTRL.RX_SRST`` holds the receive path in reset. ``rx_llr`` is ignored, the
+aligner returns to hunt, the window is flushed, the vote is cleared and
+``m_axis_tvalid`` is low. The RX reset window covers every block not yet
+delivered when the reset is asserted, and every block in frames that reach the
+aligner before the first priming frame after the reset ends. The registers and
+the other path keep running.
+
+An access in the first cycle after ``rst_n`` rises is served normally. A
+block offered in the first cycle after a TX reset ends is taken if the FIFO
+has room.

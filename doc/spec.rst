@@ -1,0 +1,358 @@
+==========================================
+Scawtite-SCLDPC Functional Specification
+==========================================
+
+Scawtite-SCLDPC is one lane of a spatially coupled LDPC forward error
+correction subsystem. The TX path frames 1,024-bit client blocks, encodes them
+on a coupled chain and scrambles the result onto a 640-bit line word. The
+receive path aligns 640 soft LLRs a cycle, decodes them in a pipelined window
+decoder of N_PROC check processors and delivers the client blocks again.
+Profile and iteration changes pass through the datapath without a flush. The
+ports and registers are specified in the Interface Specification. This
+document defines the code, the frame and the arithmetic, exactly enough for a
+bit-exact reference model.
+
+1 Figures and build options
+===========================
+
+The main figures are listed below. Z and N_PROC are build options.
+
+=========================  ==========================================================
+Quantity                   Value
+=========================  ==========================================================
+Circulant size Z           160, or 40 in the reduced build
+Line word                  4 circulants, 4Z bits or 4Z LLRs
+Spatial position           24 circulants (columns), 6 line words, one slot of 6 cycles
+Line frame                 12 positions, 72 line words
+Check processors N_PROC    12, or 3 in the reduced build
+Window                     3 N_PROC + 3 position stages
+Clock                      384 MHz, 245.76 Gb/s of coded bits at Z = 160
+=========================  ==========================================================
+
+The build options are listed below.
+
+=============  ========  =====================================================
+Option         Default   Meaning
+=============  ========  =====================================================
+``Z``          160       Circulant size
+``N_PROC``     12        Check processors
+``TX_PATH``    1         Framer and encoder are built
+``HISTOGRAM``  1         Iteration histogram is built
+=============  ========  =====================================================
+
+2 Code
+======
+
+2.1 Profiles
+------------
+
+A profile has R check rows, R = 4 for rate 5/6 and R = 3 for rate 7/8, and
+K = 24 - R information columns. Columns 0 to K-1 carry information and columns
+K to 23 carry parity. A profile holds three component matrices B0, B1 and B2
+of R x 24 entries. Each entry is a nonzero flag and a shift p below Z. A
+nonzero entry (j, c) of Bm with shift p connects check z of row j of row block
+t to bit (z + p) mod Z of column c of position t - m.
+
+A profile is legal when all of the following hold:
+
+* R is 3 or 4;
+* every column has 3 or 4 nonzero entries over B0, B1 and B2 together;
+* the three matrices hold at most 80 nonzero entries;
+* the parity part of B0 is lower bidiagonal, with entries (j, K+j) for every j
+  and (j+1, K+j) for j < R-1 and no other B0 entry in a parity column;
+* every nonzero entry has a shift below Z.
+
+Rows of B1 and B2 may have entries in parity columns. The project's reference
+profiles are given in the Reference Profiles datasheet.
+
+2.2 Edge numbering and lane tables
+----------------------------------
+
+The edges of a profile are numbered in the order of column c = 0 to 23, then
+matrix m = 0 to 2, then row j = 0 to R-1. The edge index runs from 0 to at most
+79.
+
+Column group k (k = 0 to 5) holds columns 4k to 4k+3. Lane l = 4a + e of
+group k carries the e-th edge, in edge order, of column 4k + a. A lane holds a
+valid bit, the matrix, the row, the shift and the edge index. The lane tables
+of both slots are derived when a slot is loaded.
+
+2.3 Chains and termination
+--------------------------
+
+A chain is a run of positions 0 to N-1 under one profile. Its checks are row
+blocks 0 to N-1, where row block t is B0 v(t) + B1 v(t-1) + B2 v(t-2) = 0 and
+positions outside the chain count as zero. Row block 0 therefore has no B1 or
+B2 edges and row block 1 has no B2 edges. These edges are masked. A masked
+edge takes part in no check and receives no write-back.
+
+The last two positions of a chain, N-2 and N-1, are termination positions.
+Their information bits are zero and their parity comes from the ordinary
+recursion, so row blocks N-2 and N-1 are satisfied. Row blocks N and N+1 do not
+exist. The two termination positions give 2R unknown parity circulants, and
+row blocks N-2 to N+1 would give 4R circulant equations, so no general
+solution satisfies them all. Every data position keeps all of its edges.
+
+The parity of position t is found from row block t. With s_j the sum over row
+j of every edge that reaches an information column of position t or any column
+of positions t-1 and t-2, the parity circulants follow the bidiagonal
+recursion
+
+  P_{K+j} = shift^{-1}( s_j + [j > 0] shift(P_{K+j-1}) )
+
+in which each shift uses the shift of the B0 entry concerned.
+
+A chain ends only at the end of a frame. A new chain starts at the first
+position of a frame.
+
+3 Frame
+=======
+
+3.1 Layout
+----------
+
+A frame is 12 positions, sent as 72 line words. Word w of a position carries
+columns 4w to 4w+3, and bit i of the word is bit i mod Z of column
+4w + i div Z. Line bit n of a frame is bit n mod 4Z of frame word n div 4Z.
+
+The information bits of a frame are numbered in the order of position, column
+and bit, so information bit n lies in position n div (KZ), column
+(n div Z) mod K, bit n mod Z. Bits 0 to 511 are overhead. Client block b of the
+frame occupies bits 512 + 1024b to 512 + 1024b + 1023, with block bit i at
+512 + 1024b + i. The number of block slots S is
+floor((12KZ - 512) / 1024), which is 37 at rate 5/6 and 38 at rate 7/8 with
+Z = 160, and 8 and 9 with Z = 40. Bits past the last slot are pad bits and
+are zero.
+
+In the last frame of a chain every slot that reaches into position 10 or 11 is
+idle. A slot b is usable in a last frame when 512 + 1024(b+1) is at most 10KZ.
+The information bits of positions 10 and 11 are zero. The last 32 information
+bits of position 9 hold a CRC (section 3.4) when the frame is a last frame.
+
+3.2 Overhead
+------------
+
+The overhead fields are listed below. Unlisted overhead bits are zero.
+
+==========  ===================================================================
+Bits        Field
+==========  ===================================================================
+0 to 63     Alignment word, or its complement for frames under slot 1
+64          Slot of the frame
+65          Announcement valid
+66          Announced target slot
+67 to 70    Countdown, 1 to 15, bit 67 least significant
+71          Last frame of its chain
+72 + b      Valid bit of block slot b
+==========  ===================================================================
+
+A frame with announcement valid and countdown c announces that the frame c
+frames later starts a new chain under the target slot. Idle block slots are
+zero filled.
+
+3.3 Alignment word and scrambling
+---------------------------------
+
+The alignment word (AW) is the 64-bit constant ``SCW_ALIGN_WORD`` of the
+Reference Profiles datasheet. Bit i of the AW is line bit i of the frame.
+
+Every line bit n of a frame except the 64 AW bits is XORed with the PRBS31
+sequence bit p(n). The generator is restarted at each frame with its 31-bit
+state S set to all ones, and for n = 0, 1, 2 and so on it gives
+p(n) = S[30] xor S[27] and then shifts S left by one, taking p(n) into S[0].
+The sequence advances over the AW bits too. The receiver negates the LLR of
+every bit with p(n) = 1, except the AW bits.
+
+3.4 Last-frame CRC
+------------------
+
+The CRC covers the information bits of positions 8 and 9 of a last frame, from
+8KZ to 10KZ - 33, in bit order. It is CRC-32 with polynomial 0x04C11DB7,
+initial value all ones, no reflection and no final XOR. For each bit d the
+register C becomes (C << 1) xor (0x04C11DB7 if C[31] xor d else 0). Bit
+10KZ - 32 + i holds C[31 - i].
+
+4 Transmit path
+===============
+
+4.1 Chains and frames
+---------------------
+
+The TX path starts when it is enabled and out of reset, under ``CTRL.TX_SLOT``.
+If that slot is not valid it does not start, raises ``ERR.TX_SLOT_INV`` and
+tries again at each later cycle. Its first frame starts a chain. The framer
+counts the frames started in the current chain.
+
+At each frame start the framer fixes the number of blocks n and the valid map
+(the first n slots valid), as the Interface Specification gives. Frames follow
+each other with no gap.
+
+4.2 Switch
+----------
+
+An accepted arm (slot T, lead L) is taken by the next frame start. That frame
+carries announcement valid, target T and countdown L, and each following frame
+of the chain carries a countdown one lower. The frame with countdown 1 has the
+last-frame flag and is the last of its chain. The next frame starts a new chain
+under T, and T becomes the active slot. The old slot leaves TX use at that
+frame start. A TX reset cancels a pending switch, and the TX path restarts
+under ``CTRL.TX_SLOT``.
+
+5 Receive path
+==============
+
+5.1 Aligner
+-----------
+
+The aligner works on LLR signs, a sign bit being 1 for a negative LLR. For
+each input word it forms the window of 8Z sign bits made of the previous word
+(bits 0 to 4Z-1) and the current word (bits 4Z to 8Z-1). The AW matches at
+offset o (0 to 4Z-1) when window bits o to o+63 are at Hamming distance at
+most 8 from the AW (polarity 0, slot 0) or at least 56 (polarity 1, slot 1).
+
+In hunt the aligner looks for a match at every offset, taking the lowest
+offset that matches. A match is a first hit. The aligner then checks the same
+offset 72 words later. Three consecutive hits give lock. A miss before lock
+returns to hunt, and the search starts again with the word that missed. In
+lock the AW is checked at the locked offset once per frame, and four
+consecutive misses drop lock and return to hunt.
+
+In lock the aligner delivers one aligned word per cycle. Aligned word w of a
+frame is window bits o to o+4Z-1 of the input window that holds the frame's
+AW for w = 0, and of the window 72 words later per frame and one word later per
+word. Delivery starts with word 0 of the frame of the third hit. Each word is
+descrambled (section 3.3) and carries the AW result of its frame (hit and
+polarity). The frame of the third hit carries the lock-start flag.
+
+5.2 Window entry
+----------------
+
+Aligned words enter the window two slots after the aligner delivers them, so
+that the AW result of the next frame is known when positions 10 and 11 of a
+frame enter. Slots are numbered so that word k of position p enters stage 0 of
+the window at phase k of slot p. It moves from stage b to stage b+1 at phase k
+of slot p + b + 1 and leaves the window as it moves out of the last stage,
+3 N_PROC + 2, in slot p + 3 N_PROC + 3. The rules below that decide a frame
+are applied in the slot in which its word 0 enters, and rule 5 in the slot in
+which position 10 enters.
+
+Each frame F that enters is given a slot, a frame index, a priming flag and a
+chain-start flag, in this order of rules:
+
+1. The slot is the AW polarity when F's AW hit. When it missed, the slot is
+   that of an arm targeting F, if one is visible, and otherwise the slot of
+   F-1.
+2. When that slot is not valid, F enters invalid and ``ERR.RX_SLOT_INV`` is set.
+3. F is a priming frame when F-1 did not enter valid (the first frame after
+   lock, after an invalid slot, or after reset). A priming frame is decoded and
+   not delivered, and its first two row blocks are skipped.
+4. F starts a chain when it is valid and not priming and its slot differs from
+   the slot of F-1. The chain start is counted as a switch. When no visible arm
+   targets F with that slot, it is also counted and flagged as unannounced.
+5. Positions 10 and 11 of F enter as termination positions when frame F+1 will
+   start a chain by rule 1 (its slot differs from F's).
+
+The frame index counts entered frames modulo 16 from the frame of lock start,
+which has index 0.
+
+Every position carries a tag (valid, slot, deliver, termination, last frame,
+chain start, frame index, position in frame). Every row block r carries a
+descriptor made as position r enters: valid, slot, skip, mask B1 (r is
+position 0 of a chain), mask B2 (r is position 0 or 1 of a chain), iteration
+count and offset. Termination positions enter their information bits as +127.
+All other bits enter as their descrambled LLR, sign extended to 8 bits.
+
+5.3 Decoder schedule and arithmetic
+-----------------------------------
+
+The decoder advances one slot every 6 cycles whatever the iteration count. In
+slot u processor i updates row block r = u - 3i - 1. It reads positions r,
+r-1 and r-2 through B0, B1 and B2, taking word k of each as it leaves stages
+3i, 3i+1 and 3i+2 at phase k. Its write-back for word k is added to the same
+words while they sit in stages 3i+3, 3i+4 and 3i+5, WB_LAG (4) cycles after
+they arrive there. An update in slot u therefore sees every write-back of the
+updates of slots u-3 and earlier and none of slots u-2 and u-1. Write-backs of
+one slot reach distinct positions, and the write-backs to one position are
+applied in slot order.
+
+Processor i updates row block r when the descriptor is valid, not skipped and
+i is below its iteration count. Otherwise it writes nothing back and passes on
+the check state that it received. Processor 0 receives the zero state, whose
+messages are all zero.
+
+For an update, with offset f and the state S' received from processor i-1, the
+following is done for every unmasked edge e (matrix m, row j, column c,
+shift p) and every check z:
+
+* L is the posterior of bit (z + p) mod Z of column c of position r - m.
+* R_old = msg(S', e) and Q = L - R_old, in full precision.
+* |Q| is limited to 15, and the sign bit of Q is 1 when Q is negative.
+
+For each row j and check z the new state holds min1, the smallest limited
+magnitude over the unmasked edges of the row, idx, the lowest edge index that
+has it, and min2, the smallest magnitude over the other edges. Both minima
+start at 15 and idx starts at 127, so a row whose magnitudes are all 15 keeps
+idx 127. The state also holds the sign bit of every edge (0 for a masked edge)
+and the XOR of the sign bits of each row.
+
+The message of a state S to edge e of row j at check z is
+
+  msg(S, e) = (-1)^(parity_j xor sign_e) x max(M - f, 0)
+
+where M is min2 when idx equals e and min1 otherwise. Messages are 5-bit,
+between -15 and 15.
+
+The write-back to bit b of column c of position r - m is the sum over the
+unmasked edges of (m, c) of msg(S, e) - msg(S', e) at check (b - p) mod Z.
+It is added to the posterior and the result is limited to -127 to 127.
+
+The row block is satisfied when the XOR of the posterior sign bits read over
+every unmasked edge of each check is 0. This feeds the histogram.
+
+5.4 Window exit and deframer
+----------------------------
+
+Position p leaves the window in slot p + 3 N_PROC + 3, after every processor
+has written back to it. Its hard decision is 1 for a negative posterior. A bit whose posterior is 0 is a
+zero bit. The deframer recomputes the syndrome of every row block on the hard
+decisions. Row block r covers position r, position r-1 unless mask B1, and
+position r-2 unless mask B2. A position is uncorrectable when a valid row block
+that covers it fails or any of its information bits is a zero bit. A last frame is
+one whose positions 10 and 11 entered as termination positions. In a last
+frame, positions 8 and 9 are judged instead by row blocks up to 9 and the CRC
+of section 3.4, and both are uncorrectable when the CRC fails.
+
+The overhead of a frame is trusted when its position 0 is not uncorrectable.
+A trusted overhead gives the valid map. A block whose valid bit is set leaves
+on the client port, marked when it carries any bit of an uncorrectable
+position. When the overhead is untrusted the decoded valid map is still used
+and every block that it selects is marked. Blocks of frames that are not
+delivered (priming or invalid) never leave.
+
+5.5 Vote and arm
+----------------
+
+A trusted overhead with announcement valid names a target slot and the target
+frame index, its own frame index plus the countdown modulo 16. Three
+announcements that name the same slot and target frame arm the window control
+for that frame. An announcement that names another slot or frame restarts the
+vote with itself as the first. The arm is visible to window entry from
+ARM_DELAY_SLOTS (4) slots after position 2 of the third voting frame leaves the
+window, that is from slot q + 3 N_PROC + 7 where q is that position's
+number. It is consumed when its target frame enters, and cleared with the vote
+on loss of lock and in RX reset.
+
+5.6 Loss of lock
+----------------
+
+On loss of lock every position and row block tag in the window is cleared,
+the output stops at once, and no further block of those frames leaves.
+Entry resumes with the priming frame after the next lock.
+
+5.7 Statistics
+--------------
+
+For every valid position that leaves the window, the decoded-bit counter adds
+24Z and the corrected-bit counter adds the number of bits whose hard decision
+differs from the sign bit of the descrambled channel LLR. The histogram counts
+every valid, unskipped row block as it leaves.

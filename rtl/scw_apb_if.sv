@@ -1,0 +1,44 @@
+// ============================================================================
+// scw_apb_if.sv : APB4 completer port
+// ============================================================================
+
+interface scw_apb_if;
+  import scw_regmap_pkg::*;
+
+  logic [ADDR_W-1:0] paddr;
+  logic              psel;
+  logic              penable;
+  logic              pwrite;
+  logic [DATA_W-1:0] pwdata;
+  logic [3:0]        pstrb;
+  logic [2:0]        pprot;
+  logic [DATA_W-1:0] prdata;
+  logic              pready;
+  logic              pslverr;
+
+  modport requester(
+      output paddr,
+      output psel,
+      output penable,
+      output pwrite,
+      output pwdata,
+      output pstrb,
+      output pprot,
+      input prdata,
+      input pready,
+      input pslverr
+  );
+
+  modport completer(
+      input paddr,
+      input psel,
+      input penable,
+      input pwrite,
+      input pwdata,
+      input pstrb,
+      input pprot,
+      output prdata,
+      output pready,
+      output pslverr
+  );
+endinterface

@@ -1,0 +1,46 @@
+// ============================================================================
+// scw_rxctl_if.sv : receive path state reported to the registers
+// ============================================================================
+
+interface scw_rxctl_if;
+  // Slots carried anywhere in the receive path, or armed
+  logic [1:0] in_use;
+  // Slots that the receive path starts to use in this cycle
+  logic [1:0] claim;
+
+  logic       lock;
+  logic       running;
+  logic       rx_slot;
+  logic       armed;
+
+  // Error events, one cycle each
+  logic       slot_invalid;
+  logic       unannounced;
+  logic       uncorrectable;
+
+  modport regs(
+      input in_use,
+      input claim,
+      input lock,
+      input running,
+      input rx_slot,
+      input armed,
+      input slot_invalid,
+      input unannounced,
+      input uncorrectable
+  );
+
+  modport wctl(
+      output in_use,
+      output claim,
+      output running,
+      output rx_slot,
+      output armed,
+      output slot_invalid,
+      output unannounced
+  );
+
+  modport align(output lock);
+
+  modport ohp(output uncorrectable);
+endinterface
