@@ -1,0 +1,30 @@
+# ============================================================================
+# tools.mk : commands of the synthesis, layout, simulation and equivalence tools
+# ============================================================================
+
+# Synthesis front end as design-rule check
+SYNTH_LINT        ?= gatesyn lint --rules chip --no-latches
+SYNTH_LINT_OURS   ?= --ours
+SYNTH_VERSION     ?= gatesyn --version
+
+# Synthesis
+SYNTH             ?= gatesyn
+
+# Event simulator for the netlist and the SystemVerilog-only runs
+SIM               ?= poppy sim
+SIM_VERSION       ?= poppy --version
+
+# Place and route, driven through the OpenROAD flow scripts
+PNR_EXE           ?= $(shell command -v laypnr)
+
+# Equivalence
+EQUIV             ?= eqcheck
+
+# A missing tool fails the target that needs it
+tool-check-%:
+	@command -v $* >/dev/null 2>&1 || { echo "missing tool: $*" >&2; exit 1; }
+
+SYNTH_TOOL        := gatesyn
+SIM_TOOL          := poppy
+PNR_TOOL          := laypnr
+EQUIV_TOOL        := eqcheck
