@@ -103,7 +103,7 @@ package scw_pkg;
   localparam int LOSS_MISSES      = 4;
 
   // Alignment word, bit i is line bit i of frame word 0
-  localparam logic [AW_BITS-1:0] ALIGN_WORD = 64'h0;
+  localparam logic [AW_BITS-1:0] ALIGN_WORD = 64'hC273_092F_25BD_6AAA;
 
   // --------------------------------------------------------------------------
   // Profile and lane tables
