@@ -1,0 +1,98 @@
+# ==============================================================================
+# Makefile
+# Reference model library and its stand-alone programs
+# ==============================================================================
+
+CC       := gcc
+CFLAGS   := -O2 -std=c99 -Wall -Wextra -pedantic
+BUILD    := ../../build/model
+PROFILES := ../../sw
+VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+CPPFLAGS := -I. -I$(PROFILES)
+
+LIB_SRC  := scw_ref.c scw_frame.c scw_tx.c scw_chan.c scw_win.c scw_rx.c scw_chainsim.c
+LIB_OBJ  := $(LIB_SRC:%.c=$(BUILD)/%.o)
+PROGRAMS := test_model test_accuracy test_boundary
+RUNS     := accuracy_56 accuracy_78 model boundary girth dpi
+
+.PHONY: all test clean $(RUNS:%=run-%)
+
+.SECONDARY:
+
+all: $(PROGRAMS:%=$(BUILD)/%) $(BUILD)/libscw_model.a
+
+# ------------------------------------------------------------------------------
+# Build
+# ------------------------------------------------------------------------------
+
+$(BUILD):
+	mkdir -p $@
+
+$(BUILD)/%.o: %.c $(wildcard *.h) $(PROFILES)/scw_profiles.h | $(BUILD)
+	$(CC) $(CFLAGS) $(CPPFLAGS) -c -o $@ $<
+
+$(BUILD)/libscw_model.a: $(LIB_OBJ)
+	ar rcs $@ $^
+
+$(BUILD)/%: $(BUILD)/%.o $(BUILD)/libscw_model.a
+	$(CC) -o $@ $< $(BUILD)/libscw_model.a -lm
+
+# ------------------------------------------------------------------------------
+# Test runs, two at a time, each into its own log
+# ------------------------------------------------------------------------------
+
+test: all
+	@rm -f $(BUILD)/*.log
+	@$(MAKE) --no-print-directory -k -j2 $(RUNS:%=run-%) || true
+	@cat $(RUNS:%=$(BUILD)/%.log) 2>/dev/null | grep -E '^(PASS|FAIL)' > $(BUILD)/summary.txt || true
+	@for r in $(RUNS); do test -s $(BUILD)/$$r.log || echo "FAIL $$r: no result" >> $(BUILD)/summary.txt; done
+	@passed=$$(grep -c '^PASS' $(BUILD)/summary.txt); failed=$$(grep -c '^FAIL' $(BUILD)/summary.txt); \
+	  grep '^FAIL' $(BUILD)/summary.txt || true; \
+	  echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+
+run-model: $(BUILD)/test_model
+	$< > $(BUILD)/model.log 2>&1 || echo "FAIL test_model exit status" >> $(BUILD)/model.log
+	@cat $(BUILD)/model.log
+
+run-accuracy_56: $(BUILD)/test_accuracy
+	$< 0 > $(BUILD)/accuracy_56.log 2>&1 || echo "FAIL test_accuracy 5/6 exit status" >> $(BUILD)/accuracy_56.log
+	@cat $(BUILD)/accuracy_56.log
+
+run-accuracy_78: $(BUILD)/test_accuracy
+	$< 1 > $(BUILD)/accuracy_78.log 2>&1 || echo "FAIL test_accuracy 7/8 exit status" >> $(BUILD)/accuracy_78.log
+	@cat $(BUILD)/accuracy_78.log
+
+run-boundary: $(BUILD)/test_boundary
+	$< > $(BUILD)/boundary.log 2>&1 || echo "FAIL test_boundary exit status" >> $(BUILD)/boundary.log
+	@cat $(BUILD)/boundary.log
+
+run-girth: | $(BUILD)
+	@if test -f $(PROFILES)/Makefile && grep -q '^check:' $(PROFILES)/Makefile; then \
+	  if $(MAKE) --no-print-directory -C $(PROFILES) check > $(BUILD)/girth.out 2>&1; \
+	  then echo "PASS profile checker (girth)" > $(BUILD)/girth.log; \
+	  else echo "FAIL profile checker (girth)" > $(BUILD)/girth.log; fi; \
+	  cat $(BUILD)/girth.out; \
+	else echo "FAIL profile checker (girth): sw check target missing" > $(BUILD)/girth.log; fi
+	@cat $(BUILD)/girth.log
+
+# The DPI layer is compiled as C and C++ against the simulator's svdpi.h,
+# then the smoke bench runs the model from SystemVerilog.
+DPI_SRC := scw_dpi.c $(LIB_SRC)
+DPI_DIR := $(BUILD)/dpi_smoke
+
+run-dpi: | $(BUILD)
+	@rm -f $(BUILD)/dpi.log
+	@if test -n "$(VLT_ROOT)" && test -f "$(VLT_ROOT)/include/vltstd/svdpi.h" && \
+	  $(CC) $(CFLAGS) $(CPPFLAGS) -I$(VLT_ROOT)/include/vltstd -c -o $(BUILD)/scw_dpi.o scw_dpi.c && \
+	  g++ -x c++ -O2 -Wall $(CPPFLAGS) -I$(VLT_ROOT)/include/vltstd -c -o $(BUILD)/scw_dpi_cpp.o scw_dpi.c; \
+	then echo "PASS DPI layer compiles as C and C++" >> $(BUILD)/dpi.log; \
+	else echo "FAIL DPI layer compiles as C and C++" >> $(BUILD)/dpi.log; fi
+	@if verilator --binary -Wall -Wno-DECLFILENAME --Mdir $(DPI_DIR) -o scw_dpi_smoke scw_dpi_smoke.sv \
+	  $(abspath $(DPI_SRC)) -CFLAGS "-O1 -I$(abspath .) -I$(abspath $(PROFILES))" > $(BUILD)/dpi_build.out 2>&1; \
+	then $(DPI_DIR)/scw_dpi_smoke | grep -E '^(PASS|FAIL)' >> $(BUILD)/dpi.log || \
+	  echo "FAIL DPI smoke: no result" >> $(BUILD)/dpi.log; \
+	else echo "FAIL DPI smoke: build failed, see dpi_build.out" >> $(BUILD)/dpi.log; fi
+	@cat $(BUILD)/dpi.log
+
+clean:
+	rm -rf $(BUILD)

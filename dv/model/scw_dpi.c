@@ -1,0 +1,376 @@
+/* ========================================================================== */
+/* scw_dpi.c                                                                  */
+/* DPI-C entry points of the reference model                                  */
+/* ========================================================================== */
+
+#include <stdlib.h>
+#include <string.h>
+
+#include "scw_chan.h"
+#include "scw_dpi.h"
+#include "scw_ref.h"
+#include "scw_rx.h"
+#include "scw_tx.h"
+
+#define MAX_HANDLES  64
+#define MAX_PROFILES 16
+
+enum { KIND_NONE, KIND_TX, KIND_RX, KIND_CHAN };
+
+typedef struct {
+    int   kind;
+    int   z;
+    void *object;
+} handle_t;
+
+/* The DPI layer keeps one table for the whole simulation */
+static handle_t   handles[MAX_HANDLES];
+static scw_prof_t profiles[MAX_PROFILES];
+
+/* -------------------------------------------------------------------------- */
+/* Handles                                                                    */
+/* -------------------------------------------------------------------------- */
+
+static int new_handle(int kind, int z, void *object)
+{
+    for (int h = 1; h < MAX_HANDLES; h++)
+        if (handles[h].kind == KIND_NONE) {
+            handles[h].kind = kind;
+            handles[h].z = z;
+            handles[h].object = object;
+            return h;
+        }
+    return 0;
+}
+
+static void *object_of(int h, int kind)
+{
+    if (h <= 0 || h >= MAX_HANDLES || handles[h].kind != kind) return NULL;
+    return handles[h].object;
+}
+
+void scw_dpi_free(int h)
+{
+    if (h <= 0 || h >= MAX_HANDLES) return;
+    switch (handles[h].kind) {
+    case KIND_TX:   scw_tx_free((scw_tx_t *)handles[h].object); break;
+    case KIND_RX:   scw_rx_free((scw_rx_t *)handles[h].object); break;
+    case KIND_CHAN: scw_chan_free((scw_chan_t *)handles[h].object); break;
+    default: break;
+    }
+    handles[h].kind = KIND_NONE;
+    handles[h].object = NULL;
+}
+
+static scw_prof_t *profile_of(int id)
+{
+    return (id >= 0 && id < MAX_PROFILES) ? &profiles[id] : NULL;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Profiles                                                                   */
+/* -------------------------------------------------------------------------- */
+
+int scw_dpi_prof_reference(int id, int rate, int z)
+{
+    scw_prof_t *p = profile_of(id);
+    return p ? scw_ref_prof_reference(rate, z, p) : -1;
+}
+
+void scw_dpi_prof_clear(int id, int rows)
+{
+    scw_prof_t *p = profile_of(id);
+    if (!p) return;
+    memset(p, 0, sizeof(*p));
+    p->rows = rows;
+}
+
+void scw_dpi_prof_set(int id, int m, int j, int c, int nz, int shift)
+{
+    scw_prof_t *p = profile_of(id);
+    if (!p || m < 0 || m > 2 || j < 0 || j > 3 || c < 0 || c > 23) return;
+    p->nz[m][j][c] = nz != 0;
+    p->shift[m][j][c] = shift;
+}
+
+void scw_dpi_prof_get(int id, int m, int j, int c, int *nz, int *shift)
+{
+    scw_prof_t *p = profile_of(id);
+    *nz = 0;
+    *shift = 0;
+    if (!p || m < 0 || m > 2 || j < 0 || j > 3 || c < 0 || c > 23) return;
+    *nz = p->nz[m][j][c];
+    *shift = p->shift[m][j][c];
+}
+
+int scw_dpi_prof_rows(int id)
+{
+    scw_prof_t *p = profile_of(id);
+    return p ? p->rows : 0;
+}
+
+int scw_dpi_prof_cause(int id, int z)
+{
+    scw_prof_t *p = profile_of(id);
+    return p ? scw_ref_load(p, z, NULL) : -1;
+}
+
+void scw_dpi_prof_lane(int id, int z, int group, int lane, int *valid,
+                       int *mat, int *row, int *shift, int *edge)
+{
+    scw_lane_t lanes[6][16];
+    scw_prof_t *p = profile_of(id);
+
+    *valid = *mat = *row = *shift = *edge = 0;
+    if (!p || group < 0 || group > 5 || lane < 0 || lane > 15) return;
+    scw_ref_load(p, z, lanes);
+    *valid = lanes[group][lane].valid;
+    *mat = lanes[group][lane].mat;
+    *row = lanes[group][lane].row;
+    *shift = lanes[group][lane].shift;
+    *edge = lanes[group][lane].edge;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Transmit path                                                              */
+/* -------------------------------------------------------------------------- */
+
+int scw_dpi_tx_new(int z)
+{
+    return new_handle(KIND_TX, z, scw_tx_new(z));
+}
+
+void scw_dpi_tx_set_slot(int h, int slot, int id, int valid)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    if (tx) scw_tx_set_slot(tx, slot, profile_of(id), valid);
+}
+
+void scw_dpi_tx_start(int h, long long cycle, int slot)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    if (tx) scw_tx_start(tx, cycle, slot);
+}
+
+void scw_dpi_tx_reset(int h)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    if (tx) scw_tx_reset(tx);
+}
+
+void scw_dpi_tx_block(int h, long long cycle, const svBitVecVal *data)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    uint32_t words[32];
+
+    if (!tx) return;
+    for (int i = 0; i < 32; i++) words[i] = data[i];
+    scw_tx_block(tx, cycle, words);
+}
+
+int scw_dpi_tx_arm(int h, long long cycle, int slot, int lead)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    return tx ? scw_tx_arm(tx, cycle, slot, lead) : 0;
+}
+
+int scw_dpi_tx_word(int h, long long cycle, svBitVecVal *data)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    int z = handles[h > 0 && h < MAX_HANDLES ? h : 0].z;
+    int words = (4 * z + 31) / 32;
+    uint32_t *buffer;
+    int valid;
+
+    if (!tx) return 0;
+    buffer = (uint32_t *)malloc(sizeof(uint32_t) * (size_t)words);
+    valid = scw_tx_word(tx, cycle, buffer);
+    for (int i = 0; i < words; i++) data[i] = buffer[i];
+    free(buffer);
+    return valid;
+}
+
+void scw_dpi_tx_status(int h, long long cycle, int *run, int *slot,
+                       int *pending, int *countdown, int *chain_frames)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    scw_tx_status_t s;
+
+    memset(&s, 0, sizeof(s));
+    if (tx) scw_tx_status(tx, cycle, &s);
+    *run = s.run;
+    *slot = s.slot;
+    *pending = s.pending;
+    *countdown = s.countdown;
+    *chain_frames = s.chain_frames;
+}
+
+long long scw_dpi_tx_blocks(int h)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    return tx ? scw_tx_blocks_taken(tx) : 0;
+}
+
+int scw_dpi_tx_fifo_level(int h, long long cycle)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    return tx ? scw_tx_fifo_level(tx, cycle) : 0;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Channel                                                                    */
+/* -------------------------------------------------------------------------- */
+
+int scw_dpi_chan_new(int z, double rate, double ebn0_db, long long seed)
+{
+    return new_handle(KIND_CHAN, z, scw_chan_new(z, rate, ebn0_db, (uint64_t)seed));
+}
+
+void scw_dpi_chan_set_ebn0(int h, double ebn0_db)
+{
+    scw_chan_t *ch = (scw_chan_t *)object_of(h, KIND_CHAN);
+    if (ch) scw_chan_set_ebn0(ch, ebn0_db);
+}
+
+void scw_dpi_chan_burst(int h, int kind, int words, double ebn0_db)
+{
+    scw_chan_t *ch = (scw_chan_t *)object_of(h, KIND_CHAN);
+    if (ch) scw_chan_burst(ch, kind, words, ebn0_db);
+}
+
+void scw_dpi_chan_minus32(int h, int enable)
+{
+    scw_chan_t *ch = (scw_chan_t *)object_of(h, KIND_CHAN);
+    if (ch) scw_chan_use_minus32(ch, enable);
+}
+
+int scw_dpi_chan_word(int h, const svBitVecVal *line, svBitVecVal *llr)
+{
+    scw_chan_t *ch = (scw_chan_t *)object_of(h, KIND_CHAN);
+    int z = handles[h > 0 && h < MAX_HANDLES ? h : 0].z;
+    int n = 4 * z;
+    unsigned char *bits;
+    int *values;
+    int valid;
+
+    if (!ch) return 0;
+    bits = (unsigned char *)calloc((size_t)n + 1, 1);
+    values = (int *)malloc(sizeof(int) * (size_t)n);
+    for (int i = 0; i < n; i++) bits[i] = (unsigned char)((line[i / 32] >> (i % 32)) & 1u);
+    valid = scw_chan_word(ch, bits, values, NULL);
+    memset(llr, 0, sizeof(svBitVecVal) * (size_t)((6 * n + 31) / 32));
+    for (int i = 0; i < n; i++)
+        for (int b = 0; b < 6; b++)
+            if (((unsigned)values[i] >> b) & 1u) {
+                int at = 6 * i + b;
+                llr[at / 32] |= 1u << (at % 32);
+            }
+    free(bits);
+    free(values);
+    return valid;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Receive path                                                               */
+/* -------------------------------------------------------------------------- */
+
+int scw_dpi_rx_new(int z, int n_proc)
+{
+    return new_handle(KIND_RX, z, scw_rx_new(z, n_proc));
+}
+
+void scw_dpi_rx_set_slot(int h, int slot, int id, int valid)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    if (rx) scw_rx_set_slot(rx, slot, profile_of(id), valid);
+}
+
+void scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    if (rx) scw_rx_set_dec(rx, in_word, iters, offset);
+}
+
+void scw_dpi_rx_push(int h, const svBitVecVal *llr, int valid)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    int z = handles[h > 0 && h < MAX_HANDLES ? h : 0].z;
+    int n = 4 * z;
+    int *values;
+
+    if (!rx) return;
+    values = (int *)malloc(sizeof(int) * (size_t)n);
+    for (int i = 0; i < n; i++) {
+        int v = 0;
+        for (int b = 0; b < 6; b++) {
+            int at = 6 * i + b;
+            v |= (int)((llr[at / 32] >> (at % 32)) & 1u) << b;
+        }
+        values[i] = v >= 32 ? v - 64 : v;
+    }
+    scw_rx_push(rx, values, valid);
+    free(values);
+}
+
+void scw_dpi_rx_reset(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    if (rx) scw_rx_reset(rx);
+}
+
+int scw_dpi_rx_pop(int h, svBitVecVal *data, int *marked, int *at_risk,
+                   long long *frame_number, int *block)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    scw_rx_block_t b;
+
+    *marked = *at_risk = *block = 0;
+    *frame_number = 0;
+    if (!rx || !scw_rx_pop(rx, &b)) return 0;
+    for (int i = 0; i < 32; i++) data[i] = b.data[i];
+    *marked = b.marked;
+    *at_risk = b.at_risk;
+    *frame_number = b.frame_number;
+    *block = b.block;
+    return 1;
+}
+
+void scw_dpi_rx_drain(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    if (rx) scw_rx_drain(rx);
+}
+
+long long scw_dpi_rx_counter(int h, int word)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (long long)scw_rx_counter(rx, word) : 0;
+}
+
+long long scw_dpi_rx_hist(int h, int bin)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (long long)scw_rx_hist(rx, bin) : 0;
+}
+
+int scw_dpi_rx_status(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    scw_rx_status_t s;
+
+    if (!rx) return 0;
+    scw_rx_status(rx, &s);
+    return s.lock | s.slot << 1 | s.run << 2 | s.armed << 3;
+}
+
+int scw_dpi_rx_errors(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (int)scw_rx_take_errors(rx) : 0;
+}
+
+long long scw_dpi_rx_words(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? scw_rx_input_words(rx) : 0;
+}

@@ -1,0 +1,118 @@
+/* ========================================================================== */
+/* scw_dpi.h                                                                  */
+/* DPI-C entry points of the reference model                                  */
+/* ========================================================================== */
+
+#ifndef SCW_DPI_H
+#define SCW_DPI_H
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Every model object is named by an int handle, and profiles by an id 0 to
+   15 in a table of the DPI layer. Widths that depend on Z are passed as
+   packed vectors, declared in SystemVerilog with the build's Z:
+
+     import "DPI-C" function int  scw_dpi_tx_word(input int h, input longint cycle,
+                                                  output bit [4*Z-1:0] data);
+     import "DPI-C" function void scw_dpi_rx_push(input int h,
+                                                  input bit [24*Z-1:0] llr,
+                                                  input int valid);
+
+   The SystemVerilog declaration of each function follows its C prototype
+   with int for int, longint for long long, real for double, bit [1023:0]
+   for a client block, bit [4*Z-1:0] for a line word and bit [24*Z-1:0]
+   for a word of LLRs (LLR i in bits 6i+5 to 6i, as on rx_llr). Outputs
+   of int are output int. */
+
+/* -------------------------------------------------------------------------- */
+/* Handles and profiles                                                       */
+/* -------------------------------------------------------------------------- */
+
+void      scw_dpi_free(int h);
+
+/* rate 0 for 5/6, 1 for 7/8, shifts mod z */
+int       scw_dpi_prof_reference(int id, int rate, int z);
+void      scw_dpi_prof_clear(int id, int rows);
+void      scw_dpi_prof_set(int id, int m, int j, int c, int nz, int shift);
+void      scw_dpi_prof_get(int id, int m, int j, int c, int *nz, int *shift);
+int       scw_dpi_prof_rows(int id);
+
+/* Legality cause (0 to 5) of profile id at circulant size z */
+int       scw_dpi_prof_cause(int id, int z);
+
+/* Lane table entry, group 0 to 5, lane 0 to 15 */
+void      scw_dpi_prof_lane(int id, int z, int group, int lane, int *valid,
+                            int *mat, int *row, int *shift, int *edge);
+
+/* -------------------------------------------------------------------------- */
+/* Transmit path                                                              */
+/* -------------------------------------------------------------------------- */
+
+int       scw_dpi_tx_new(int z);
+void      scw_dpi_tx_set_slot(int h, int slot, int id, int valid);
+void      scw_dpi_tx_start(int h, long long cycle, int slot);
+void      scw_dpi_tx_reset(int h);
+void      scw_dpi_tx_block(int h, long long cycle, const svBitVecVal *data);
+int       scw_dpi_tx_arm(int h, long long cycle, int slot, int lead);
+
+/* Returns the expected tx_valid and fills data */
+int       scw_dpi_tx_word(int h, long long cycle, svBitVecVal *data);
+void      scw_dpi_tx_status(int h, long long cycle, int *run, int *slot,
+                            int *pending, int *countdown, int *chain_frames);
+long long scw_dpi_tx_blocks(int h);
+
+/* Client FIFO level at cycle, see scw_tx_fifo_level */
+int       scw_dpi_tx_fifo_level(int h, long long cycle);
+
+/* -------------------------------------------------------------------------- */
+/* Channel                                                                    */
+/* -------------------------------------------------------------------------- */
+
+int       scw_dpi_chan_new(int z, double rate, double ebn0_db, long long seed);
+void      scw_dpi_chan_set_ebn0(int h, double ebn0_db);
+
+/* kind 1: zero LLRs, 2: heavy noise at ebn0_db, 3: input gap */
+void      scw_dpi_chan_burst(int h, int kind, int words, double ebn0_db);
+void      scw_dpi_chan_minus32(int h, int enable);
+
+/* Returns rx_valid and fills llr from the line word */
+int       scw_dpi_chan_word(int h, const svBitVecVal *line, svBitVecVal *llr);
+
+/* -------------------------------------------------------------------------- */
+/* Receive path                                                               */
+/* -------------------------------------------------------------------------- */
+
+int       scw_dpi_rx_new(int z, int n_proc);
+void      scw_dpi_rx_set_slot(int h, int slot, int id, int valid);
+void      scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset);
+void      scw_dpi_rx_push(int h, const svBitVecVal *llr, int valid);
+void      scw_dpi_rx_reset(int h);
+
+/* Returns 1 and fills the block when one is ready, 0 otherwise */
+int       scw_dpi_rx_pop(int h, svBitVecVal *data, int *marked, int *at_risk,
+                         long long *frame_number, int *block);
+
+/* Releases the blocks held for the at-risk rule, at the end of a run */
+void      scw_dpi_rx_drain(int h);
+
+/* Counter word 0 to 12 as in the snapshot (0 and 2 give whole 48-bit
+   values, 1 and 3 give the upper 16 bits), histogram bin 0 to N_PROC */
+long long scw_dpi_rx_counter(int h, int word);
+long long scw_dpi_rx_hist(int h, int bin);
+
+/* [0] lock, [1] slot, [2] run, [3] armed */
+int       scw_dpi_rx_status(int h);
+
+/* ERR bits raised since the last call */
+int       scw_dpi_rx_errors(int h);
+long long scw_dpi_rx_words(int h);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,841 @@
+/* ========================================================================== */
+/* scw_rx.c                                                                   */
+/* Word-level model of the receive path                                       */
+/* ========================================================================== */
+
+#include <stddef.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "scw_frame.h"
+#include "scw_rx.h"
+#include "scw_win.h"
+
+#define ENTRY_DELAY_WORDS 12
+#define LOCK_HITS         3
+#define LOSS_MISSES       4
+#define HIT_MAX_DIST      8
+#define ARM_DELAY_SLOTS   4
+#define RISK_SLOTS        6
+#define FRAME_RING        4
+#define EXIT_RING         32
+#define BLOCK_RING        4096
+#define CNT_MAX_48        0xFFFFFFFFFFFFull
+#define CNT_MAX_32        0xFFFFFFFFull
+
+enum { ALIGN_HUNT, ALIGN_CHECK, ALIGN_LOCK };
+
+/* Aligned word on its way to the window */
+typedef struct {
+    int      *llr;
+    int       word;
+    int       hit;
+    int       polarity;
+    int       lock_start;
+    long long in_word;
+} aligned_t;
+
+typedef struct {
+    long long in_word;
+    int       iters;
+    int       offset;
+} dec_change_t;
+
+/* Position after the window exit */
+typedef struct {
+    long long      number;
+    scw_tag_t      tag;
+    scw_desc_t     desc;
+    unsigned char *hard;
+    unsigned char *zero;
+    int            fail[3];
+    int            judged;
+    int            uncorr;
+} exited_t;
+
+/* Frame in the deframer */
+typedef struct {
+    long long      number;
+    int            active;
+    int            slot;
+    int            deliver;
+    int            idx;
+    int            k;
+    int            trusted;
+    int            overhead_known;
+    int            last;
+    int            uncorr[SCW_POS_PER_FRAME];
+    int            judged;
+    int            next_block;
+    unsigned char  map[SCW_MAX_SLOTS];
+    unsigned char *info;
+} frame_t;
+
+typedef struct {
+    scw_rx_block_t block;
+    long long      ready_slot;
+} queued_t;
+
+struct scw_rx {
+    int            z;
+    int            n_proc;
+    scw_prof_t     prof[2];
+    int            valid[2];
+    unsigned char *prbs;
+    unsigned long long aw;
+    long long      in_word;
+
+    /* DEC values */
+    dec_change_t  *dec;
+    int            dec_count;
+    int            dec_size;
+
+    /* Aligner */
+    int           *prev;
+    int           *cur;
+    uint64_t      *window;
+    int            align_state;
+    int            offset;
+    int            hits;
+    int            misses;
+    long long      next_check;
+    int            frame_word;
+    int            frame_hit;
+    int            frame_polarity;
+    int            lock_start;
+
+    /* Entry delay and position assembly */
+    aligned_t      delay[ENTRY_DELAY_WORDS];
+    int            delay_count;
+    int            delay_head;
+    aligned_t      newest;
+    int           *entry;
+    int           *channel;
+    scw_tag_t      pos_tag;
+    scw_desc_t     pos_desc;
+    int            pos_started;
+
+    /* Frame rules */
+    int            entered_any;
+    int            prev_valid;
+    int            prev_slot;
+    int            frame_counter;
+    long long      frame_number;
+    scw_tag_t      frame_tag;
+    int            frame_priming;
+    int            frame_term;
+
+    /* Vote and arm */
+    int            vote_count;
+    int            vote_slot;
+    int            vote_target;
+    int            arm_valid;
+    int            arm_slot;
+    int            arm_target;
+    long long      arm_visible;
+
+    /* Window and deframer */
+    scw_win_t     *win;
+    exited_t       exits[EXIT_RING];
+    frame_t        frames[FRAME_RING];
+    scw_rx_frame_hook_t hook;
+    void          *hook_user;
+
+    /* Output */
+    queued_t      *queue;
+    long long      queue_head;
+    long long      queue_tail;
+
+    /* Counters and status */
+    unsigned long long cnt[SCW_CNT_WORDS + 1];
+    unsigned long long *hist;
+    unsigned       errors;
+    int            status_slot;
+    int            status_run;
+};
+
+/* -------------------------------------------------------------------------- */
+/* Counters                                                                   */
+/* -------------------------------------------------------------------------- */
+
+static void count(scw_rx_t *rx, int word, unsigned long long amount)
+{
+    unsigned long long max = (word == SCW_CNT_CORR || word == SCW_CNT_DEC) ? CNT_MAX_48 : CNT_MAX_32;
+    unsigned long long v = rx->cnt[word] + amount;
+    rx->cnt[word] = v > max ? max : v;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Setup                                                                      */
+/* -------------------------------------------------------------------------- */
+
+scw_rx_t *scw_rx_new(int z, int n_proc)
+{
+    scw_rx_t *rx = (scw_rx_t *)calloc(1, sizeof(*rx));
+    int word = 4 * z;
+    int size = SCW_COLS * z;
+
+    rx->z = z;
+    rx->n_proc = n_proc;
+    rx->aw = scw_ref_align_word();
+    rx->prbs = (unsigned char *)malloc((size_t)SCW_WORDS_PER_FRAME * word);
+    scw_frame_prbs(rx->prbs, SCW_WORDS_PER_FRAME * word);
+    rx->prev = (int *)calloc((size_t)word, sizeof(int));
+    rx->cur = (int *)calloc((size_t)word, sizeof(int));
+    rx->window = (uint64_t *)calloc((size_t)(2 * word) / 64 + 2, sizeof(uint64_t));
+    for (int i = 0; i < ENTRY_DELAY_WORDS; i++)
+        rx->delay[i].llr = (int *)calloc((size_t)word, sizeof(int));
+    rx->newest.llr = (int *)calloc((size_t)word, sizeof(int));
+    rx->entry = (int *)calloc((size_t)size, sizeof(int));
+    rx->channel = (int *)calloc((size_t)size, sizeof(int));
+    rx->win = scw_win_new(z, n_proc, 0);
+    for (int i = 0; i < EXIT_RING; i++) {
+        rx->exits[i].hard = (unsigned char *)calloc((size_t)size, 1);
+        rx->exits[i].zero = (unsigned char *)calloc((size_t)size, 1);
+        rx->exits[i].number = -1;
+    }
+    for (int i = 0; i < FRAME_RING; i++)
+        rx->frames[i].info = (unsigned char *)calloc((size_t)SCW_POS_PER_FRAME * size, 1);
+    rx->queue = (queued_t *)calloc(BLOCK_RING, sizeof(queued_t));
+    rx->hist = (unsigned long long *)calloc((size_t)n_proc + 1, sizeof(unsigned long long));
+    rx->dec_size = 16;
+    rx->dec = (dec_change_t *)calloc((size_t)rx->dec_size, sizeof(dec_change_t));
+    rx->dec[0].in_word = -1;
+    rx->dec[0].iters = n_proc;
+    rx->dec[0].offset = 1;
+    rx->dec_count = 1;
+    return rx;
+}
+
+void scw_rx_free(scw_rx_t *rx)
+{
+    if (!rx) return;
+    for (int i = 0; i < ENTRY_DELAY_WORDS; i++) free(rx->delay[i].llr);
+    for (int i = 0; i < EXIT_RING; i++) {
+        free(rx->exits[i].hard);
+        free(rx->exits[i].zero);
+    }
+    for (int i = 0; i < FRAME_RING; i++) free(rx->frames[i].info);
+    free(rx->newest.llr);
+    free(rx->prbs);
+    free(rx->prev);
+    free(rx->cur);
+    free(rx->window);
+    free(rx->entry);
+    free(rx->channel);
+    free(rx->queue);
+    free(rx->hist);
+    free(rx->dec);
+    scw_win_free(rx->win);
+    free(rx);
+}
+
+void scw_rx_set_slot(scw_rx_t *rx, int slot, const scw_prof_t *p, int valid)
+{
+    if (p) {
+        rx->prof[slot & 1] = *p;
+        scw_win_set_prof(rx->win, slot & 1, p);
+    }
+    rx->valid[slot & 1] = valid;
+}
+
+void scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset)
+{
+    if (rx->dec_count == rx->dec_size) {
+        rx->dec_size *= 2;
+        rx->dec = (dec_change_t *)realloc(rx->dec, sizeof(dec_change_t) * (size_t)rx->dec_size);
+    }
+    rx->dec[rx->dec_count].in_word = in_word;
+    rx->dec[rx->dec_count].iters = iters;
+    rx->dec[rx->dec_count].offset = offset;
+    rx->dec_count++;
+}
+
+static void dec_values(const scw_rx_t *rx, long long in_word, int *iters, int *offset)
+{
+    long long best = -2;
+
+    for (int i = 0; i < rx->dec_count; i++)
+        if (rx->dec[i].in_word <= in_word && rx->dec[i].in_word >= best) {
+            best = rx->dec[i].in_word;
+            *iters = rx->dec[i].iters;
+            *offset = rx->dec[i].offset;
+        }
+}
+
+/* -------------------------------------------------------------------------- */
+/* Output queue                                                               */
+/* -------------------------------------------------------------------------- */
+
+static void queue_block(scw_rx_t *rx, const scw_rx_block_t *block)
+{
+    queued_t *q;
+
+    if (rx->queue_tail - rx->queue_head >= BLOCK_RING) rx->queue_head++;
+    q = &rx->queue[rx->queue_tail % BLOCK_RING];
+    q->block = *block;
+    q->ready_slot = scw_win_slot(rx->win) + RISK_SLOTS;
+    rx->queue_tail++;
+}
+
+void scw_rx_drain(scw_rx_t *rx)
+{
+    for (long long i = rx->queue_head; i < rx->queue_tail; i++)
+        rx->queue[i % BLOCK_RING].ready_slot = 0;
+}
+
+int scw_rx_pop(scw_rx_t *rx, scw_rx_block_t *block)
+{
+    queued_t *q;
+
+    if (rx->queue_head == rx->queue_tail) return 0;
+    q = &rx->queue[rx->queue_head % BLOCK_RING];
+    if (!q->block.at_risk && q->ready_slot > scw_win_slot(rx->win)) return 0;
+    *block = q->block;
+    rx->queue_head++;
+    return 1;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Flush on loss of lock or reset                                             */
+/* -------------------------------------------------------------------------- */
+
+static void flush_receive(scw_rx_t *rx)
+{
+    for (long long i = rx->queue_head; i < rx->queue_tail; i++)
+        rx->queue[i % BLOCK_RING].block.at_risk = 1;
+    scw_win_clear(rx->win);
+    rx->delay_count = 0;
+    rx->delay_head = 0;
+    rx->pos_started = 0;
+    rx->entered_any = 0;
+    rx->prev_valid = 0;
+    rx->vote_count = 0;
+    rx->arm_valid = 0;
+    for (int i = 0; i < EXIT_RING; i++) rx->exits[i].number = -1;
+    for (int i = 0; i < FRAME_RING; i++) rx->frames[i].active = 0;
+}
+
+void scw_rx_reset(scw_rx_t *rx)
+{
+    flush_receive(rx);
+    rx->align_state = ALIGN_HUNT;
+    memset(rx->prev, 0, sizeof(int) * 4 * (size_t)rx->z);
+}
+
+/* -------------------------------------------------------------------------- */
+/* Deframer                                                                   */
+/* -------------------------------------------------------------------------- */
+
+static exited_t *exit_record(scw_rx_t *rx, long long number)
+{
+    exited_t *e;
+
+    if (number < 0) return NULL;
+    e = &rx->exits[number % EXIT_RING];
+    return e->number == number ? e : NULL;
+}
+
+static frame_t *frame_record(scw_rx_t *rx, long long number)
+{
+    frame_t *f = &rx->frames[number % FRAME_RING];
+    return (f->active && f->number == number) ? f : NULL;
+}
+
+static void emit_blocks(scw_rx_t *rx, frame_t *f)
+{
+    int z = rx->z;
+    int k = f->k;
+    int slots = scw_frame_slots(k, z);
+
+    while (f->next_block < slots) {
+        int b = f->next_block;
+        int first = SCW_OH_BITS + SCW_BLOCK_BITS * b;
+        int last = first + SCW_BLOCK_BITS - 1;
+        int pos_first = first / (k * z);
+        int pos_last = last / (k * z);
+        scw_rx_block_t block;
+
+        if (pos_last >= f->judged || !f->overhead_known) return;
+        f->next_block++;
+        if (!f->map[b] || !f->deliver) continue;
+
+        memset(&block, 0, sizeof(block));
+        for (int i = 0; i < SCW_BLOCK_BITS; i++)
+            if (f->info[first + i]) block.data[i / 32] |= 1u << (i % 32);
+        block.marked = !f->trusted;
+        for (int p = pos_first; p <= pos_last; p++)
+            if (f->uncorr[p]) block.marked = 1;
+        block.frame_number = f->number;
+        block.frame_idx = f->idx;
+        block.block = b;
+        block.slot = f->slot;
+        count(rx, SCW_CNT_RX_BLOCKS, 1);
+        if (block.marked) count(rx, SCW_CNT_RX_MARKED, 1);
+        queue_block(rx, &block);
+    }
+}
+
+static void vote(scw_rx_t *rx, frame_t *f, long long q)
+{
+    int ann_valid = f->info[SCW_OH_ANN_VALID];
+    int ann_slot = f->info[SCW_OH_ANN_SLOT];
+    int countdown = 0;
+    int target;
+
+    if (!f->trusted || !ann_valid) return;
+    for (int i = 0; i < 4; i++) countdown |= f->info[SCW_OH_COUNT + i] << i;
+    target = (f->idx + countdown) % 16;
+
+    if (rx->vote_count > 0 && rx->vote_slot == ann_slot && rx->vote_target == target) {
+        rx->vote_count++;
+    } else {
+        rx->vote_count = 1;
+        rx->vote_slot = ann_slot;
+        rx->vote_target = target;
+    }
+    if (rx->vote_count == 3) {
+        rx->arm_valid = 1;
+        rx->arm_slot = ann_slot;
+        rx->arm_target = target;
+        rx->arm_visible = q + 3 * rx->n_proc + 3 + ARM_DELAY_SLOTS;
+    }
+}
+
+/* Position p is judged once row block p+2 has left */
+static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
+{
+    const scw_prof_t *p = &rx->prof[e->tag.slot & 1];
+    int z = rx->z;
+    int k = SCW_COLS - p->rows;
+    int pos = e->tag.pos;
+    int uncorr = 0;
+    frame_t *f = frame_record(rx, e->tag.frame_number);
+
+    for (int d = 0; d < 3; d++) {
+        if (!e->fail[d]) continue;
+        if (last_frame && (pos == 8 || pos == 9) && pos + d >= 10) continue;
+        uncorr = 1;
+    }
+    for (int b = 0; b < k * z; b++)
+        if (e->zero[b]) uncorr = 1;
+
+    if (f && last_frame && (pos == 8 || pos == 9)) {
+        int first = 8 * k * z;
+        int crc_at = 10 * k * z - 32;
+        uint32_t crc = scw_frame_crc(f->info + first, crc_at - first);
+        int crc_ok = 1;
+        for (int i = 0; i < 32; i++)
+            if (f->info[crc_at + i] != ((crc >> (31 - i)) & 1u)) crc_ok = 0;
+        if (!crc_ok) uncorr = 1;
+    }
+
+    e->judged = 1;
+    e->uncorr = uncorr;
+    if (!e->tag.valid) return;
+    if (uncorr) {
+        count(rx, SCW_CNT_UNCORR_POS, 1);
+        rx->errors |= 1u << 8;
+    }
+    if (!f) return;
+
+    f->uncorr[pos] = uncorr;
+    f->judged = pos + 1;
+    if (last_frame) f->last = 1;
+    if (pos == 0) {
+        f->trusted = !uncorr;
+        f->overhead_known = 1;
+        for (int b = 0; b < scw_frame_slots(k, z); b++) f->map[b] = f->info[SCW_OH_MAP + b];
+        vote(rx, f, e->number + 2);
+    }
+    emit_blocks(rx, f);
+    if (pos == SCW_POS_PER_FRAME - 1) {
+        if (rx->hook)
+            rx->hook(rx->hook_user, f->number, f->slot, f->last, f->info, f->uncorr, k);
+        f->active = 0;
+    }
+}
+
+static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
+{
+    int z = rx->z;
+    int size = SCW_COLS * z;
+    exited_t *e = &rx->exits[out->number % EXIT_RING];
+    const scw_desc_t *d = &out->desc;
+
+    /* Record and counters */
+    e->number = out->number;
+    e->tag = out->tag;
+    e->desc = out->desc;
+    memcpy(e->hard, out->hard, (size_t)size);
+    memcpy(e->zero, out->zero, (size_t)size);
+    e->fail[0] = e->fail[1] = e->fail[2] = 0;
+    e->judged = 0;
+    if (out->tag.valid) {
+        int corrected = 0;
+        for (int b = 0; b < size; b++) corrected += out->hard[b] != out->channel_sign[b];
+        count(rx, SCW_CNT_DEC, (unsigned long long)size);
+        count(rx, SCW_CNT_CORR, (unsigned long long)corrected);
+    }
+    if (d->valid && !d->skip) rx->hist[out->hist_bin]++;
+
+    /* Frame record and information bits */
+    if (out->tag.valid) {
+        frame_t *f = &rx->frames[out->tag.frame_number % FRAME_RING];
+        const scw_prof_t *p = &rx->prof[out->tag.slot & 1];
+        int k = SCW_COLS - p->rows;
+        if (out->tag.pos == 0) {
+            memset(f, 0, offsetof(frame_t, info));
+            f->active = 1;
+            f->number = out->tag.frame_number;
+            f->slot = out->tag.slot;
+            f->deliver = out->tag.deliver;
+            f->idx = out->tag.frame_idx;
+            f->k = k;
+        }
+        if (f->active && f->number == out->tag.frame_number)
+            for (int c = 0; c < k; c++)
+                memcpy(f->info + (size_t)out->tag.pos * k * z + c * z, out->hard + c * z, (size_t)z);
+    }
+
+    /* Syndrome of row block */
+    if (d->valid && !d->skip) {
+        const scw_prof_t *p = &rx->prof[d->slot & 1];
+        exited_t *p1 = exit_record(rx, out->number - 1);
+        exited_t *p2 = exit_record(rx, out->number - 2);
+        int chain_pos = d->mask_b1 ? 0 : d->mask_b2 ? 1 : 2;
+        int fails = scw_ref_syndrome(p, z, chain_pos, p1 ? p1->hard : NULL,
+                                     p2 ? p2->hard : NULL, e->hard);
+        if (fails) {
+            e->fail[0] = 1;
+            if (!d->mask_b1 && p1) p1->fail[1] = 1;
+            if (!d->mask_b2 && p2) p2->fail[2] = 1;
+        }
+    }
+
+    /* Judgement of position number - 2 */
+    {
+        exited_t *j = exit_record(rx, out->number - 2);
+        if (j && !j->judged) {
+            int last = 0;
+            exited_t *ten = NULL;
+            if (j->tag.pos == 8 || j->tag.pos == 9)
+                ten = exit_record(rx, out->number - 2 - j->tag.pos + 10);
+            if (ten && ten->tag.frame_number == j->tag.frame_number) last = ten->tag.term;
+            if (j->tag.pos >= 10) last = j->tag.term;
+            judge(rx, j, last);
+        }
+    }
+}
+
+/* -------------------------------------------------------------------------- */
+/* Window entry                                                               */
+/* -------------------------------------------------------------------------- */
+
+static int arm_visible_for(const scw_rx_t *rx, int frame_idx)
+{
+    return rx->arm_valid && scw_win_slot(rx->win) >= rx->arm_visible &&
+           rx->arm_target == frame_idx;
+}
+
+static void frame_rules(scw_rx_t *rx, const aligned_t *a)
+{
+    int idx, slot, valid, priming, chain_start;
+
+    if (a->lock_start || !rx->entered_any) rx->frame_counter = 0;
+    idx = rx->frame_counter & 15;
+
+    /* Rule 1 */
+    if (a->hit) slot = a->polarity;
+    else if (arm_visible_for(rx, idx)) slot = rx->arm_slot;
+    else slot = rx->prev_slot;
+
+    /* Rules 2 to 4 */
+    valid = rx->valid[slot];
+    if (!valid) rx->errors |= 1u << 4;
+    priming = !rx->prev_valid;
+    chain_start = valid && !priming && slot != rx->prev_slot;
+    if (chain_start) {
+        count(rx, SCW_CNT_RX_SWITCHES, 1);
+        if (!(arm_visible_for(rx, idx) && rx->arm_slot == slot)) {
+            count(rx, SCW_CNT_UNANNOUNCED, 1);
+            rx->errors |= 1u << 5;
+        }
+    }
+    if (arm_visible_for(rx, idx)) rx->arm_valid = 0;
+
+    memset(&rx->frame_tag, 0, sizeof(rx->frame_tag));
+    rx->frame_tag.valid = valid;
+    rx->frame_tag.slot = slot;
+    rx->frame_tag.deliver = valid && !priming;
+    rx->frame_tag.chain_start = chain_start;
+    rx->frame_tag.frame_idx = idx;
+    rx->frame_tag.frame_number = rx->frame_number;
+    rx->frame_priming = priming;
+    rx->frame_term = 0;
+
+    rx->prev_valid = valid;
+    rx->prev_slot = slot;
+    rx->entered_any = 1;
+    rx->status_slot = slot;
+    rx->status_run = valid;
+    rx->frame_counter++;
+    rx->frame_number++;
+}
+
+static void enter_word(scw_rx_t *rx, const aligned_t *a)
+{
+    int z = rx->z;
+    int pos = a->word / SCW_WORDS_PER_POS;
+    int phase = a->word % SCW_WORDS_PER_POS;
+
+    if (a->word == 0) frame_rules(rx, a);
+    if (!rx->entered_any) return;
+
+    if (phase == 0) {
+        int iters = rx->n_proc, offset = 1;
+
+        /* Rule 5 from the next frame's AW result */
+        if (pos == 10) {
+            int next_idx = (rx->frame_tag.frame_idx + 1) & 15;
+            int next_slot = rx->frame_tag.slot;
+            if (rx->newest.word == 0 && rx->newest.hit) next_slot = rx->newest.polarity;
+            else if (arm_visible_for(rx, next_idx)) next_slot = rx->arm_slot;
+            rx->frame_term = next_slot != rx->frame_tag.slot;
+        }
+
+        dec_values(rx, a->in_word, &iters, &offset);
+        rx->pos_tag = rx->frame_tag;
+        rx->pos_tag.pos = pos;
+        rx->pos_tag.term = pos >= 10 && rx->frame_term;
+        rx->pos_tag.last_frame = rx->frame_term;
+        rx->pos_tag.chain_start = rx->frame_tag.chain_start && pos == 0;
+        memset(&rx->pos_desc, 0, sizeof(rx->pos_desc));
+        rx->pos_desc.valid = rx->frame_tag.valid;
+        rx->pos_desc.slot = rx->frame_tag.slot;
+        rx->pos_desc.skip = rx->frame_priming && pos <= 1;
+        rx->pos_desc.mask_b1 = rx->frame_tag.chain_start && pos == 0;
+        rx->pos_desc.mask_b2 = rx->frame_tag.chain_start && pos <= 1;
+        rx->pos_desc.iters = iters;
+        rx->pos_desc.offset = offset;
+        rx->pos_started = 1;
+    }
+    if (!rx->pos_started) return;
+
+    /* Columns 4 phase to 4 phase + 3 */
+    {
+        int k = SCW_COLS - rx->prof[rx->pos_tag.slot & 1].rows;
+        for (int i = 0; i < 4 * z; i++) {
+            int col = 4 * phase + i / z;
+            int at = col * z + i % z;
+            rx->channel[at] = a->llr[i];
+            rx->entry[at] = (rx->pos_tag.term && col < k) ? SCW_POST_MAX : a->llr[i];
+        }
+    }
+
+    if (phase == SCW_WORDS_PER_POS - 1) {
+        scw_exit_t out;
+        rx->pos_started = 0;
+        if (scw_win_step(rx->win, &rx->pos_tag, &rx->pos_desc, rx->entry, NULL, rx->channel, &out))
+            position_exit(rx, &out);
+    }
+}
+
+static void deliver_word(scw_rx_t *rx, const int *llr, int word, int lock_start)
+{
+    int z = rx->z;
+    aligned_t *slot;
+
+    /* Descrambler */
+    rx->newest.word = word;
+    rx->newest.hit = rx->frame_hit;
+    rx->newest.polarity = rx->frame_polarity;
+    rx->newest.lock_start = lock_start;
+    rx->newest.in_word = rx->in_word;
+    for (int i = 0; i < 4 * z; i++) {
+        int n = word * 4 * z + i;
+        int v = llr[i];
+        if (n >= SCW_AW_BITS && rx->prbs[n]) v = -v;
+        rx->newest.llr[i] = v;
+    }
+
+    /* Two-slot entry delay */
+    if (rx->delay_count == ENTRY_DELAY_WORDS) {
+        enter_word(rx, &rx->delay[rx->delay_head]);
+        rx->delay_head = (rx->delay_head + 1) % ENTRY_DELAY_WORDS;
+        rx->delay_count--;
+    }
+    slot = &rx->delay[(rx->delay_head + rx->delay_count) % ENTRY_DELAY_WORDS];
+    {
+        int *keep = slot->llr;
+        memcpy(keep, rx->newest.llr, sizeof(int) * 4 * (size_t)z);
+        *slot = rx->newest;
+        slot->llr = keep;
+    }
+    rx->delay_count++;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Aligner                                                                    */
+/* -------------------------------------------------------------------------- */
+
+/* Returns -1 for a miss, else the polarity */
+static int match_at(const scw_rx_t *rx, int offset)
+{
+    int at = offset / 64;
+    int shift = offset % 64;
+    uint64_t bits = rx->window[at] >> shift;
+    int dist;
+
+    if (shift) bits |= rx->window[at + 1] << (64 - shift);
+    dist = __builtin_popcountll(bits ^ rx->aw);
+    if (dist <= HIT_MAX_DIST) return 0;
+    if (dist >= SCW_AW_BITS - HIT_MAX_DIST) return 1;
+    return -1;
+}
+
+static void hunt(scw_rx_t *rx)
+{
+    for (int o = 0; o < 4 * rx->z; o++)
+        if (match_at(rx, o) >= 0) {
+            rx->align_state = ALIGN_CHECK;
+            rx->offset = o;
+            rx->hits = 1;
+            rx->next_check = rx->in_word + SCW_WORDS_PER_FRAME;
+            return;
+        }
+    rx->align_state = ALIGN_HUNT;
+}
+
+static void aligned_word(const scw_rx_t *rx, int *out)
+{
+    int n = 4 * rx->z;
+
+    for (int i = 0; i < n; i++) {
+        int at = rx->offset + i;
+        out[i] = at < n ? rx->prev[at] : rx->cur[at - n];
+    }
+}
+
+void scw_rx_push(scw_rx_t *rx, const int *llr, int valid)
+{
+    int n = 4 * rx->z;
+    int *word = (int *)malloc(sizeof(int) * (size_t)n);
+
+    /* Input word */
+    if (!valid) count(rx, SCW_CNT_GAP_WORDS, 1);
+    for (int i = 0; i < n; i++) {
+        int v = valid ? llr[i] : 0;
+        if (v < -SCW_LLR_MAX) v = -SCW_LLR_MAX;
+        if (v > SCW_LLR_MAX) v = SCW_LLR_MAX;
+        rx->cur[i] = v;
+    }
+    memset(rx->window, 0, sizeof(uint64_t) * ((size_t)(2 * n) / 64 + 2));
+    for (int i = 0; i < n; i++) {
+        if (rx->prev[i] < 0) rx->window[i / 64] |= 1ull << (i % 64);
+        if (rx->cur[i] < 0) rx->window[(n + i) / 64] |= 1ull << ((n + i) % 64);
+    }
+
+    /* Aligner state */
+    switch (rx->align_state) {
+    case ALIGN_HUNT:
+        hunt(rx);
+        break;
+    case ALIGN_CHECK:
+        if (rx->in_word == rx->next_check) {
+            int pol = match_at(rx, rx->offset);
+            if (pol < 0) {
+                hunt(rx);
+            } else if (++rx->hits == LOCK_HITS) {
+                rx->align_state = ALIGN_LOCK;
+                rx->misses = 0;
+                rx->frame_word = 0;
+                rx->frame_hit = 1;
+                rx->frame_polarity = pol;
+                count(rx, SCW_CNT_LOCK_GAIN, 1);
+                aligned_word(rx, word);
+                deliver_word(rx, word, 0, 1);
+                rx->frame_word = 1;
+            } else {
+                rx->next_check += SCW_WORDS_PER_FRAME;
+            }
+        }
+        break;
+    default:
+        if (rx->frame_word == 0) {
+            int pol = match_at(rx, rx->offset);
+            if (pol < 0) {
+                count(rx, SCW_CNT_AW_MISS, 1);
+                rx->frame_hit = 0;
+                if (++rx->misses == LOSS_MISSES) {
+                    count(rx, SCW_CNT_LOCK_LOSS, 1);
+                    rx->errors |= 1u << 9;
+                    flush_receive(rx);
+                    hunt(rx);
+                    break;
+                }
+            } else {
+                rx->misses = 0;
+                rx->frame_hit = 1;
+                rx->frame_polarity = pol;
+            }
+        }
+        aligned_word(rx, word);
+        deliver_word(rx, word, rx->frame_word, 0);
+        rx->frame_word = (rx->frame_word + 1) % SCW_WORDS_PER_FRAME;
+        break;
+    }
+
+    memcpy(rx->prev, rx->cur, sizeof(int) * (size_t)n);
+    rx->in_word++;
+    free(word);
+}
+
+/* -------------------------------------------------------------------------- */
+/* Queries                                                                    */
+/* -------------------------------------------------------------------------- */
+
+unsigned long long scw_rx_counter(const scw_rx_t *rx, int word)
+{
+    if (word == SCW_CNT_CORR + 1) return rx->cnt[SCW_CNT_CORR] >> 32;
+    if (word == SCW_CNT_DEC + 1) return rx->cnt[SCW_CNT_DEC] >> 32;
+    if (word < 0 || word >= SCW_CNT_WORDS) return 0;
+    return rx->cnt[word];
+}
+
+unsigned long long scw_rx_hist(const scw_rx_t *rx, int bin)
+{
+    if (bin < 0 || bin > rx->n_proc) return 0;
+    return rx->hist[bin];
+}
+
+void scw_rx_status(const scw_rx_t *rx, scw_rx_status_t *status)
+{
+    status->lock = rx->align_state == ALIGN_LOCK;
+    status->slot = rx->status_slot;
+    status->run = rx->status_run && status->lock;
+    status->armed = rx->arm_valid;
+}
+
+unsigned scw_rx_take_errors(scw_rx_t *rx)
+{
+    unsigned e = rx->errors;
+    rx->errors = 0;
+    return e;
+}
+
+long long scw_rx_input_words(const scw_rx_t *rx)
+{
+    return rx->in_word;
+}
+
+int scw_rx_align_offset(const scw_rx_t *rx)
+{
+    return rx->align_state == ALIGN_HUNT ? -1 : rx->offset;
+}
+
+void scw_rx_set_frame_hook(scw_rx_t *rx, scw_rx_frame_hook_t hook, void *user)
+{
+    rx->hook = hook;
+    rx->hook_user = user;
+}

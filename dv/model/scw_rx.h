@@ -1,0 +1,112 @@
+/* ========================================================================== */
+/* scw_rx.h                                                                   */
+/* Word-level model of the receive path                                       */
+/* ========================================================================== */
+
+#ifndef SCW_RX_H
+#define SCW_RX_H
+
+#include <stdint.h>
+
+#include "scw_ref.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Input words are counted from 0 at scw_rx_new and go on counting across
+   resets. A position's input word is the input word that completes its
+   aligned word 0. The model delivers blocks in order with no timing.
+
+   Blocks of a frame that was still inside the window or the deframer when
+   lock was lost or the RX reset was asserted are flagged at_risk. The
+   design may deliver any prefix of a run of at_risk blocks, and their
+   marker is not defined. Every other block is exact. */
+
+typedef struct scw_rx scw_rx_t;
+
+/* Counter words as numbered in the counter snapshot */
+#define SCW_CNT_CORR        0
+#define SCW_CNT_DEC         2
+#define SCW_CNT_UNCORR_POS  4
+#define SCW_CNT_LOCK_GAIN   5
+#define SCW_CNT_LOCK_LOSS   6
+#define SCW_CNT_AW_MISS     7
+#define SCW_CNT_GAP_WORDS   8
+#define SCW_CNT_RX_SWITCHES 9
+#define SCW_CNT_UNANNOUNCED 10
+#define SCW_CNT_RX_BLOCKS   11
+#define SCW_CNT_RX_MARKED   12
+#define SCW_CNT_WORDS       14
+
+/* frame_number counts the frames that entered the window since
+   scw_rx_new, from 0, and block is the slot of the block in its frame */
+typedef struct {
+    uint32_t  data[32];
+    int       marked;
+    int       at_risk;
+    long long frame_number;
+    int       frame_idx;
+    int       block;
+    int       slot;
+} scw_rx_block_t;
+
+typedef struct {
+    int lock;
+    int slot;
+    int run;
+    int armed;
+} scw_rx_status_t;
+
+scw_rx_t *scw_rx_new(int z, int n_proc);
+void      scw_rx_free(scw_rx_t *rx);
+
+/* Slot contents and valid bit as the receive path sees them from now on */
+void      scw_rx_set_slot(scw_rx_t *rx, int slot, const scw_prof_t *p, int valid);
+
+/* DEC values for every position whose input word is in_word or later */
+void      scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset);
+
+/* One input word of 4z LLRs (-32 to 31) with rx_valid */
+void      scw_rx_push(scw_rx_t *rx, const int *llr, int valid);
+
+/* RX reset asserted: aligner to hunt, window flushed, vote cleared */
+void      scw_rx_reset(scw_rx_t *rx);
+
+/* Pops the next client block in order. Returns 0 when none is ready. A
+   block is held for 6 slots after its frame positions are judged, so that a
+   loss of lock or RX reset in that time can still flag it at_risk. */
+int       scw_rx_pop(scw_rx_t *rx, scw_rx_block_t *block);
+
+/* Releases every held block, for the end of a run */
+void      scw_rx_drain(scw_rx_t *rx);
+
+/* Counter word value (48-bit counters whole in their low word index) */
+unsigned long long scw_rx_counter(const scw_rx_t *rx, int word);
+
+/* Histogram bin, 0 to n_proc */
+unsigned long long scw_rx_hist(const scw_rx_t *rx, int bin);
+
+void      scw_rx_status(const scw_rx_t *rx, scw_rx_status_t *status);
+
+/* ERR bits raised since the last call (RX_SLOT_INV, UNANNOUNCED, UNCORR,
+   LOCK_LOSS at their register positions) */
+unsigned  scw_rx_take_errors(scw_rx_t *rx);
+
+long long scw_rx_input_words(const scw_rx_t *rx);
+
+/* Aligner offset while locked or checking, -1 in hunt */
+int       scw_rx_align_offset(const scw_rx_t *rx);
+
+/* Decoded information bits of frames, for chain-boundary measurements:
+   called with each frame as it is judged, bits are 12KZ bytes */
+typedef void (*scw_rx_frame_hook_t)(void *user, long long frame_number, int slot,
+                                    int last, const unsigned char *info_bits,
+                                    const int *uncorrectable, int k);
+void      scw_rx_set_frame_hook(scw_rx_t *rx, scw_rx_frame_hook_t hook, void *user);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,930 @@
+/* ========================================================================== */
+/* test_model.c                                                               */
+/* Self-tests of the reference model                                          */
+/* ========================================================================== */
+
+#include <stdint.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "scw_chainsim.h"
+#include "scw_chan.h"
+#include "scw_check.h"
+#include "scw_frame.h"
+#include "scw_ref.h"
+#include "scw_rx.h"
+#include "scw_tx.h"
+
+#define SEED_UPDATE         0x1001
+#define SEED_TX             0x2002
+#define SEED_CHANNEL        0x3003
+#define SEED_CHAIN          0x4004
+#define EBN0_CLEAN          6.0
+#define EBN0_CLEAN_REDUCED  7.5
+#define EBN0_CHAIN_56       4.0
+#define EBN0_CHAIN_78       4.4
+
+static scw_check_t result;
+static char detail[256];
+
+/* ========================================================================== */
+/* Check update against a plain reading of the arithmetic                     */
+/* ========================================================================== */
+
+static int plain_msg(const scw_cstate_t *s, int row, int edge, int f)
+{
+    int m = s->idx[row] == edge ? s->min2[row] : s->min1[row];
+    int mag = m > f ? m - f : 0;
+    return (s->parity[row] ^ s->sign[edge]) ? -mag : mag;
+}
+
+static void plain_update(const scw_prof_t *p, int z, int proc, int valid, int skip, int iters,
+                         int f, int mask_b1, int mask_b2, const int *post,
+                         const scw_cstate_t *st_in, scw_cstate_t *st_out, int *delta, int *sat)
+{
+    int e_m[96], e_j[96], e_c[96], e_p[96], e_id[96];
+    int count = 0, id = 0;
+    int update = valid && !skip && proc < iters;
+
+    for (int c = 0; c < 24; c++)
+        for (int m = 0; m < 3; m++)
+            for (int j = 0; j < p->rows; j++)
+                if (p->nz[m][j][c]) {
+                    int masked = (m == 1 && mask_b1) || (m == 2 && mask_b2);
+                    if (!masked) {
+                        e_m[count] = m;
+                        e_j[count] = j;
+                        e_c[count] = c;
+                        e_p[count] = p->shift[m][j][c];
+                        e_id[count] = id;
+                        count++;
+                    }
+                    id++;
+                }
+
+    memset(delta, 0, sizeof(int) * 3 * 24 * z);
+    *sat = 1;
+    for (int zz = 0; zz < z; zz++) {
+        scw_cstate_t in, out;
+        int syn[4] = {0, 0, 0, 0};
+
+        memset(&in, 0, sizeof(in));
+        for (int j = 0; j < 4; j++) in.idx[j] = 127;
+        if (proc > 0) in = st_in[zz];
+        memset(&out, 0, sizeof(out));
+        for (int j = 0; j < 4; j++) {
+            out.min1[j] = 15;
+            out.min2[j] = 15;
+            out.idx[j] = 127;
+        }
+        for (int j = 0; j < 4; j++) {
+            /* min1 and its lowest edge, then min2 over the others */
+            for (int i = 0; i < count; i++) {
+                int l, q, mag;
+                if (e_j[i] != j) continue;
+                l = post[(e_m[i] * 24 + e_c[i]) * z + (zz + e_p[i]) % z];
+                q = l - plain_msg(&in, j, e_id[i], f);
+                mag = abs(q) > 15 ? 15 : abs(q);
+                out.sign[e_id[i]] = q < 0;
+                out.parity[j] ^= q < 0;
+                syn[j] ^= l < 0;
+                if (mag < out.min1[j]) {
+                    out.min1[j] = mag;
+                    out.idx[j] = e_id[i];
+                }
+            }
+            for (int i = 0; i < count; i++) {
+                int l, q, mag;
+                if (e_j[i] != j || e_id[i] == out.idx[j]) continue;
+                l = post[(e_m[i] * 24 + e_c[i]) * z + (zz + e_p[i]) % z];
+                q = l - plain_msg(&in, j, e_id[i], f);
+                mag = abs(q) > 15 ? 15 : abs(q);
+                if (mag < out.min2[j]) out.min2[j] = mag;
+            }
+            if (syn[j]) *sat = 0;
+        }
+        if (update) {
+            for (int i = 0; i < count; i++) {
+                int bit = (zz + e_p[i]) % z;
+                delta[(e_m[i] * 24 + e_c[i]) * z + bit] +=
+                    plain_msg(&out, e_j[i], e_id[i], f) - plain_msg(&in, e_j[i], e_id[i], f);
+            }
+            st_out[zz] = out;
+        } else {
+            st_out[zz] = in;
+        }
+    }
+}
+
+static void random_state(scw_rng_t *rng, const scw_prof_t *p, scw_cstate_t *s)
+{
+    int edges = scw_ref_edge_count(p);
+
+    memset(s, 0, sizeof(*s));
+    for (int j = 0; j < 4; j++) {
+        int a = (int)(scw_rng_next(rng) % 16), b = (int)(scw_rng_next(rng) % 16);
+        s->min1[j] = a < b ? a : b;
+        s->min2[j] = a < b ? b : a;
+        s->idx[j] = (scw_rng_next(rng) % 5 == 0) ? 127 : (int)(scw_rng_next(rng) % edges);
+        s->parity[j] = (int)(scw_rng_next(rng) & 1);
+    }
+    for (int e = 0; e < 80; e++) s->sign[e] = (unsigned char)(scw_rng_next(rng) & 1);
+}
+
+static void test_update(void)
+{
+    int z = 40;
+    int size = 3 * 24 * z;
+    int *post = (int *)malloc(sizeof(int) * size);
+    int *d1 = (int *)malloc(sizeof(int) * size);
+    int *d2 = (int *)malloc(sizeof(int) * size);
+    scw_cstate_t in[40], o1[40], o2[40];
+    scw_rng_t rng;
+    int mismatches = 0, cases = 0, sat_seen[2] = {0, 0};
+
+    scw_rng_seed(&rng, SEED_UPDATE);
+    for (int rate = 0; rate < 2; rate++) {
+        scw_prof_t p;
+        scw_ref_prof_reference(rate, z, &p);
+        for (int trial = 0; trial < 400; trial++) {
+            int proc = (int)(scw_rng_next(&rng) % 4);
+            int valid = scw_rng_next(&rng) % 8 != 0;
+            int skip = scw_rng_next(&rng) % 8 == 0;
+            int iters = 1 + (int)(scw_rng_next(&rng) % 4);
+            int f = (int)(scw_rng_next(&rng) % 4);
+            int mb1 = scw_rng_next(&rng) % 4 == 0;
+            int mb2 = mb1 || scw_rng_next(&rng) % 4 == 0;
+            int range = trial % 3 == 0 ? 20 : 127;
+            int s1, s2;
+
+            for (int i = 0; i < size; i++) {
+                post[i] = (int)(scw_rng_next(&rng) % (2 * range + 1)) - range;
+                if (trial % 7 == 0) post[i] = abs(post[i]);
+            }
+            for (int zz = 0; zz < z; zz++) random_state(&rng, &p, &in[zz]);
+            scw_ref_update(&p, z, proc, valid, skip, iters, f, mb1, mb2, post, in, o1, d1, &s1);
+            plain_update(&p, z, proc, valid, skip, iters, f, mb1, mb2, post, in, o2, d2, &s2);
+            cases++;
+            sat_seen[s1 != 0]++;
+            if (s1 != s2 || memcmp(d1, d2, sizeof(int) * size)) mismatches++;
+            else
+                for (int zz = 0; zz < z; zz++) {
+                    int same = 1;
+                    for (int j = 0; j < p.rows; j++)
+                        same &= o1[zz].min1[j] == o2[zz].min1[j] && o1[zz].min2[j] == o2[zz].min2[j] &&
+                                o1[zz].idx[j] == o2[zz].idx[j] && o1[zz].parity[j] == o2[zz].parity[j];
+                    same &= !memcmp(o1[zz].sign, o2[zz].sign, 80);
+                    if (!same) {
+                        mismatches++;
+                        break;
+                    }
+                }
+        }
+    }
+    snprintf(detail, sizeof(detail), "%d cases, %d mismatches, satisfied %d of them", cases,
+             mismatches, sat_seen[1]);
+    scw_check(&result, mismatches == 0 && sat_seen[1] > 0, "update matches plain arithmetic", detail);
+    free(post);
+    free(d1);
+    free(d2);
+}
+
+/* ========================================================================== */
+/* Legality causes and lane tables                                            */
+/* ========================================================================== */
+
+static int column_degree(const scw_prof_t *p, int c)
+{
+    int d = 0;
+    for (int m = 0; m < 3; m++)
+        for (int j = 0; j < p->rows; j++) d += p->nz[m][j][c] != 0;
+    return d;
+}
+
+/* Adds an entry in a free (m >= 1) place of column c */
+static void add_entry(scw_prof_t *p, int c)
+{
+    for (int m = 1; m < 3; m++)
+        for (int j = 0; j < p->rows; j++)
+            if (!p->nz[m][j][c]) {
+                p->nz[m][j][c] = 1;
+                p->shift[m][j][c] = 5;
+                return;
+            }
+}
+
+static void remove_entry(scw_prof_t *p, int c)
+{
+    for (int m = 2; m >= 1; m--)
+        for (int j = 0; j < p->rows; j++)
+            if (p->nz[m][j][c]) {
+                p->nz[m][j][c] = 0;
+                return;
+            }
+}
+
+static void test_load(void)
+{
+    int z = 160;
+    scw_prof_t ref, p;
+    int c3 = -1, c4 = -1;
+    struct {
+        const char *name;
+        int expect;
+        int got;
+    } cases[10];
+    int n = 0, bad = 0;
+
+    scw_ref_prof_reference(0, z, &ref);
+    for (int c = 0; c < 20; c++) {
+        if (column_degree(&ref, c) == 3 && c3 < 0) c3 = c;
+        if (column_degree(&ref, c) == 4 && c4 < 0) c4 = c;
+    }
+
+    p = ref;
+    cases[n].name = "reference 5/6";
+    cases[n].expect = 0;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    scw_ref_prof_reference(1, z, &p);
+    cases[n].name = "reference 7/8";
+    cases[n].expect = 0;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    p = ref;
+    p.rows = 2;
+    cases[n].name = "rows 2";
+    cases[n].expect = 1;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    p = ref;
+    p.rows = 5;
+    cases[n].name = "rows 5";
+    cases[n].expect = 1;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    p = ref;
+    remove_entry(&p, c3);
+    cases[n].name = "degree 2 column";
+    cases[n].expect = 2;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    p = ref;
+    add_entry(&p, c4);
+    p.shift[0][0][0] = z;
+    cases[n].name = "degree 5 column before shift";
+    cases[n].expect = 2;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    p = ref;
+    add_entry(&p, c3);
+    cases[n].name = "81 edges";
+    cases[n].expect = 3;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    {
+        int k = 24 - ref.rows;
+        p = ref;
+        p.nz[0][1][k + 1] = 0;
+        p.nz[0][3][k + 1] = 1;
+        p.shift[0][3][k + 1] = 3;
+        cases[n].name = "non-bidiagonal B0 parity";
+        cases[n].expect = column_degree(&p, k + 1) >= 3 && column_degree(&p, k + 1) <= 4 ? 4 : -1;
+        cases[n++].got = scw_ref_load(&p, z, NULL);
+    }
+
+    p = ref;
+    for (int c = 0; c < 24; c++)
+        if (p.nz[2][0][c]) {
+            p.shift[2][0][c] = z;
+            break;
+        }
+    cases[n].name = "shift equal to Z";
+    cases[n].expect = 5;
+    cases[n++].got = scw_ref_load(&p, z, NULL);
+
+    for (int i = 0; i < n; i++) {
+        snprintf(detail, sizeof(detail), "cause %d, expected %d", cases[i].got, cases[i].expect);
+        scw_check(&result, cases[i].got == cases[i].expect, cases[i].name, detail);
+    }
+
+    /* Lane tables against the edge order */
+    for (int rate = 0; rate < 2; rate++) {
+        scw_lane_t lanes[6][16];
+        int edge = 0, valid_lanes = 0;
+        scw_ref_prof_reference(rate, z, &p);
+        scw_ref_load(&p, z, lanes);
+        bad = 0;
+        for (int c = 0; c < 24; c++) {
+            int e = 0;
+            for (int m = 0; m < 3; m++)
+                for (int j = 0; j < p.rows; j++) {
+                    const scw_lane_t *l;
+                    if (!p.nz[m][j][c]) continue;
+                    l = &lanes[c / 4][4 * (c % 4) + e];
+                    if (!l->valid || l->mat != m || l->row != j || l->shift != p.shift[m][j][c] ||
+                        l->edge != edge)
+                        bad++;
+                    e++;
+                    edge++;
+                }
+            for (; e < 4; e++)
+                if (lanes[c / 4][4 * (c % 4) + e].valid) bad++;
+        }
+        for (int g = 0; g < 6; g++)
+            for (int l = 0; l < 16; l++) valid_lanes += lanes[g][l].valid;
+        snprintf(detail, sizeof(detail), "rate %s, %d edges, %d lanes valid, %d wrong",
+                 rate ? "7/8" : "5/6", edge, valid_lanes, bad);
+        scw_check(&result, bad == 0 && valid_lanes == edge, "lane tables", detail);
+    }
+}
+
+/* ========================================================================== */
+/* Transmit path                                                              */
+/* ========================================================================== */
+
+/* Plain PRBS31 and CRC-32 for the checks */
+static void plain_prbs(unsigned char *out, int count)
+{
+    unsigned char s[31];
+    for (int i = 0; i < 31; i++) s[i] = 1;
+    for (int n = 0; n < count; n++) {
+        unsigned char bit = s[30] ^ s[27];
+        out[n] = bit;
+        for (int i = 30; i > 0; i--) s[i] = s[i - 1];
+        s[0] = bit;
+    }
+}
+
+static uint32_t plain_crc(const unsigned char *bits, int count)
+{
+    uint32_t c = 0xFFFFFFFFu;
+    for (int n = 0; n < count; n++) {
+        int top = (int)(c >> 31);
+        c <<= 1;
+        if (top ^ bits[n]) c ^= 0x04C11DB7u;
+    }
+    return c;
+}
+
+/* Failing checks of one row block: edges of Bm reach position t-m */
+static int plain_row_block(const scw_prof_t *p, int z, int t_in_chain, unsigned char *const pos[3])
+{
+    int fails = 0;
+    for (int j = 0; j < p->rows; j++)
+        for (int zz = 0; zz < z; zz++) {
+            int sum = 0;
+            for (int m = 0; m < 3; m++) {
+                if (t_in_chain - m < 0) continue;
+                for (int c = 0; c < 24; c++)
+                    if (p->nz[m][j][c]) sum ^= pos[m][c * z + (zz + p->shift[m][j][c]) % z];
+            }
+            fails += sum;
+        }
+    return fails;
+}
+
+typedef struct {
+    long long  taken;
+    uint32_t (*blocks)[32];
+    long long  capacity;
+} block_log_t;
+
+static void log_block(block_log_t *log, const uint32_t *data)
+{
+    if (log->taken == log->capacity) {
+        log->capacity = log->capacity ? 2 * log->capacity : 1024;
+        log->blocks = (uint32_t(*)[32])realloc(log->blocks, sizeof(uint32_t[32]) * (size_t)log->capacity);
+    }
+    memcpy(log->blocks[log->taken++], data, sizeof(uint32_t[32]));
+}
+
+static void random_block(scw_rng_t *rng, uint32_t *data)
+{
+    for (int i = 0; i < 32; i++) data[i] = (uint32_t)scw_rng_next(rng);
+}
+
+static void test_tx(int z)
+{
+    const int frames = z == 160 ? 70 : 90;
+    const long long origin = 200;
+    scw_tx_t *tx = scw_tx_new(z);
+    scw_prof_t prof[2];
+    scw_rng_t rng;
+    block_log_t log = {0, NULL, 0};
+    unsigned char *prbs = (unsigned char *)malloc((size_t)72 * 4 * z);
+    unsigned char *frame_bits = (unsigned char *)malloc((size_t)12 * 24 * z);
+    unsigned char *ring[3];
+    uint32_t word[32];
+    long long framed_blocks = 0;
+    int chain_t = 0, last_slot = -1, switches = 0, lasts = 0;
+    int bad_checks = 0, bad_oh = 0, bad_crc = 0, bad_term = 0, bad_blocks = 0, bad_n = 0;
+    int arm_refusals_ok = 1, arms = 0, positions = 0, bad_level = 0, max_level = 0;
+    long long next_free = 0;
+
+    scw_rng_seed(&rng, SEED_TX + (uint64_t)z);
+    plain_prbs(prbs, 72 * 4 * z);
+    scw_ref_prof_reference(0, z, &prof[0]);
+    scw_ref_prof_reference(1, z, &prof[1]);
+    scw_tx_set_slot(tx, 0, &prof[0], 1);
+    scw_tx_set_slot(tx, 1, &prof[1], 1);
+    for (int i = 0; i < 3; i++) ring[i] = (unsigned char *)calloc((size_t)24 * z, 1);
+
+    scw_tx_start(tx, origin, 0);
+    for (long long cycle = 0; cycle < origin + 72LL * frames; cycle++) {
+        scw_tx_status_t st;
+
+        /* Client at about 95 percent of a 37-slot frame */
+        if (cycle >= next_free && scw_tx_blocks_taken(tx) - scw_tx_blocks_framed(tx) < 79 &&
+            scw_rng_next(&rng) % 100 < 52) {
+            random_block(&rng, word);
+            scw_tx_block(tx, cycle, word);
+            log_block(&log, word);
+            next_free = cycle + 1;
+        }
+
+        /* FIFO level never leaves 0 to 80, and the client keeps it near full */
+        {
+            int level = scw_tx_fifo_level(tx, cycle);
+            if (level < 0 || level > 80) bad_level++;
+            if (level > max_level) max_level = level;
+        }
+
+        /* Arms, with refusals first */
+        scw_tx_status(tx, cycle, &st);
+        if (cycle >= origin && (cycle - origin) % 72 == 5 && !st.pending) {
+            int other = st.slot ^ 1;
+            int lead = arms == 0 ? 7 : 15;
+            if (st.chain_frames + lead < 20) {
+                if (scw_tx_arm(tx, cycle, other, lead)) arm_refusals_ok = 0;
+            } else if (arms < 3) {
+                if (scw_tx_arm(tx, cycle, st.slot, 9)) arm_refusals_ok = 0;
+                if (scw_tx_arm(tx, cycle, other, 6)) arm_refusals_ok = 0;
+                if (scw_tx_arm(tx, cycle, other, 16)) arm_refusals_ok = 0;
+                if (!scw_tx_arm(tx, cycle, other, lead)) arm_refusals_ok = 0;
+                if (scw_tx_arm(tx, cycle, other, 8)) arm_refusals_ok = 0;
+                arms++;
+            }
+        }
+
+        /* Frame checks when its last word has left */
+        if (cycle >= origin && (cycle - origin) % 72 == 71) {
+            long long first = cycle - 71;
+            scw_tx_frame_t info;
+            const scw_prof_t *p;
+            int k, slot, expected_blocks;
+
+            for (int w = 0; w < 72; w++) {
+                scw_tx_word(tx, first + w, word);
+                for (int i = 0; i < 4 * z; i++) {
+                    int n = w * 4 * z + i;
+                    int bit = (int)((word[i / 32] >> (i % 32)) & 1u);
+                    if (n >= 64) bit ^= prbs[n];
+                    frame_bits[(w / 6) * 24 * z + (4 * (w % 6) + i / z) * z + i % z] = (unsigned char)bit;
+                }
+            }
+            scw_tx_frame_at(tx, first, &info);
+
+            /* Slot from the AW, overhead fields */
+            {
+                unsigned long long aw = scw_ref_align_word();
+                int ones = 0;
+                for (int i = 0; i < 64; i++) ones += frame_bits[i] != ((aw >> i) & 1u);
+                slot = ones == 64 ? 1 : 0;
+                if (ones != 0 && ones != 64) bad_oh++;
+            }
+            p = &prof[slot];
+            k = 24 - p->rows;
+            if (slot != last_slot) {
+                if (last_slot >= 0) switches++;
+                if (last_slot >= 0 && chain_t % 12) bad_oh++;
+                chain_t = 0;
+                memset(ring[0], 0, (size_t)24 * z);
+                memset(ring[1], 0, (size_t)24 * z);
+                last_slot = slot;
+            }
+            {
+                unsigned char *info_bits = (unsigned char *)malloc((size_t)12 * k * z);
+                int countdown = 0, map_count = 0, map_ok = 1, slots, last;
+                for (int n = 0; n < 12 * k * z; n++)
+                    info_bits[n] = frame_bits[(n / (k * z)) * 24 * z + ((n / z) % k) * z + n % z];
+                for (int i = 0; i < 4; i++) countdown |= info_bits[67 + i] << i;
+                last = info_bits[71];
+                if (info_bits[64] != slot || info_bits[65] != info.ann_valid ||
+                    (info.ann_valid && info_bits[66] != info.ann_slot) || countdown != info.countdown ||
+                    last != (info.ann_valid && countdown == 1))
+                    bad_oh++;
+                slots = last ? scw_frame_last_slots(k, z) : scw_frame_slots(k, z);
+                for (int b = 0; b < 38; b++) {
+                    int v = b < scw_frame_slots(k, z) ? info_bits[72 + b] : 0;
+                    if (v && (b != map_count || b >= slots)) map_ok = 0;
+                    map_count += v;
+                }
+                for (int n = 72 + 38; n < 512; n++) map_ok &= info_bits[n] == 0;
+                if (!map_ok || map_count != info.blocks) bad_n++;
+                expected_blocks = map_count;
+
+                /* Blocks in order, zero fill and pad */
+                for (int b = 0; b < scw_frame_slots(k, z); b++)
+                    for (int i = 0; i < 1024; i++) {
+                        int bit = info_bits[512 + 1024 * b + i];
+                        if (b < expected_blocks) {
+                            if (framed_blocks + b >= log.taken ||
+                                bit != (int)((log.blocks[framed_blocks + b][i / 32] >> (i % 32)) & 1u)) {
+                                bad_blocks++;
+                                break;
+                            }
+                        } else if (bit && (!last || 512 + 1024 * b + i < 10 * k * z - 32)) {
+                            bad_blocks++;
+                            break;
+                        }
+                    }
+                framed_blocks += expected_blocks;
+                for (int n = 512 + 1024 * scw_frame_slots(k, z); n < 12 * k * z; n++)
+                    if (info_bits[n] && !(last && n >= 10 * k * z - 32 && n < 10 * k * z)) {
+                        bad_blocks++;
+                        break;
+                    }
+
+                if (last) {
+                    uint32_t c = plain_crc(info_bits + 8 * k * z, 2 * k * z - 32);
+                    lasts++;
+                    for (int i = 0; i < 32; i++)
+                        if (info_bits[10 * k * z - 32 + i] != ((c >> (31 - i)) & 1u)) bad_crc++;
+                    for (int n = 10 * k * z; n < 12 * k * z; n++) bad_term += info_bits[n] != 0;
+                }
+                free(info_bits);
+            }
+
+            /* Every row block of the chain */
+            for (int pos = 0; pos < 12; pos++) {
+                unsigned char *now = ring[2];
+                unsigned char *rows[3];
+                memcpy(now, frame_bits + (size_t)pos * 24 * z, (size_t)24 * z);
+                rows[0] = now;
+                rows[1] = ring[1];
+                rows[2] = ring[0];
+                bad_checks += plain_row_block(p, z, chain_t, rows) != 0;
+                positions++;
+                ring[2] = ring[0];
+                ring[0] = ring[1];
+                ring[1] = now;
+                chain_t++;
+            }
+        }
+    }
+
+    snprintf(detail, sizeof(detail), "Z %d, %d positions, %d switches, %d last frames, %d failing row blocks",
+             z, positions, switches, lasts, bad_checks);
+    scw_check(&result, bad_checks == 0 && switches >= 2 && lasts >= 2, "TX positions satisfy every check", detail);
+    snprintf(detail, sizeof(detail), "Z %d, overhead %d, map %d, blocks %d, CRC %d, termination %d",
+             z, bad_oh, bad_n, bad_blocks, bad_crc, bad_term);
+    scw_check(&result, !bad_oh && !bad_n && !bad_blocks && !bad_crc && !bad_term,
+              "TX overhead, blocks, CRC and termination", detail);
+    snprintf(detail, sizeof(detail), "Z %d, %d cycles out of range, highest level %d", z, bad_level, max_level);
+    scw_check(&result, bad_level == 0 && max_level >= 70, "TX FIFO level", detail);
+    snprintf(detail, sizeof(detail), "Z %d, %d arms", z, arms);
+    scw_check(&result, arm_refusals_ok && arms >= 2, "TX arm rules", detail);
+
+    for (int i = 0; i < 3; i++) free(ring[i]);
+    free(log.blocks);
+    free(prbs);
+    free(frame_bits);
+    scw_tx_free(tx);
+}
+
+/* ========================================================================== */
+/* Aligner at every bit offset                                                */
+/* ========================================================================== */
+
+static void test_align(int z)
+{
+    int n = 4 * z;
+    scw_tx_t *tx = scw_tx_new(z);
+    scw_prof_t prof;
+    unsigned char *line = (unsigned char *)malloc((size_t)n * 72 * 4);
+    int *llr = (int *)malloc(sizeof(int) * n);
+    int words = 72 * 4;
+    int failures = 0, first_bad = -1;
+    uint32_t word[32];
+
+    scw_ref_prof_reference(0, z, &prof);
+    scw_tx_set_slot(tx, 0, &prof, 1);
+    scw_tx_start(tx, 100, 0);
+    for (int w = 0; w < words; w++) {
+        scw_tx_word(tx, 100 + w, word);
+        for (int i = 0; i < n; i++) line[(size_t)w * n + i] = (unsigned char)((word[i / 32] >> (i % 32)) & 1u);
+    }
+
+    for (int offset = 0; offset < n; offset++) {
+        scw_rx_t *rx = scw_rx_new(z, 3);
+        int locked_at = -1;
+        scw_rx_set_slot(rx, 0, &prof, 1);
+
+        /* offset random-looking bits, then the line stream */
+        for (int w = 0; w < words && locked_at < 0; w++) {
+            scw_rx_status_t st;
+            for (int i = 0; i < n; i++) {
+                long long at = (long long)w * n + i - offset;
+                int bit = at < 0 ? (int)((i * 7 + w * 13) % 3 == 0) : line[at];
+                llr[i] = bit ? -20 : 20;
+            }
+            scw_rx_push(rx, llr, 1);
+            scw_rx_status(rx, &st);
+            if (st.lock) locked_at = w;
+        }
+        if (locked_at != 145 || scw_rx_align_offset(rx) != offset ||
+            scw_rx_counter(rx, SCW_CNT_LOCK_GAIN) != 1) {
+            failures++;
+            if (first_bad < 0) first_bad = offset;
+        }
+        scw_rx_free(rx);
+    }
+    snprintf(detail, sizeof(detail), "Z %d, %d offsets, %d failed (first %d)", z, n, failures, first_bad);
+    scw_check(&result, failures == 0, "aligner locks at every offset", detail);
+    free(line);
+    free(llr);
+    scw_tx_free(tx);
+}
+
+/* ========================================================================== */
+/* TX to RX through the channel                                               */
+/* ========================================================================== */
+
+typedef struct {
+    int       z;
+    int       n_proc;
+    int       frames;
+    int       bit_offset;
+    int       switches;
+    long long dec_word;
+    int       dec_iters;
+    long long burst_word;
+    int       burst_kind;
+    int       burst_words;
+    int       kill_commit_aw;
+    double    ebn0;
+} e2e_cfg_t;
+
+typedef struct {
+    long long delivered;
+    long long at_risk;
+    long long mismatched;
+    long long marked;
+    long long first_index;
+    long long last_index;
+    long long gaps;
+    long long marked_wrong;
+    long long sent;
+} e2e_res_t;
+
+static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
+{
+    int z = cfg->z;
+    int n = 4 * z;
+    long long origin = 100;
+    long long cycles = origin + 72LL * cfg->frames;
+    scw_tx_t *tx = scw_tx_new(z);
+    scw_rx_t *rx = scw_rx_new(z, cfg->n_proc);
+    scw_chan_t *ch = scw_chan_new(z, 20.0 / 24.0, cfg->ebn0, SEED_CHANNEL);
+    scw_prof_t prof[2];
+    scw_rng_t rng;
+    block_log_t log = {0, NULL, 0};
+    unsigned char *bits = (unsigned char *)calloc((size_t)2 * n, 1);
+    int *llr = (int *)malloc(sizeof(int) * n);
+    uint32_t word[32];
+    long long next_match = 0;
+    int arms = 0;
+
+    memset(res, 0, sizeof(*res));
+    res->first_index = -1;
+    scw_rng_seed(&rng, SEED_TX);
+    scw_ref_prof_reference(0, z, &prof[0]);
+    scw_ref_prof_reference(1, z, &prof[1]);
+    for (int s = 0; s < 2; s++) {
+        scw_tx_set_slot(tx, s, &prof[s], 1);
+        scw_rx_set_slot(rx, s, &prof[s], 1);
+    }
+    if (cfg->dec_word >= 0) {
+        scw_rx_set_dec(rx, cfg->dec_word, cfg->dec_iters, 1);
+        scw_rx_set_dec(rx, cfg->dec_word + 72 * 6, cfg->n_proc, 1);
+    }
+    scw_tx_start(tx, origin, 0);
+
+    for (long long cycle = 0; cycle < cycles; cycle++) {
+        scw_tx_status_t st;
+        scw_rx_block_t blk;
+
+        if (scw_tx_blocks_taken(tx) - scw_tx_blocks_framed(tx) < 79 && scw_rng_next(&rng) % 100 < 50) {
+            random_block(&rng, word);
+            scw_tx_block(tx, cycle, word);
+            log_block(&log, word);
+        }
+        scw_tx_status(tx, cycle, &st);
+        if (arms < cfg->switches && !st.pending && st.chain_frames >= 13 && (cycle - origin) % 72 == 3)
+            if (scw_tx_arm(tx, cycle, st.slot ^ 1, 7)) arms++;
+
+        /* Line bits shifted by the bit offset */
+        if (cycle >= origin) {
+            memmove(bits, bits + n, (size_t)n);
+            scw_tx_word(tx, cycle, word);
+            for (int i = 0; i < n; i++) bits[n + i] = (unsigned char)((word[i / 32] >> (i % 32)) & 1u);
+            if (cycle - origin == cfg->burst_word) scw_chan_burst(ch, cfg->burst_kind, cfg->burst_words, 0.0);
+            if (cfg->kill_commit_aw && (cycle - origin) % 72 == 0) {
+                scw_tx_frame_t info;
+                if (!scw_tx_frame_at(tx, cycle, &info) && info.chain_start && info.number > 0)
+                    scw_chan_burst(ch, SCW_BURST_ZERO, 1, 0.0);
+            }
+            {
+                int valid = scw_chan_word(ch, bits + n - cfg->bit_offset, llr, NULL);
+                scw_rx_push(rx, llr, valid);
+            }
+        }
+
+        while (scw_rx_pop(rx, &blk)) {
+            long long found = -1;
+            res->delivered++;
+            res->at_risk += blk.at_risk;
+            res->marked += blk.marked && !blk.at_risk;
+            for (long long i = next_match; i < log.taken && i < next_match + 400; i++)
+                if (!memcmp(log.blocks[i], blk.data, sizeof(blk.data))) {
+                    found = i;
+                    break;
+                }
+            if (found < 0) {
+                /* A marked block may carry errors, an unmarked one never */
+                if (!blk.marked || blk.at_risk) res->mismatched++;
+                else res->marked_wrong++;
+                found = next_match;
+            } else if (res->first_index >= 0 && found != next_match) {
+                res->gaps++;
+            }
+            if (res->first_index < 0) res->first_index = found;
+            res->last_index = found;
+            next_match = found + 1;
+        }
+    }
+    res->sent = log.taken;
+    free(log.blocks);
+    free(bits);
+    free(llr);
+    scw_tx_free(tx);
+    scw_chan_free(ch);
+    if (rx_out) *rx_out = rx;
+    else scw_rx_free(rx);
+}
+
+static void test_e2e(void)
+{
+    e2e_cfg_t cfg;
+    e2e_res_t res;
+    scw_rx_t *rx;
+
+    /* Clean run with two switches and an iteration change */
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.z = 40;
+    cfg.n_proc = 12;
+    cfg.frames = 70;
+    cfg.bit_offset = 37;
+    cfg.switches = 2;
+    cfg.dec_word = 72 * 10;
+    cfg.dec_iters = 4;
+    cfg.burst_word = -1;
+    cfg.ebn0 = EBN0_CLEAN;
+    run_e2e(&cfg, &res, &rx);
+    snprintf(detail, sizeof(detail),
+             "%lld sent, %lld delivered, %lld mismatched, %lld marked, %lld gaps, switches %llu, "
+             "unannounced %llu, uncorrectable %llu",
+             res.sent, res.delivered, res.mismatched, res.marked, res.gaps,
+             scw_rx_counter(rx, SCW_CNT_RX_SWITCHES), scw_rx_counter(rx, SCW_CNT_UNANNOUNCED),
+             scw_rx_counter(rx, SCW_CNT_UNCORR_POS));
+    scw_check(&result,
+              res.delivered >= 60 * 8 && !res.mismatched && !res.marked && !res.gaps && !res.at_risk &&
+                  res.last_index - res.first_index + 1 == res.delivered &&
+                  scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 2 && scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 &&
+                  scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0 && scw_rx_counter(rx, SCW_CNT_LOCK_GAIN) == 1,
+              "end to end with switches and an iteration change", detail);
+    {
+        unsigned long long bins = 0;
+        for (int b = 0; b <= 12; b++) bins += scw_rx_hist(rx, b);
+        snprintf(detail, sizeof(detail), "decoded %llu bits, %llu row blocks in the histogram, %llu unsatisfied",
+                 scw_rx_counter(rx, SCW_CNT_DEC), bins, scw_rx_hist(rx, 12));
+        scw_check(&result, bins > 0 && scw_rx_counter(rx, SCW_CNT_DEC) == (bins + 2) * 24 * 40 &&
+                               scw_rx_hist(rx, 12) == 0,
+                  "counters and histogram", detail);
+    }
+    scw_rx_free(rx);
+
+    /* Reduced processor count, and the full circulant size */
+    for (int variant = 0; variant < 2; variant++) {
+        e2e_cfg_t other = cfg;
+        other.n_proc = variant ? 12 : 3;
+        other.z = variant ? 160 : 40;
+        other.frames = variant ? 40 : 70;
+        other.bit_offset = variant ? 611 : 5;
+        other.dec_word = -1;
+        other.switches = 1;
+        other.ebn0 = variant ? EBN0_CLEAN : EBN0_CLEAN_REDUCED;
+        run_e2e(&other, &res, &rx);
+        snprintf(detail, sizeof(detail),
+                 "Z %d, N_PROC %d, %.1f dB, %lld delivered, %lld mismatched, %lld marked, %lld gaps, switches %llu, "
+                 "unannounced %llu",
+                 other.z, other.n_proc, other.ebn0, res.delivered, res.mismatched, res.marked, res.gaps,
+                 scw_rx_counter(rx, SCW_CNT_RX_SWITCHES), scw_rx_counter(rx, SCW_CNT_UNANNOUNCED));
+        scw_check(&result,
+                  res.delivered >= (other.frames - 10) * (variant ? 36 : 8) && !res.mismatched && !res.marked &&
+                      !res.gaps && !res.at_risk && scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 1 &&
+                      scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0,
+                  "end to end at another build size", detail);
+        scw_rx_free(rx);
+    }
+
+    /* Switches whose first new-chain AW is lost: the arm names the slot */
+    cfg.kill_commit_aw = 1;
+    run_e2e(&cfg, &res, &rx);
+    snprintf(detail, sizeof(detail),
+             "%lld delivered, %lld mismatched, %lld gaps, switches %llu, unannounced %llu, AW misses %llu",
+             res.delivered, res.mismatched, res.gaps, scw_rx_counter(rx, SCW_CNT_RX_SWITCHES),
+             scw_rx_counter(rx, SCW_CNT_UNANNOUNCED), scw_rx_counter(rx, SCW_CNT_AW_MISS));
+    scw_check(&result,
+              res.delivered >= 60 * 8 && !res.mismatched && !res.gaps && !res.at_risk &&
+                  scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 2 && scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 &&
+                  scw_rx_counter(rx, SCW_CNT_AW_MISS) == 2,
+              "switches with the commit frame's AW lost", detail);
+    scw_rx_free(rx);
+    cfg.kill_commit_aw = 0;
+
+    /* Loss of lock by a zero-LLR burst of four frames, one gap at relock */
+    cfg.switches = 0;
+    cfg.dec_word = -1;
+    cfg.burst_word = 72 * 20 + 30;
+    cfg.burst_kind = SCW_BURST_ZERO;
+    cfg.burst_words = 72 * 4;
+    run_e2e(&cfg, &res, &rx);
+    snprintf(detail, sizeof(detail),
+             "%lld delivered, %lld at risk, %lld mismatched, %lld gaps, losses %llu, gains %llu",
+             res.delivered, res.at_risk, res.mismatched, res.gaps,
+             scw_rx_counter(rx, SCW_CNT_LOCK_LOSS), scw_rx_counter(rx, SCW_CNT_LOCK_GAIN));
+    scw_check(&result,
+              !res.mismatched && res.gaps == 1 && scw_rx_counter(rx, SCW_CNT_LOCK_LOSS) == 1 &&
+                  scw_rx_counter(rx, SCW_CNT_LOCK_GAIN) == 2 && res.delivered >= 40 * 8,
+              "loss of lock and relock", detail);
+    scw_rx_free(rx);
+
+    /* Input gap of one position: nothing lost, bad blocks marked */
+    cfg.burst_word = 72 * 20 + 12;
+    cfg.burst_kind = SCW_BURST_GAP;
+    cfg.burst_words = 6;
+    run_e2e(&cfg, &res, &rx);
+    snprintf(detail, sizeof(detail),
+             "%lld delivered, %lld unmarked wrong, %lld marked, %lld marked wrong, %lld gaps, gap words %llu, "
+             "uncorrectable %llu",
+             res.delivered, res.mismatched, res.marked, res.marked_wrong, res.gaps,
+             scw_rx_counter(rx, SCW_CNT_GAP_WORDS), scw_rx_counter(rx, SCW_CNT_UNCORR_POS));
+    scw_check(&result,
+              !res.mismatched && !res.gaps && scw_rx_counter(rx, SCW_CNT_GAP_WORDS) == 6 &&
+                  scw_rx_counter(rx, SCW_CNT_LOCK_LOSS) == 0 && res.delivered >= 60 * 8,
+              "input gap of one position", detail);
+    scw_rx_free(rx);
+}
+
+/* ========================================================================== */
+/* Decoder on a noisy chain                                                   */
+/* ========================================================================== */
+
+static void test_chain(void)
+{
+    static scw_chainsim_result_t fixed, floating;
+    for (int rate = 0; rate < 2; rate++) {
+        scw_prof_t p;
+        scw_chainsim_cfg_t cfg;
+        scw_ref_prof_reference(rate, 160, &p);
+        cfg.prof = &p;
+        cfg.z = 160;
+        cfg.n_proc = 12;
+        cfg.iters = 12;
+        cfg.offset = 1;
+        cfg.ebn0_db = rate ? EBN0_CHAIN_78 : EBN0_CHAIN_56;
+        cfg.seed = SEED_CHAIN;
+        cfg.chain_len = 120;
+        cfg.chains = 1;
+        scw_chainsim_run(&cfg, &fixed, &floating);
+        snprintf(detail, sizeof(detail), "rate %s at %.1f dB, %lld bits, fixed %lld errors, floating %lld errors",
+                 rate ? "7/8" : "5/6", cfg.ebn0_db, fixed.bits, fixed.errors, floating.errors);
+        scw_check(&result, fixed.bits > 0 && fixed.errors == 0 && floating.errors == 0,
+                  "decoder corrects a noisy chain", detail);
+    }
+}
+
+int main(void)
+{
+    test_update();
+    test_load();
+    test_tx(40);
+    test_tx(160);
+    test_align(40);
+    test_align(160);
+    test_e2e();
+    test_chain();
+    return scw_check_done(&result, "test_model");
+}
