@@ -62,6 +62,9 @@ A profile is legal when all of the following hold:
   and (j+1, K+j) for j < R-1 and no other B0 entry in a parity column;
 * every nonzero entry has a shift below Z.
 
+When R is 3 the entries of row 3 are ignored, by the checks and by the lane
+tables.
+
 Rows of B1 and B2 may have entries in parity columns. The project's reference
 profiles are given in the Reference Profiles datasheet.
 
@@ -125,7 +128,8 @@ Z = 160, and 8 and 9 with Z = 40. Bits past the last slot are pad bits and
 are zero.
 
 In the last frame of a chain every slot that reaches into position 10 or 11 is
-idle. A slot b is usable in a last frame when 512 + 1024(b+1) is at most 10KZ.
+idle. A slot b is usable in a last frame when 512 + 1024(b+1) is at most
+10KZ - 32, so that no block reaches the CRC.
 The information bits of positions 10 and 11 are zero. The last 32 information
 bits of position 9 hold a CRC (section 3.4) when the frame is a last frame.
 
@@ -215,7 +219,8 @@ offset that matches. A match is a first hit. The aligner then checks the same
 offset 72 words later. Three consecutive hits give lock. A miss before lock
 returns to hunt, and the search starts again with the word that missed. In
 lock the AW is checked at the locked offset once per frame, and four
-consecutive misses drop lock and return to hunt.
+consecutive misses drop lock and return to hunt, starting the search again
+with the word that gave the fourth miss.
 
 In lock the aligner delivers one aligned word per cycle. Aligned word w of a
 frame is window bits o to o+4Z-1 of the input window that holds the frame's
@@ -245,7 +250,8 @@ chain-start flag, in this order of rules:
 2. When that slot is not valid, F enters invalid and ``ERR.RX_SLOT_INV`` is set.
 3. F is a priming frame when F-1 did not enter valid (the first frame after
    lock, after an invalid slot, or after reset). A priming frame is decoded and
-   not delivered, and its first two row blocks are skipped.
+   not delivered, its overhead is never trusted, and its first two row
+   blocks are skipped.
 4. F starts a chain when it is valid and not priming and its slot differs from
    the slot of F-1. The chain start is counted as a switch. When no visible arm
    targets F with that slot, it is also counted and flagged as unannounced.
@@ -307,7 +313,9 @@ unmasked edges of (m, c) of msg(S, e) - msg(S', e) at check (b - p) mod Z.
 It is added to the posterior and the result is limited to -127 to 127.
 
 The row block is satisfied when the XOR of the posterior sign bits read over
-every unmasked edge of each check is 0. This feeds the histogram.
+every unmasked edge of each check is 0. The histogram bin of a row block is
+the lowest processor index that updated it and found it satisfied, or N_PROC
+when none did.
 
 5.4 Window exit and deframer
 ----------------------------
@@ -316,7 +324,8 @@ Position p leaves the window in slot p + 3 N_PROC + 3, after every processor
 has written back to it. Its hard decision is 1 for a negative posterior. A bit whose posterior is 0 is a
 zero bit. The deframer recomputes the syndrome of every row block on the hard
 decisions. Row block r covers position r, position r-1 unless mask B1, and
-position r-2 unless mask B2. A position is uncorrectable when a valid row block
+position r-2 unless mask B2. A skipped or invalid row block covers nothing.
+A position is uncorrectable when a valid row block
 that covers it fails or any of its information bits is a zero bit. A last frame is
 one whose positions 10 and 11 entered as termination positions. In a last
 frame, positions 8 and 9 are judged instead by row blocks up to 9 and the CRC
@@ -336,7 +345,11 @@ A trusted overhead with announcement valid names a target slot and the target
 frame index, its own frame index plus the countdown modulo 16. Three
 announcements that name the same slot and target frame arm the window control
 for that frame. An announcement that names another slot or frame restarts the
-vote with itself as the first. The arm is visible to window entry from
+vote with itself as the first. Once a pair has armed, further announcements of
+the same pair are ignored. The third announcement arms only when its countdown
+is at least C_MIN = ceil((3 N_PROC + 9) / 12), which is 4 at N_PROC = 12 and 2
+at N_PROC = 3, because a smaller countdown would make the arm visible after
+its target frame entered. The arm is visible to window entry from
 ARM_DELAY_SLOTS (4) slots after position 2 of the third voting frame leaves the
 window, that is from slot q + 3 N_PROC + 7 where q is that position's
 number. It is consumed when its target frame enters, and cleared with the vote
@@ -354,5 +367,8 @@ Entry resumes with the priming frame after the next lock.
 
 For every valid position that leaves the window, the decoded-bit counter adds
 24Z and the corrected-bit counter adds the number of bits whose hard decision
-differs from the sign bit of the descrambled channel LLR. The histogram counts
-every valid, unskipped row block as it leaves.
+differs from the sign bit of the descrambled channel LLR, also for
+termination bits, whose channel LLR is the received one. The histogram counts
+every valid, unskipped row block as it leaves. The uncorrectable-position
+counter and ``ERR.UNCORR`` count only positions of frames that are delivered,
+so a priming frame never moves them.
