@@ -276,7 +276,8 @@ delivered.
 ``CTRL.TX_SRST`` holds the TX path in reset. The client FIFO is emptied,
 ``s_axis_tready`` is low, ``tx_valid`` is low, and any pending switch is
 cancelled. When the bit is cleared the TX path starts a new chain under
-``CTRL.TX_SLOT`` at frame count zero. The TX reset window covers the blocks in
+``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same
+effect as a TX reset. The TX reset window covers the blocks in
 the FIFO and in frames not yet sent when the reset is asserted. They are lost.
 Blocks sent before the reset arrive unharmed.
 

@@ -1,0 +1,57 @@
+# ============================================================================
+# Makefile : encoder unit test at Z = 40 and Z = 160
+# ============================================================================
+
+ROOT    := ../../..
+BUILD   ?= $(ROOT)/build/tx/enc
+RTL     := $(ROOT)/rtl
+MODEL   := $(ROOT)/dv/model
+
+SOURCES := $(RTL)/scw_pkg.sv $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv \
+           $(RTL)/macros/fakeregfile_32x46.sv $(RTL)/macros/fakeregfile_64x64.sv \
+           $(RTL)/macros/fakeregfile_128x64.sv $(RTL)/scw_ram_1r1w.sv \
+           $(RTL)/scw_enc_rot.sv $(RTL)/scw_enc_solve.sv $(RTL)/scw_enc.sv \
+           $(ROOT)/dv/sva/scw_enc_sva.sv tb_enc.sv
+CSOURCES := $(abspath tb_enc.c $(MODEL)/scw_ref.c)
+CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(ROOT)/sw)
+
+# The shared package and interfaces carry constants and signals of other
+# units, which this bench leaves unused or undriven. The units themselves
+# are linted clean with -Wall.
+VFLAGS  := --binary --timing --assert -Wall -O2 \
+           --x-assign unique --x-initial unique \
+           -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN \
+           --top-module tb_enc -CFLAGS "$(CFLAGS)"
+
+.PHONY: build test test-full clean
+
+# The full-size run builds for about a minute more, so it is kept out of test.
+build: $(BUILD)/z40/Vtb_enc
+
+test: $(BUILD)/z40/Vtb_enc
+	@set -e; pass=0; fail=0; \
+	for run in "z40 +seed=1 +frames=40" "z40 +seed=7 +frames=40"; do \
+	  set -- $$run; \
+	  if $(BUILD)/$$1/Vtb_enc +verilator+rand+reset+2 $$2 $$3; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+test-full: $(BUILD)/z40/Vtb_enc $(BUILD)/z160/Vtb_enc
+	@set -e; pass=0; fail=0; \
+	for run in "z40 +seed=1 +frames=40" "z40 +seed=7 +frames=40" "z160 +seed=3 +frames=12"; do \
+	  set -- $$run; \
+	  if $(BUILD)/$$1/Vtb_enc +verilator+rand+reset+2 $$2 $$3; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+$(BUILD)/z%/Vtb_enc: $(SOURCES) $(CSOURCES)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) +define+SCW_Z=$* -Mdir $(BUILD)/z$* -o Vtb_enc \
+	  $(SOURCES) $(CSOURCES) > $(BUILD)/z$*.log 2>&1 || (cat $(BUILD)/z$*.log; exit 1)
+
+clean:
+	rm -rf $(BUILD)

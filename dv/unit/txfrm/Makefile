@@ -1,0 +1,63 @@
+# ============================================================================
+# Makefile : framer and encoder unit test against the transmit model
+# ============================================================================
+
+ROOT    := ../../..
+BUILD   ?= $(ROOT)/build/tx/txfrm
+RTL     := $(ROOT)/rtl
+MODEL   := $(ROOT)/dv/model
+PKG     ?= $(RTL)/scw_pkg.sv
+
+SOURCES := $(PKG) $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_if.sv \
+           $(RTL)/scw_txctl_if.sv $(RTL)/scw_event_if.sv \
+           $(RTL)/macros/fakeregfile_32x46.sv $(RTL)/macros/fakeregfile_64x64.sv \
+           $(RTL)/macros/fakeregfile_128x64.sv $(RTL)/scw_ram_1r1w.sv \
+           $(RTL)/scw_enc_rot.sv $(RTL)/scw_enc_solve.sv $(RTL)/scw_enc.sv \
+           $(RTL)/scw_txfrm_fifo.sv $(RTL)/scw_txfrm_build.sv $(RTL)/scw_txfrm_gear.sv \
+           $(RTL)/scw_txfrm_line.sv $(RTL)/scw_txfrm.sv \
+           $(ROOT)/dv/sva/scw_enc_sva.sv $(ROOT)/dv/sva/scw_txfrm_sva.sv tb_txfrm.sv
+CSOURCES := $(abspath tb_txfrm.c $(MODEL)/scw_ref.c $(MODEL)/scw_tx.c $(MODEL)/scw_frame.c)
+CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(ROOT)/sw)
+
+# The shared package and interfaces carry constants and signals of other
+# units, which this bench leaves unused or undriven. The units themselves
+# are linted clean with -Wall.
+VFLAGS  := --binary --timing --assert -Wall -O2 \
+           --x-assign unique --x-initial unique \
+           -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN \
+           --top-module tb_txfrm -CFLAGS "$(CFLAGS)"
+# Bench state in the sampling processes is updated in program order, and a
+# 48-cycle $$past is the frame-start rule itself.
+VFLAGS  += -Wno-BLKSEQ -Wno-TICKCOUNT
+
+.PHONY: build test test-full clean
+
+# The full-size run builds for about a minute more, so it is kept out of test.
+build: $(BUILD)/z40/Vtb_txfrm
+
+test: $(BUILD)/z40/Vtb_txfrm
+	@set -e; pass=0; fail=0; \
+	for seed in 1 2; do \
+	  if $(BUILD)/z40/Vtb_txfrm +verilator+rand+reset+2 +seed=$$seed; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+test-full: $(BUILD)/z40/Vtb_txfrm $(BUILD)/z160/Vtb_txfrm
+	@set -e; pass=0; fail=0; \
+	for run in "z40 +seed=1 +frames=30" "z40 +seed=2 +frames=30" "z160 +seed=3 +frames=12"; do \
+	  set -- $$run; \
+	  if $(BUILD)/$$1/Vtb_txfrm +verilator+rand+reset+2 $$2 $$3; then pass=$$((pass+1)); \
+	  else fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+$(BUILD)/z%/Vtb_txfrm: $(SOURCES) $(CSOURCES)
+	mkdir -p $(BUILD)
+	verilator $(VFLAGS) +define+SCW_Z=$* -Mdir $(BUILD)/z$* -o Vtb_txfrm \
+	  $(SOURCES) $(CSOURCES) > $(BUILD)/z$*.log 2>&1 || (cat $(BUILD)/z$*.log; exit 1)
+
+clean:
+	rm -rf $(BUILD)
