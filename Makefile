@@ -27,7 +27,7 @@ PARAM_reduced       := -GTX_PATH=1 -GHISTOGRAM=1
 VERILATOR_LINT := verilator --lint-only -Wall --top-module scw_top rtl/lint/waivers.vlt
 SLANG_LINT     := slang --top scw_top -Weverything -Wno-unused-but-set-variable
 
-.PHONY: all lint test elab coverage formal mutants model synth pnr clean
+.PHONY: all lint test elab coverage formal mutants mutants-ci model synth pnr clean
 
 all: lint test elab
 
@@ -68,13 +68,19 @@ elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%: tool-check-$(SYNTH_TOOL)
 	@echo "== elab $*"
-	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(addprefix $(SYNTH_LINT_OURS) ,$(wildcard rtl/macros/*.v)) -f $(LIST_$*)
+	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(addprefix $(SYNTH_LINT_OURS) ,$(wildcard rtl/macros/*.sv)) -f $(LIST_$*)
 
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
+# Units whose own benches pass; their rows of the table run in CI
+MUTANT_UNITS := txfrm enc
+
 mutants:
 	bash dv/mutants/run.sh dv/mutants/mutants.tsv
+
+mutants-ci:
+	bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
 clean:
 	rm -rf $(BUILD)
