@@ -82,5 +82,11 @@ mutants:
 mutants-ci:
 	bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
 
+# ----------------------------------------------------------------------------
+# Murphi models of the profile switch protocol, outside CI
+# ----------------------------------------------------------------------------
+model:
+	$(MAKE) -C dv/murphi check counterexamples
+
 clean:
 	rm -rf $(BUILD)

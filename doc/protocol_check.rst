@@ -1,0 +1,377 @@
+=========================
+Protocol Model Check
+=========================
+
+The profile switch protocol is checked by two Murphi models before its RTL is
+written. The message model follows firmware, the TX path, the line and the
+receive path frame by frame, and treats any message that a state does not
+expect as an error. The pipeline model follows window entry, the window, the
+deframer, the vote and the arm slot by slot, with the same-cycle race between
+a slot write and a claim. Both models are run by the Murphi checker (Debian
+package ``rumur``) from ``dv/murphi`` and are kept small enough to finish in
+well under five minutes on two cores.
+
+1 Models
+========
+
+1.1 Message model
+-----------------
+
+The message model (``switch.m``) holds two profile slots, the register calls
+of firmware, the TX framer, a line one frame deep and the receive path. One
+frame time is one atomic step in which the receive path delivers its oldest
+frame and votes on its overhead, enters the frame at the head of the line and
+the TX path starts a frame. The frame started one step earlier stays in the
+TX path until a separate event sends its tail, because the frame start comes
+48 cycles before word 0 leaves on ``tx_data``. Firmware acts between any two
+events. It writes or loads either slot, sets ``CTRL.TX_SLOT``, arms a switch
+with any lead and asserts or releases ``CTRL.TX_SRST``.
+
+The line may miss the AW of any frame, may corrupt the overhead of any frame
+and may drop lock at any frame. Lock is regained on a frame whose AW hit,
+and that frame primes the window. While ``CTRL.TX_SRST`` is held the line
+carries gap frames, which have no AW and deliver no block.
+
+The receive path applies rules 1 to 5 of window entry (Functional
+Specification, section 5.2) and the vote and arm of section 5.5. A frame is
+voted when it leaves the window, two frame times after it entered, so its
+arm can serve frames from the second one after it onwards. An announcement
+therefore arms in time only when its countdown is 2 or more, which stands for
+4 or more in the design.
+
+1.2 Pipeline model
+------------------
+
+The pipeline model (``window.m``) advances one slot of six cycles per step. A
+frame is four positions, sent one frame ahead of the aligner so that the TX
+commit to a new slot comes before the last frame of the old slot enters. Word
+0 of a frame enters two slots after the aligner delivers it, as specified.
+Rule 5 is applied when the third position (standing for position 10) enters,
+from the AW result of the next frame, which is known at that slot. The
+overhead is voted when position 1 (standing for position 2) leaves the
+deframer, and the arm becomes visible two slots later. Receive in-use is
+derived from every frame between window entry and the client port, from the
+visible arm and from an arm that is still waiting out its delay. A slot write
+is served either before or after the slot step, so a write in the cycle of a
+claim sees the claim, as the Interface Specification (section 2.5) requires.
+There is no stall and no bypass in the window, because the specification
+states none.
+
+2 Sizes
+=======
+
+The models run at the smallest sizes at which a switch, a vote, a late arm
+and a TX reset can meet. The scaled figures are listed below against the
+design.
+
+=================================  ==============  ==============  ==============
+Quantity                           Design          Message model   Pipeline model
+=================================  ==============  ==============  ==============
+Profile slots                      2               2               2
+Positions per frame                12              frame token     4
+Lead                               7 to 15         5 to 7          4 to 5
+Frame index modulus                16              8               8
+Minimum chain                      20              12              9
+Smallest countdown armed in time   4               2               3
+Window                             39 stages       2 frames        3 stages
+Deframer to client port            about 4 slots   in the window   1 slot
+Arm delay after the vote           4 slots         in the lag      2 slots
+Entry delay after the aligner      2 slots         none            2 slots
+Line                               any             1 frame         none
+Frames in the TX path              2               2               1 ahead
+=================================  ==============  ==============  ==============
+
+Each scaled figure keeps the order of the design, so that the arm lag is
+shorter than the lead, the lead is shorter than the index modulus and the
+index modulus is shorter than the minimum chain.
+
+3 Properties
+============
+
+Every property is checked in every reachable state or on every event. The
+properties are listed below.
+
+===========  ================================================================
+Property     Check
+===========  ================================================================
+Ownership    A slot write is never accepted while a frame that uses
+             the slot is in the TX path, on the line or between window entry
+             and the client port. The receive path never claims a slot that
+             is not valid, and no slot is invalid while a position carries it.
+Data         A delivered frame was entered under the slot that encoded it,
+             with a chain start exactly where the TX started a chain, with
+             known zeros only where the TX terminated and with its
+             predecessor decoded in its own context. The only exceptions
+             are a frame whose AW was missed at a chain start that the
+             receive path held no arm for, and the frames that inherit its
+             wrong slot or follow it with wrong masks.
+Order        Frames leave in the order in which the TX sent them, none twice.
+             Frames are lost only while lock is lost, as priming frames, in
+             a TX reset, or through the exception above.
+Messages     An arm never forms for a frame that has already entered, nor
+             while an arm for another frame is visible.
+Progress     From every state, firmware can reach a state in which an arm
+             would be accepted (message model), and the receive path can
+             reach a delivery.
+             The checker also reports a state with no way out.
+Coverage     An announced switch enters with its AW missed, a frame enters
+             with termination positions and an arm becomes visible.
+===========  ================================================================
+
+The data property rests on one assumption. A frame decoded in a wrong context
+(wrong profile, wrong masks or known zeros on live data) is taken to fail the
+syndrome of its position 0, so that all of its blocks leave marked. The models
+therefore check where a wrong context can arise, and not how the decoder
+behaves in it.
+
+4 Results
+=========
+
+``make -C dv/murphi check`` runs both models as the specification reads. The
+specification has taken up the amendments of section 6 for C2, C5, C6 and C7
+and the firmware rule for C1, and accepts C3 and C4 as residuals (Known
+Issues), so ``check`` runs the models with those constants. ``make -C
+dv/murphi counterexamples`` replays every counterexample with the constants
+that show it and passes only when each run stops on its own error. ``make
+model`` runs both. The runs are listed below, each with two threads on two
+cores. Run times vary by about a third between runs, and the number of states
+explored before an error depends on the thread schedule.
+
+==================================  ==============  ==========  ============================
+Run                                 States          Time        Result
+==================================  ==============  ==========  ============================
+Message model, ``check``            1,505,912       46 s        passes, all covers hit
+Pipeline model, ``check``           546,190         29 s        passes, all covers hit
+Each counterexample replay          below 120,000   below 3 s   stops on its own error
+==================================  ==============  ==========  ============================
+
+5 Decisions
+===========
+
+The specification is silent on the points below. Each model takes the
+decision given, and the specification should state it.
+
+* Frames on the line count as in flight for ownership, because a frame
+  decoded under a rewritten slot is lost or marked although no in-use rule
+  can see it.
+* The vote keeps counting after it arms. Further agreeing announcements arm
+  the same frame again, and the consumption of an arm does not restart the
+  vote.
+* A priming frame, a frame that entered invalid and a gap frame take no part
+  in the vote, because their overhead is not trusted.
+* A gap frame enters like a frame whose AW missed. It takes the slot of a
+  visible arm or of the frame before it and is valid when that slot is.
+* An arm is consumed when its target frame enters, also when the AW of that
+  frame hit.
+* An arm that is still waiting out ``ARM_DELAY_SLOTS`` is cleared with the
+  visible arm on loss of lock (counterexample C6). It keeps its slot in use
+  from the vote on.
+* A load does not clear the valid bit when it starts. The models load only a
+  slot that is not valid, and a load always finds the profile legal, because
+  an illegal load leaves the slot as it was.
+* A TX reset drops the frame being built and the frame whose tail is still in
+  the TX path. Blocks of those frames are in the TX reset window. The restart
+  keeps the frame grid, and a restart that slips it appears as a loss of
+  lock.
+* Positions 10 and 11 that are not terminated although the TX terminated
+  them only lose the known-zero hint, and the frame counts as correctly
+  decoded.
+* An arm that forms while an arm for another frame is visible is treated as
+  an unexpected message. No run with the amendments reaches it.
+* Lock is gained on one frame whose AW hit, in place of three.
+
+6 Counterexamples
+=================
+
+Every counterexample below is replayed by ``make -C dv/murphi
+counterexamples``. The sequences are given at the sizes of the design, and
+each ends with the test case that the top-level testbench should run. The
+counterexamples and their status are listed below.
+
+=====  ==================================  ==============================  ==========================
+No.    Finding                             Status                          Model constant
+=====  ==================================  ==============================  ==========================
+C1     Slot rewritten under a line frame   firmware rule proposed          ``FW_WAITS_RX``
+C2     Arm for a frame that has entered    specification flaw              ``LATE_ARM_RULE``
+C3     Arm of a cancelled switch           accepted residual               ``WRONG_ARM_EXCUSED``
+C4     Termination of a frame sent         accepted residual               ``RESET_CUT_EXCUSED``
+       before a second TX reset
+C5     Old slot released before the last   specification flaw              ``TX_RELEASE``
+       old frame is sent
+C6     Pending arm survives loss of lock   decision taken                  ``ARM_PIPE_CLEARED``
+C7     Entry decision read ahead of claim  RTL rule                        ``DECIDE_AHEAD``
+O1     Last frame before a TX reset lost   specification flaw, found       none
+       with lock                           outside the models
+=====  ==================================  ==============================  ==========================
+
+6.1 C1, slot rewritten under a line frame
+-----------------------------------------
+
+Slot 0 is loaded and the TX path sends two frames under it while the receive
+path is out of lock. Firmware sets ``CTRL.TX_SRST``, which ends TX use of slot
+0 while a slot 0 frame is still on the line. A write to ``SLOT0`` is then
+accepted, because neither path has the slot in use. When the receiver locks
+on that frame it decodes it under the new contents, or enters it invalid.
+The same holds after every switch while the receiver is out of lock, and in
+a link the receiver never sees the far TX at all. No in-use rule can cover a
+frame between ``tx_data`` and window entry, so the specification should give
+firmware a rule instead. A slot that the TX path has used is written only
+once ``STATUS`` shows ``RX_LOCK`` with ``RX_RUN`` and ``RX_SLOT`` on the
+other slot (the far end's status, in a link).
+
+Test ``switch_line_rewrite``. In loopback, hold ``CTRL.RX_SRST`` while the
+TX path runs under slot 0, set ``CTRL.TX_SRST`` and write one entry of
+``SLOT0`` in the next cycle. The write is accepted as the specification now
+reads. Reload slot 0 with the other reference profile, release both resets
+and check that every block delivered after the relock matches the model or
+leaves marked.
+
+6.2 C2, arm for a frame that has already entered
+-------------------------------------------------
+
+On a clean line, a switch with lead 7 carries countdowns 7 to 1. At N_PROC =
+12 the arm from a voting frame becomes visible 45 slots after its word 0
+enters, which is in time only for countdowns of 4 or more. The announcements
+with countdowns 7, 6 and 5 arm the switch and the target frame consumes the
+arm. The announcements with countdowns 3, 2 and 1 still agree with the vote
+and arm the same target frame index after that frame has entered. The arm
+stays visible until the index comes round 16 frames later. Meanwhile
+``STATUS.RX_ARMED`` is high and the target slot stays in receive use. If a TX
+reset restarts the chain under the other slot within those 16 frames and the
+AW of the frame at the recurring index is missed, that frame takes the stale
+slot (counterexample C3 follows). The specification should state that an arm
+that would become visible after its target frame has entered is dropped. At
+N_PROC = 12 that is an arm whose target index, less the index of the next
+frame to enter, is 13 to 15 modulo 16.
+
+Test ``switch_late_arm``. Switch on a clean line at lead 7 and at lead 15.
+Check that ``STATUS.RX_ARMED`` falls when the target frame enters and stays
+low until the next arm.
+
+6.3 C3, arm of a cancelled switch
+---------------------------------
+
+A switch from slot 1 to slot 0 is armed and its first announcements are on
+the line. Firmware sets ``CTRL.TX_SRST``, which cancels the switch, and may
+then write ``SLOT0`` because neither path has it in use yet. The TX path
+restarts under slot 1. The announcements already sent complete the vote and
+arm the receive path for slot 0 at the old target index. The AW of the frame
+at that index is missed, so rule 1 gives it slot 0. With slot 0 invalid the
+frame enters invalid and is lost. With slot 0 valid it is decoded under the
+wrong profile, positions 10 and 11 of the frame before it are forced to zero
+although they carry data, and the frame after it starts a false chain. One
+missed AW then costs up to three frames. The receive path cannot tell that
+the switch was cancelled, so the models accept this residual. The
+specification should state it. The harm shrinks if the vote ignores an
+announcement that names a slot that is not valid.
+
+Test ``switch_cancel_aw_miss``. Arm a switch at lead 15, set and clear
+``CTRL.TX_SRST`` after the third announcement is sent, and erase the AW of the
+frame at the old target index. Check that every block either leaves
+correctly or leaves marked, and that the loss is bounded by three frames.
+
+6.4 C4, termination of a frame sent before a second TX reset
+------------------------------------------------------------
+
+As in C3, a TX reset cancels an announced switch and the receive path arms
+for the old target index. The TX path restarts, sends one frame F and is
+reset again. The gap frame after F falls on the armed index. Its AW is
+missing, so rule 1 gives it the armed slot, and rule 5 enters positions 10
+and 11 of F as termination positions although F is not a last frame. F was
+sent before the second reset, so the Interface Specification (section 4)
+promises that its blocks arrive unharmed. The models accept this residual,
+and the specification should exclude it from that promise.
+
+Test ``tx_reset_twice_in_switch``. Arm a switch at lead 15, reset the TX path
+after the third announcement, release it, and reset it again so that its
+first frame is followed by a gap at the old target index. Check that the
+blocks of that frame leave correctly or marked.
+
+6.5 C5, old slot released before the last old frame is sent
+-----------------------------------------------------------
+
+A switch from slot 0 to slot 1 runs to its commit. At the frame start of the
+first slot 1 frame, slot 0 leaves TX use (Functional Specification, section
+4.2). The last slot 0 frame started 72 cycles earlier and its word 0 left
+only 24 cycles earlier, so words 24 to 71 (positions 4 to 11, the termination
+positions included) are still encoded under slot 0 for about 47 cycles. If the
+receive path holds no slot 0 frame at that moment (out of lock, disabled, or
+a receiver at the far end), a write to ``SLOT0`` is accepted and changes the
+encoding of that frame. The specification should release the old slot when
+the last word of the old chain has left on ``tx_data``.
+
+Test ``switch_tx_tail_rewrite``. In loopback with ``CTRL.RX_EN`` low, switch
+from slot 0 to slot 1, poll ``STATUS.TX_SLOT`` and write one entry of
+``SLOT0`` as soon as it reads 1. The write must be refused with
+``ERR.SLOT_IN_USE``, and the last slot 0 frame on ``tx_data`` must match the
+model.
+
+6.6 C6, pending arm survives loss of lock
+-----------------------------------------
+
+The third announcement is voted and lock is lost before ``ARM_DELAY_SLOTS``
+have passed. If only the vote and the visible arm are cleared, the arm
+appears after the relock. Frame indices restart at lock start, so it then
+targets an unrelated frame, and a missed AW there gives that frame the wrong
+slot and forces zeros on the frame before it. The models clear the pending
+arm as well, and the specification should say so.
+
+Test ``relock_arm_pending``. Drop lock within four slots after position 2 of
+the third voting frame leaves the window, relock, and erase the AW of the
+frame whose index equals the old target. Check that ``STATUS.RX_ARMED`` stays
+low after the relock and that no block leaves unmarked with errors.
+
+6.7 C7, entry decision read ahead of the claim
+----------------------------------------------
+
+Slot 0 is released by a switch while the receive path is out of lock, and
+the aligner relocks on the last slot 0 frame. If the entry decision reads the
+valid bits one slot before word 0 claims the slot, a write to ``SLOT0`` in
+between is accepted and the receive path claims a slot that is not valid.
+With the read and the claim in one cycle, as specified, the write is refused
+in the cycle of the claim and the frame enters invalid when the write comes
+first. The RTL must read the valid bits in the claim cycle.
+
+Test ``relock_write_race``. Repeat the relock on the last slot 0 frame twelve
+times, with one write to ``SLOT0`` in each of the twelve cycles before word 0
+of that frame enters. Check that a write in the claim cycle or later is
+refused, that an earlier write leads to ``ERR.RX_SLOT_INV`` and an invalid
+entry, and that slot 0 is never claimed while not valid.
+
+6.8 O1, last frame before a TX reset lost with lock
+---------------------------------------------------
+
+This finding comes from the timing in the specification and not from a model
+run. In loopback the TX reset holds ``tx_valid`` low, so the receive path sees
+input gaps, which are zero LLRs and miss the AW. If the reset is asserted
+after the last word of frame L leaves and before word 0 of frame L+1 leaves,
+the AWs of frames L+1 to L+4 are missed and lock drops about 288 cycles after
+the AW of L. The last payload bit of position 11 of L leaves up to 71 + 270
+cycles after that AW at the latency of the budget (360 at the limit), so
+lock drops before positions 3 to 11 of L have reached the client port. Loss
+of lock discards them (Functional Specification, section 5.6), although L was sent
+before the reset and the Interface Specification (section 4) promises that
+its blocks arrive. At N_PROC = 3 the window is short enough. The
+specification should either count the last frame sent before a TX reset in
+the reset window or state the loss.
+
+Test ``tx_reset_last_frame``. At N_PROC = 12, assert ``CTRL.TX_SRST`` in the
+cycle after word 71 of a frame leaves, hold it for six frames and check that
+every block of that frame leaves the client port.
+
+7 Left out
+==========
+
+The models leave out the parts below. Each is either covered elsewhere or
+has no effect on slot ownership at frame or slot granularity.
+
+* The receive software reset, which has the effects of a loss of lock.
+* ``CTRL.TX_EN`` and ``CTRL.RX_EN``, the iteration count and the offset.
+* Lock acquisition over three hits and loss over four misses, and an aligner
+  slip.
+* Client blocks, valid maps, the client FIFO, counters and error bits.
+* Delivery of part of a frame when lock is lost in its middle.
+* A reload of a slot that is valid, and illegal profiles.
+* A receive-only build and a link to a separate far end. The models are a
+  loopback, in which the TX path shields slots that a receiver alone would
+  not.
