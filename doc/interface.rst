@@ -197,6 +197,12 @@ Code   Cause
 5      a nonzero entry has a shift of Z or more
 =====  ==============================================================
 
+The block protects a slot only while it uses the slot itself. A frame on the
+line between two blocks is protected by neither, so firmware must not rewrite
+a slot that the far end may still be receiving. A slot that the TX path has
+used should be rewritten only after the far end reports lock on frames of the
+other slot.
+
 The receive path claims a slot when a frame starts to enter under it. When a
 slot write or a load command and a claim of the same slot meet in one cycle,
 the claim wins and the write is refused. The receive path never claims a slot
@@ -279,12 +285,14 @@ cancelled. When the bit is cleared the TX path starts a new chain under
 ``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same
 effect as a TX reset. The TX reset window covers the blocks in
 the FIFO and in frames not yet sent when the reset is asserted. They are lost.
-Blocks sent before the reset arrive unharmed.
+Blocks sent before the reset arrive unharmed, unless the receiving end loses
+lock on the gap that the reset leaves in the line. It then discards the frames
+still in its window (RX reset window below).
 
 ``CTRL.RX_SRST`` holds the receive path in reset. ``rx_llr`` is ignored, the
 aligner returns to hunt, the window is flushed, the vote is cleared and
 ``m_axis_tvalid`` is low. The RX reset window covers every block not yet
-delivered when the reset is asserted, and every block in frames that reach the
+delivered when the reset is asserted or lock is lost, and every block in frames that reach the
 aligner before the first priming frame after the reset ends. The registers and
 the other path keep running.
 

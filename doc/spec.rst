@@ -198,8 +198,9 @@ An accepted arm (slot T, lead L) is taken by the next frame start. That frame
 carries announcement valid, target T and countdown L, and each following frame
 of the chain carries a countdown one lower. The frame with countdown 1 has the
 last-frame flag and is the last of its chain. The next frame starts a new chain
-under T, and T becomes the active slot. The old slot leaves TX use at that
-frame start. A TX reset cancels a pending switch, and the TX path restarts
+under T, and T becomes the active slot. The old slot leaves TX use when the
+last word of the old chain leaves on ``tx_data``, 48 cycles after that frame
+start. A TX reset cancels a pending switch, and the TX path restarts
 under ``CTRL.TX_SLOT``.
 
 5 Receive path
@@ -259,7 +260,9 @@ chain-start flag, in this order of rules:
    start a chain by rule 1 (its slot differs from F's).
 
 The frame index counts entered frames modulo 16 from the frame of lock start,
-which has index 0.
+which has index 0. Rules 1 to 4 read the slot valid bits in the cycle in which
+the frame's slot is claimed, never earlier, so a slot invalidated by a write
+in the cycle before is never claimed.
 
 Every position carries a tag (valid, slot, deliver, termination, last frame,
 chain start, frame index, position in frame). Every row block r carries a
@@ -346,14 +349,15 @@ frame index, its own frame index plus the countdown modulo 16. Three
 announcements that name the same slot and target frame arm the window control
 for that frame. An announcement that names another slot or frame restarts the
 vote with itself as the first. Once a pair has armed, further announcements of
-the same pair are ignored. The third announcement arms only when its countdown
-is at least C_MIN = ceil((3 N_PROC + 9) / 12), which is 4 at N_PROC = 12 and 2
-at N_PROC = 3, because a smaller countdown would make the arm visible after
-its target frame entered. The arm is visible to window entry from
+the same pair are ignored. The arm is visible to window entry from
 ARM_DELAY_SLOTS (4) slots after position 2 of the third voting frame leaves the
 window, that is from slot q + 3 N_PROC + 7 where q is that position's
 number. It is consumed when its target frame enters, and cleared with the vote
-on loss of lock and in RX reset.
+on loss of lock and in RX reset, also while it is still waiting out its delay.
+An arm whose target frame has already entered when it becomes visible is
+dropped. With 4-bit frame indices, a target 13 to 15 frames ahead of the next
+frame to enter counts as already entered. This happens when the third
+announcement carries a countdown below 4 at N_PROC = 12.
 
 5.6 Loss of lock
 ----------------
