@@ -51,6 +51,8 @@ module scw_txfrm_build
   logic [OH_COUNT_W-1:0] countdown_q;
   logic [           7:0] chain_frames_q;
   logic [   TIMER_W-1:0] timer;
+  logic                  retired_slot_q;
+  logic [           5:0] retire_count_q;
 
   logic                  start_ok;
   logic                  commit;
@@ -110,6 +112,19 @@ module scw_txfrm_build
     end
   end
 
+  // The old slot stays in use until the last word of its chain leaves tx_data
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      retired_slot_q <= 1'b0;
+      retire_count_q <= '0;
+    end else if (commit) begin
+      retired_slot_q <= active_q;
+      retire_count_q <= 6'(TX_MAP_LEAD);
+    end else if (retire_count_q != '0) begin
+      retire_count_q <= retire_count_q - 1'b1;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // State seen by the registers
   // --------------------------------------------------------------------------
@@ -121,7 +136,9 @@ module scw_txfrm_build
   assign ctl.chain_frames = chain_frames_next;
   assign ctl.in_use        = rst ? 2'b00 :
       (running_next ? (2'b01 << active_next) : 2'b00) |
-      (pending_next ? (2'b01 << pending_slot_q) : 2'b00);
+      (pending_next ? (2'b01 << pending_slot_q) : 2'b00) |
+      (commit ? (2'b01 << active_q) : 2'b00) |
+      ((retire_count_q != '0) ? (2'b01 << retired_slot_q) : 2'b00);
   assign ctl.frame_start = frame_start;
   assign ctl.commit = commit;
   assign ctl.start_refused = !rst && !running_q && !cfg.slot_valid[cfg.tx_start_slot];
