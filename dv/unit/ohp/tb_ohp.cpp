@@ -1,0 +1,826 @@
+// ============================================================================
+// tb_ohp.cpp : deframer stimulus from the model encoder, rule reference
+// ============================================================================
+
+#include <svdpi.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <random>
+#include <string>
+#include <tuple>
+#include <vector>
+
+extern "C" {
+#include "scw_frame.h"
+#include "scw_ref.h"
+}
+
+#ifndef TB_Z
+#define TB_Z 40
+#endif
+
+namespace {
+
+constexpr int kZ = TB_Z;
+constexpr int kWordBits = 4 * kZ;
+constexpr int kCols = 24;
+constexpr int kPositions = 12;
+constexpr int kPhases = 6;
+constexpr int kBlockBits = 1024;
+constexpr int kOverheadBits = 512;
+constexpr int kLatencyLimit = 80;
+constexpr int kArmDelayWords = 4 * kPhases;
+constexpr int kResetCycles = 3;
+
+// ----------------------------------------------------------------------------
+// Profiles: slot 0 rate 5/6, slot 1 rate 7/8
+// ----------------------------------------------------------------------------
+scw_prof_t profiles[2];
+scw_lane_t lanes[2][6][16];
+bool profiles_ready = false;
+
+void LoadProfiles() {
+  if (profiles_ready) return;
+  for (int s = 0; s < 2; s++) {
+    scw_ref_prof_reference(s, kZ, &profiles[s]);
+    scw_ref_load(&profiles[s], kZ, lanes[s]);
+  }
+  profiles_ready = true;
+}
+
+int InfoCols(int slot) { return kCols - profiles[slot].rows; }
+
+// ----------------------------------------------------------------------------
+// Scenario description
+// ----------------------------------------------------------------------------
+struct BitSpot {
+  int pos, col, bit;
+};
+
+struct FrameSpec {
+  int slot = 0;
+  bool valid = true;
+  bool priming = false;
+  bool chain_start = false;
+  bool last = false;
+  bool announce = false;
+  int announce_slot = 0;
+  int countdown = 0;
+  std::vector<int> idle;
+  int used_blocks = -1;
+  std::vector<BitSpot> flips;
+  std::vector<BitSpot> zeros;
+  bool crc_bad = false;
+  bool clear_before = false;
+  bool reset_before = false;
+  bool silent = false;
+};
+
+struct Scenario {
+  std::string name;
+  std::vector<FrameSpec> frames;
+  bool count_uncorrectable = true;
+};
+
+// ----------------------------------------------------------------------------
+// Exit stream
+// ----------------------------------------------------------------------------
+struct Position {
+  std::vector<uint8_t> hard;  // [col][bit]
+  std::vector<uint8_t> zero;
+  int frame = 0;
+  int pos = 0;
+  int slot = 0;
+  bool tag_valid = false, deliver = false, term = false, last = false, chain_start = false;
+  int frame_idx = 0;
+  bool desc_valid = false, skip = false, mask_b1 = false, mask_b2 = false;
+  bool clear_before = false;
+  bool reset_before = false;
+  bool silent = false;
+  long long exit_drive = -1;  // drive index of word 5
+  long long first_drive = -1;
+};
+
+struct ExpectedBlock {
+  std::vector<uint8_t> data;
+  bool marked = false;
+  bool at_risk = false;
+  bool late = false;
+  int first_position = 0;
+};
+
+struct ExpectedArm {
+  long long cycle;
+  int slot;
+  int frame_idx;
+};
+
+std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
+  std::vector<Position> stream;
+  std::vector<uint8_t> prev1(kCols * kZ, 0), prev2(kCols * kZ, 0);
+  int chain_pos = 0;
+  int frame_idx = 0;
+
+  for (size_t f = 0; f < s.frames.size(); f++) {
+    const FrameSpec &spec = s.frames[f];
+    const int k = InfoCols(spec.slot);
+    const int info_bits = kPositions * k * kZ;
+    const int slots = scw_frame_slots(k, kZ);
+    const int usable = spec.last ? scw_frame_last_slots(k, kZ) : slots;
+    std::vector<uint8_t> info(info_bits, 0);
+
+    // Overhead
+    uint64_t aw = scw_ref_align_word();
+    for (int i = 0; i < 64; i++) info[i] = static_cast<uint8_t>(((aw >> i) & 1u) ^ spec.slot);
+    info[SCW_OH_SLOT] = static_cast<uint8_t>(spec.slot);
+    info[SCW_OH_ANN_VALID] = spec.announce;
+    info[SCW_OH_ANN_SLOT] = static_cast<uint8_t>(spec.announce_slot);
+    for (int i = 0; i < 4; i++) info[SCW_OH_COUNT + i] = static_cast<uint8_t>((spec.countdown >> i) & 1);
+    info[SCW_OH_LAST] = spec.last;
+    int used = spec.used_blocks < 0 ? usable : std::min(spec.used_blocks, usable);
+    for (int b = 0; b < used; b++) {
+      if (std::find(spec.idle.begin(), spec.idle.end(), b) != spec.idle.end()) continue;
+      info[SCW_OH_MAP + b] = 1;
+      for (int i = 0; i < kBlockBits; i++) info[kOverheadBits + kBlockBits * b + i] = rng() & 1;
+    }
+
+    // Last-frame CRC
+    if (spec.last) {
+      const int first = 8 * k * kZ;
+      const int count = 2 * k * kZ - 32;
+      uint32_t crc = scw_frame_crc(&info[first], count);
+      if (spec.crc_bad) crc ^= 1u << (rng() % 32);
+      for (int i = 0; i < 32; i++) info[first + count + i] = static_cast<uint8_t>((crc >> (31 - i)) & 1u);
+    }
+
+    if (spec.chain_start) chain_pos = 0;
+    for (int p = 0; p < kPositions; p++) {
+      Position pos;
+      pos.hard.assign(kCols * kZ, 0);
+      for (int c = 0; c < k; c++) {
+        for (int b = 0; b < kZ; b++) pos.hard[c * kZ + b] = info[(p * k + c) * kZ + b];
+      }
+      scw_ref_encode(&profiles[spec.slot], kZ, std::min(chain_pos, 2), prev1.data(), prev2.data(),
+                     pos.hard.data());
+      prev2 = prev1;
+      prev1 = pos.hard;
+      chain_pos++;
+      if (!spec.valid) {
+        for (auto &bit : pos.hard) bit = rng() & 1;
+      }
+
+      pos.zero.assign(kCols * kZ, 0);
+      for (const auto &spot : spec.flips) {
+        if (spot.pos == p) pos.hard[spot.col * kZ + spot.bit] ^= 1;
+      }
+      for (const auto &spot : spec.zeros) {
+        if (spot.pos == p) pos.zero[spot.col * kZ + spot.bit] = 1;
+      }
+
+      pos.frame = static_cast<int>(f);
+      pos.pos = p;
+      pos.slot = spec.slot;
+      pos.tag_valid = spec.valid;
+      pos.deliver = spec.valid && !spec.priming;
+      pos.term = spec.last && p >= 10;
+      pos.last = spec.last;
+      pos.chain_start = spec.chain_start;
+      pos.frame_idx = frame_idx;
+      pos.desc_valid = spec.valid;
+      pos.skip = spec.priming && p < 2;
+      pos.mask_b1 = spec.chain_start && p == 0;
+      pos.mask_b2 = spec.chain_start && p < 2;
+      pos.clear_before = spec.clear_before && p == 0;
+      pos.reset_before = spec.reset_before && p == 0;
+      pos.silent = spec.silent;
+      stream.push_back(pos);
+    }
+    frame_idx = (frame_idx + 1) % 16;
+  }
+  return stream;
+}
+
+// ----------------------------------------------------------------------------
+// Reference deframer
+// ----------------------------------------------------------------------------
+struct Reference {
+  std::vector<bool> judged, uncorrectable;
+  std::vector<ExpectedBlock> blocks;
+  std::vector<ExpectedArm> arms;
+  int uncorrectable_count = 0;
+};
+
+// A clear or a reset flushes every record, so the positions before it that
+// still wait for row blocks are never judged.
+bool Cut(const Position &p) { return p.clear_before || p.reset_before; }
+
+bool RowBlockFails(const std::vector<Position> &stream, int r) {
+  const Position &row = stream[r];
+  if (!row.desc_valid || row.skip) return false;
+  const scw_prof_t &p = profiles[row.slot];
+  for (int j = 0; j < p.rows; j++) {
+    for (int z = 0; z < kZ; z++) {
+      int parity = 0;
+      for (int m = 0; m < 3; m++) {
+        if (m == 1 && row.mask_b1) continue;
+        if (m == 2 && row.mask_b2) continue;
+        if (r - m < 0) continue;
+        const Position &src = stream[r - m];
+        for (int c = 0; c < kCols; c++) {
+          if (!p.nz[m][j][c]) continue;
+          parity ^= src.hard[c * kZ + (z + p.shift[m][j][c]) % kZ];
+        }
+      }
+      if (parity) return true;
+    }
+  }
+  return false;
+}
+
+bool CrcOk(const std::vector<Position> &stream, int pos8) {
+  const int k = InfoCols(stream[pos8].slot);
+  std::vector<uint8_t> bits;
+  for (int q = 0; q < 2; q++) {
+    for (int c = 0; c < k; c++) {
+      for (int b = 0; b < kZ; b++) bits.push_back(stream[pos8 + q].hard[c * kZ + b]);
+    }
+  }
+  const int count = static_cast<int>(bits.size()) - 32;
+  uint32_t crc = scw_frame_crc(bits.data(), count);
+  for (int i = 0; i < 32; i++) {
+    if (bits[count + i] != ((crc >> (31 - i)) & 1u)) return false;
+  }
+  return true;
+}
+
+Reference Judge(const std::vector<Position> &stream) {
+  Reference ref;
+  const int n = static_cast<int>(stream.size());
+  std::vector<bool> fails(n), cover1(n), cover2(n);
+  for (int r = 0; r < n; r++) {
+    fails[r] = RowBlockFails(stream, r);
+    cover1[r] = fails[r] && !stream[r].mask_b1;
+    cover2[r] = fails[r] && !stream[r].mask_b2;
+  }
+
+  // Records are flushed by a clear, so a position is judged only when it and
+  // the next two positions leave with no clear in between.
+  ref.judged.assign(n, false);
+  ref.uncorrectable.assign(n, false);
+  for (int g = 0; g + 2 < n; g++) {
+    if (!stream[g].tag_valid) continue;
+    if (Cut(stream[g + 1]) || Cut(stream[g + 2])) continue;
+    const Position &pos = stream[g];
+    const int k = InfoCols(pos.slot);
+    bool zero = false;
+    for (int c = 0; c < k; c++) {
+      for (int b = 0; b < kZ; b++) zero = zero || pos.zero[c * kZ + b];
+    }
+    bool bad = zero || fails[g];
+    bool last_frame = stream[g + 2].term && (pos.pos == 8 || pos.pos == 9);
+    if (last_frame) {
+      int pos8 = pos.pos == 8 ? g : g - 1;
+      bad = bad || !CrcOk(stream, pos8);
+      if (pos.pos == 8) bad = bad || cover1[g + 1];
+    } else {
+      bad = bad || cover1[g + 1] || cover2[g + 2];
+    }
+    ref.judged[g] = true;
+    ref.uncorrectable[g] = bad;
+    if (bad) ref.uncorrectable_count++;
+  }
+
+  // Blocks, and the frames whose blocks a clear may cut
+  int frames = n / kPositions;
+  std::vector<bool> risky(frames, false);
+  for (int f = 0; f < frames; f++) {
+    if (Cut(stream[f * kPositions])) {
+      risky[f] = true;
+      if (f > 0) risky[f - 1] = true;
+    }
+  }
+  for (int f = 0; f < frames; f++) {
+    const int base = f * kPositions;
+    const Position &head = stream[base];
+    if (!head.tag_valid || !head.deliver) continue;
+    const int k = InfoCols(head.slot);
+    const int kz = k * kZ;
+    std::vector<uint8_t> info(kPositions * kz);
+    for (int p = 0; p < kPositions; p++) {
+      for (int c = 0; c < k; c++) {
+        for (int b = 0; b < kZ; b++) info[(p * k + c) * kZ + b] = stream[base + p].hard[c * kZ + b];
+      }
+    }
+    const bool trusted = ref.judged[base] && !ref.uncorrectable[base];
+    const int slots = scw_frame_slots(k, kZ);
+    for (int b = 0; b < slots; b++) {
+      if (!info[SCW_OH_MAP + b]) continue;
+      const int first_bit = kOverheadBits + kBlockBits * b;
+      const int first_pos = first_bit / kz;
+      const int last_pos = (first_bit + kBlockBits - 1) / kz;
+      bool all_judged = true;
+      ExpectedBlock block;
+      block.data.assign(info.begin() + first_bit, info.begin() + first_bit + kBlockBits);
+      block.marked = !trusted;
+      for (int p = first_pos; p <= last_pos; p++) {
+        all_judged = all_judged && ref.judged[base + p];
+        block.marked = block.marked || ref.uncorrectable[base + p];
+      }
+      block.at_risk = risky[f];
+      block.first_position = base + first_pos;
+      // Silent positions send no exit words, so a block whose row blocks
+      // wait for them leaves only after the next valid positions.
+      for (int p = first_pos; p <= last_pos; p++) {
+        for (int d = 1; d <= 2; d++) {
+          int g = base + p + d;
+          if (g < n && stream[g].silent) block.late = true;
+        }
+      }
+      if (all_judged || block.at_risk) ref.blocks.push_back(block);
+    }
+  }
+
+  // Vote
+  int votes = 0, vote_slot = 0, vote_frame = 0;
+  for (int f = 0; f < frames; f++) {
+    const int base = f * kPositions;
+    if (Cut(stream[base])) votes = 0;
+    if (!ref.judged[base] || ref.uncorrectable[base]) continue;
+    const std::vector<uint8_t> &word = stream[base].hard;
+    if (!word[SCW_OH_ANN_VALID]) continue;
+    int slot = word[SCW_OH_ANN_SLOT];
+    int count = 0;
+    for (int i = 0; i < 4; i++) count |= word[SCW_OH_COUNT + i] << i;
+    int target = (stream[base].frame_idx + count) % 16;
+    if (votes > 0 && slot == vote_slot && target == vote_frame) {
+      if (votes < 3) {
+        votes++;
+        if (votes == 3) {
+          long long cycle = stream[base + 2].first_drive + kArmDelayWords;
+          ref.arms.push_back({cycle, slot, target});
+        }
+      }
+    } else {
+      votes = 1;
+      vote_slot = slot;
+      vote_frame = target;
+    }
+  }
+  return ref;
+}
+
+// ----------------------------------------------------------------------------
+// Scenarios
+// ----------------------------------------------------------------------------
+FrameSpec Plain(int slot) {
+  FrameSpec f;
+  f.slot = slot;
+  return f;
+}
+
+std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
+  std::vector<Scenario> list;
+  auto random_spot = [&](int pos, int k) {
+    return BitSpot{pos, static_cast<int>(rng() % k), static_cast<int>(rng() % kZ)};
+  };
+
+  // Clean chains at both rates, with idle blocks
+  for (int slot = 0; slot < 2; slot++) {
+    Scenario s;
+    s.name = "clean slot " + std::to_string(slot);
+    FrameSpec first = Plain(slot);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 0; f < 5; f++) {
+      FrameSpec frame = Plain(slot);
+      if (f == 1) frame.idle = {0, 2, 3};
+      if (f == 2) frame.used_blocks = 1;
+      if (f == 3) frame.used_blocks = 0;
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(slot));
+    list.push_back(s);
+  }
+
+  // Bit errors and zero bits
+  for (int slot = 0; slot < 2; slot++) {
+    Scenario s;
+    s.name = "errors slot " + std::to_string(slot);
+    const int k = InfoCols(slot);
+    FrameSpec first = Plain(slot);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 0; f < 6; f++) {
+      FrameSpec frame = Plain(slot);
+      if (f == 0) frame.flips = {random_spot(5, k)};
+      if (f == 1) frame.flips = {random_spot(0, k)};
+      if (f == 2) frame.zeros = {random_spot(3, k)};
+      if (f == 3) frame.zeros = {BitSpot{7, k + 1, 3}};
+      if (f == 4) frame.flips = {BitSpot{11, kCols - 1, 0}, random_spot(9, k)};
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(slot));
+    list.push_back(s);
+  }
+
+  // Switch with announcements, a disagreeing restart and an untrusted vote
+  {
+    Scenario s;
+    s.name = "vote and switch";
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 0; f < 3; f++) s.frames.push_back(Plain(0));
+    // Frames 4 to 12 announce a switch at frame 13; frame 5 disagrees and
+    // frame 7 is untrusted.
+    for (int f = 4; f <= 12; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 13 - f;
+      if (f == 5) frame.countdown = 3;
+      if (f == 7) frame.flips = {BitSpot{0, 1, 5}};
+      frame.last = f == 12;
+      s.frames.push_back(frame);
+    }
+    FrameSpec next = Plain(1);
+    next.chain_start = true;
+    s.frames.push_back(next);
+    s.frames.push_back(Plain(1));
+    s.frames.push_back(Plain(1));
+    list.push_back(s);
+  }
+
+  // Last frame with a bad CRC
+  {
+    Scenario s;
+    s.name = "last frame crc";
+    FrameSpec first = Plain(1);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    FrameSpec good = Plain(1);
+    good.last = true;
+    s.frames.push_back(good);
+    FrameSpec bad = Plain(0);
+    bad.chain_start = true;
+    bad.last = true;
+    bad.crc_bad = true;
+    s.frames.push_back(bad);
+    FrameSpec next = Plain(1);
+    next.chain_start = true;
+    s.frames.push_back(next);
+    s.frames.push_back(Plain(1));
+    list.push_back(s);
+  }
+
+  // Invalid and undelivered frames, and a clear in mid-traffic
+  {
+    Scenario s;
+    s.name = "clear and relock";
+    s.count_uncorrectable = false;
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 0; f < 2; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 9 - f;
+      s.frames.push_back(frame);
+    }
+    for (int f = 0; f < 3; f++) {
+      FrameSpec frame = Plain(0);
+      frame.valid = false;
+      frame.clear_before = f == 0;
+      s.frames.push_back(frame);
+    }
+    FrameSpec relock = Plain(0);
+    relock.chain_start = true;
+    relock.priming = true;
+    relock.announce = true;
+    relock.announce_slot = 1;
+    relock.countdown = 9;
+    s.frames.push_back(relock);
+    for (int f = 0; f < 3; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 8 - f;
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // An invalid frame in lock, then a reset in mid-traffic
+  {
+    Scenario s;
+    s.name = "invalid and reset";
+    s.count_uncorrectable = false;
+    FrameSpec first = Plain(1);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    s.frames.push_back(Plain(1));
+    FrameSpec invalid = Plain(1);
+    invalid.valid = false;
+    s.frames.push_back(invalid);
+    FrameSpec primed = Plain(1);
+    primed.chain_start = true;
+    primed.priming = true;
+    s.frames.push_back(primed);
+    for (int f = 0; f < 2; f++) {
+      FrameSpec frame = Plain(1);
+      frame.announce = true;
+      frame.announce_slot = 0;
+      frame.countdown = 12 - f;
+      s.frames.push_back(frame);
+    }
+    FrameSpec reset = Plain(1);
+    reset.valid = false;
+    reset.reset_before = true;
+    s.frames.push_back(reset);
+    FrameSpec relock = Plain(1);
+    relock.chain_start = true;
+    relock.priming = true;
+    s.frames.push_back(relock);
+    for (int f = 0; f < 3; f++) {
+      FrameSpec frame = Plain(1);
+      frame.announce = true;
+      frame.announce_slot = 0;
+      frame.countdown = 9 - f;
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(1));
+    list.push_back(s);
+  }
+
+  // Invalid positions that send no exit words, as the window exit does
+  {
+    Scenario s;
+    s.name = "silent invalid";
+    const int k = InfoCols(0);
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 0; f < 2; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 10 - f;
+      if (f == 1) frame.flips = {random_spot(11, k)};
+      s.frames.push_back(frame);
+    }
+    for (int f = 0; f < 2; f++) {
+      FrameSpec invalid = Plain(0);
+      invalid.valid = false;
+      invalid.silent = true;
+      s.frames.push_back(invalid);
+    }
+    FrameSpec primed = Plain(0);
+    primed.chain_start = true;
+    primed.priming = true;
+    primed.announce = true;
+    primed.announce_slot = 1;
+    primed.countdown = 7;
+    s.frames.push_back(primed);
+    FrameSpec next = Plain(0);
+    next.announce = true;
+    next.announce_slot = 1;
+    next.countdown = 6;
+    s.frames.push_back(next);
+    s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // Random errors over long chains
+  for (int k = 0; k < 2; k++) {
+    Scenario s;
+    s.name = "random " + std::to_string(k);
+    int slot = k;
+    FrameSpec first = Plain(slot);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 0; f < 10; f++) {
+      FrameSpec frame = Plain(slot);
+      int errors = static_cast<int>(rng() % 3);
+      for (int e = 0; e < errors; e++) {
+        frame.flips.push_back(BitSpot{static_cast<int>(rng() % 12), static_cast<int>(rng() % kCols),
+                                      static_cast<int>(rng() % kZ)});
+      }
+      if (rng() % 4 == 0) {
+        frame.zeros.push_back(BitSpot{static_cast<int>(rng() % 12), static_cast<int>(rng() % kCols),
+                                      static_cast<int>(rng() % kZ)});
+      }
+      for (int b = 0; b < 6; b++) {
+        if (rng() % 3 == 0) frame.idle.push_back(static_cast<int>(rng() % 9));
+      }
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(slot));
+    list.push_back(s);
+  }
+  return list;
+}
+
+// ----------------------------------------------------------------------------
+// Run state
+// ----------------------------------------------------------------------------
+struct Run {
+  bool started = false;
+  std::mt19937 rng{2468};
+  std::vector<Scenario> scenarios;
+  size_t scenario = 0;
+  std::vector<Position> stream;
+  Reference ref;
+  long long drive = 0;
+  long long observe = 0;
+  long long scenario_start = 0;
+  long long scenario_end = 0;
+  size_t expected_block = 0;
+  size_t expected_arm = 0;
+  int seen_uncorrectable = 0;
+  int mismatches = 0;
+  int max_latency = 0;
+  int passed = 0, failed = 0;
+};
+
+Run run;
+
+void Fail(const std::string &what) {
+  if (run.mismatches < 6) {
+    std::printf("  %s: %s at cycle %lld\n", run.scenarios[run.scenario].name.c_str(), what.c_str(),
+                run.observe);
+  }
+  run.mismatches++;
+}
+
+void OpenScenario() {
+  const Scenario &s = run.scenarios[run.scenario];
+  run.stream = BuildStream(s, run.rng);
+  run.scenario_start = run.drive;
+  const long long body = kResetCycles;
+  for (size_t g = 0; g < run.stream.size(); g++) {
+    run.stream[g].first_drive = run.scenario_start + body + static_cast<long long>(g) * kPhases;
+    run.stream[g].exit_drive = run.stream[g].first_drive + kPhases - 1;
+  }
+  run.scenario_end = run.scenario_start + body + static_cast<long long>(run.stream.size()) * kPhases + 60;
+  run.ref = Judge(run.stream);
+  run.expected_block = 0;
+  run.expected_arm = 0;
+  run.seen_uncorrectable = 0;
+  run.mismatches = 0;
+}
+
+void CloseScenario() {
+  const Scenario &s = run.scenarios[run.scenario];
+  while (run.expected_block < run.ref.blocks.size() && run.ref.blocks[run.expected_block].at_risk) {
+    run.expected_block++;
+  }
+  if (run.expected_block != run.ref.blocks.size()) {
+    Fail("missing blocks, " + std::to_string(run.ref.blocks.size() - run.expected_block) + " not delivered");
+  }
+  if (run.expected_arm != run.ref.arms.size()) Fail("missing arm");
+  if (s.count_uncorrectable && run.seen_uncorrectable != run.ref.uncorrectable_count) {
+    Fail("uncorrectable positions " + std::to_string(run.seen_uncorrectable) + ", expected " +
+         std::to_string(run.ref.uncorrectable_count));
+  }
+  int delivered = static_cast<int>(run.ref.blocks.size());
+  std::printf("%-20s %3d blocks, %2d uncorrectable positions, %zu arms: %s\n", s.name.c_str(), delivered,
+              run.ref.uncorrectable_count, run.ref.arms.size(), run.mismatches ? "FAIL" : "pass");
+  if (run.mismatches == 0) {
+    run.passed++;
+  } else {
+    run.failed++;
+  }
+}
+
+void Start() {
+  run.started = true;
+  LoadProfiles();
+  run.scenarios = MakeScenarios(run.rng);
+  OpenScenario();
+}
+
+}  // namespace
+
+// ----------------------------------------------------------------------------
+// DPI entry points
+// ----------------------------------------------------------------------------
+extern "C" int tb_rows(int slot) {
+  LoadProfiles();
+  return profiles[slot].rows;
+}
+
+extern "C" void tb_lane(int slot, int group, int lane, int *valid, int *mat, int *row, int *shift, int *edge) {
+  LoadProfiles();
+  const scw_lane_t &l = lanes[slot][group][lane];
+  *valid = l.valid;
+  *mat = l.mat;
+  *row = l.row;
+  *shift = l.shift;
+  *edge = l.edge;
+}
+
+extern "C" int tb_drive(svBit *rst, svBit *clear, svBit *valid, int *phase, int *tag, int *desc,
+                        svBitVecVal *hard, svBitVecVal *zero) {
+  if (!run.started) Start();
+  if (run.drive >= run.scenario_end) {
+    CloseScenario();
+    if (++run.scenario == run.scenarios.size()) return 0;
+    OpenScenario();
+  }
+  const long long d = run.drive++;
+  const long long offset = d - run.scenario_start - kResetCycles;
+  const int words32 = (kWordBits + 31) / 32;
+  for (int k = 0; k < words32; k++) hard[k] = zero[k] = 0;
+  *rst = offset < 0;
+  *clear = 0;
+  *valid = 0;
+  *phase = 0;
+  *tag = 0;
+  *desc = 0;
+  if (offset < 0 || offset >= static_cast<long long>(run.stream.size()) * kPhases) return 1;
+
+  const Position &p = run.stream[offset / kPhases];
+  const int k = static_cast<int>(offset % kPhases);
+  *valid = !p.silent;
+  *phase = k;
+  *clear = p.clear_before && k == 0;
+  *rst = p.reset_before && k == 0;
+  *tag = (p.tag_valid << 13) | (p.slot << 12) | (p.deliver << 11) | (p.term << 10) | (p.last << 9) |
+         (p.chain_start << 8) | (p.frame_idx << 4) | p.pos;
+  *desc = (p.desc_valid << 10) | (p.slot << 9) | (p.skip << 8) | (p.mask_b1 << 7) | (p.mask_b2 << 6) |
+          (12 << 2) | 1;
+  for (int i = 0; i < kWordBits; i++) {
+    const int index = (4 * k + i / kZ) * kZ + i % kZ;
+    hard[i / 32] |= static_cast<uint32_t>(p.hard[index]) << (i % 32);
+    zero[i / 32] |= static_cast<uint32_t>(p.zero[index]) << (i % 32);
+  }
+  return 1;
+}
+
+extern "C" void tb_observe(svBit tvalid, svBit tuser, const svBitVecVal *tdata, svBit arm, svBit arm_slot,
+                           int arm_frame_idx, svBit uncorrectable, svBit uncorr_event, svBit rx_block,
+                           svBit rx_marked) {
+  if (!run.started) Start();
+  const long long n = run.observe++;
+  if (run.scenario >= run.scenarios.size()) return;
+
+  if (uncorrectable != uncorr_event) Fail("uncorrectable pulse and counter event differ");
+  if (uncorr_event) run.seen_uncorrectable++;
+  if (rx_block != tvalid || rx_marked != (tvalid && tuser)) Fail("block events differ from the port");
+
+  if (arm) {
+    if (run.expected_arm >= run.ref.arms.size()) {
+      Fail("unexpected arm");
+    } else {
+      const ExpectedArm &e = run.ref.arms[run.expected_arm++];
+      if (e.cycle != n || e.slot != arm_slot || e.frame_idx != arm_frame_idx) {
+        Fail("arm at " + std::to_string(n) + " slot " + std::to_string(arm_slot) + " frame " +
+             std::to_string(arm_frame_idx) + ", expected " + std::to_string(e.cycle) + " slot " +
+             std::to_string(e.slot) + " frame " + std::to_string(e.frame_idx));
+      }
+    }
+  }
+
+  if (!tvalid) return;
+  std::vector<uint8_t> data(kBlockBits);
+  for (int i = 0; i < kBlockBits; i++) data[i] = (tdata[i / 32] >> (i % 32)) & 1u;
+  while (run.expected_block < run.ref.blocks.size()) {
+    const ExpectedBlock &e = run.ref.blocks[run.expected_block];
+    if (e.at_risk && e.data != data) {
+      run.expected_block++;
+      continue;
+    }
+    break;
+  }
+  if (run.expected_block >= run.ref.blocks.size()) {
+    Fail("unexpected block");
+    return;
+  }
+  const ExpectedBlock &e = run.ref.blocks[run.expected_block++];
+  if (e.data != data) Fail("block data");
+  if (!e.at_risk && e.marked != static_cast<bool>(tuser)) Fail("block marker");
+  const int latency = static_cast<int>(n - run.stream[e.first_position].exit_drive);
+  if (!e.late) {
+    run.max_latency = std::max(run.max_latency, latency);
+    if (latency > kLatencyLimit) Fail("latency " + std::to_string(latency));
+  }
+}
+
+extern "C" int tb_finish(int z) {
+  std::printf("deframer at Z = %d, longest exit to block latency %d cycles\n", z, run.max_latency);
+  std::printf("%d passed, %d failed\n", run.passed, run.failed);
+  return run.failed;
+}

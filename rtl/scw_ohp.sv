@@ -1,0 +1,378 @@
+// ============================================================================
+// scw_ohp.sv : deframer and overhead processor
+// ============================================================================
+
+module scw_ohp
+  import scw_pkg::*;
+(
+    input logic            clk,
+    input logic            rst,
+          scw_cfg_if.unit  cfg,
+          scw_exit_if.sink exitp,
+          scw_arm_if.ohp   arm,
+          scw_axis_if.src  m_axis,
+          scw_rxctl_if.ohp rxctl,
+          scw_event_if.ohp ev
+);
+
+  localparam int SEQ_W = 5;
+  localparam int SLOT_CNT_W = 4;
+  localparam int TRUST_W = 2;
+  localparam logic [POS_W-1:0] CRC_POS_FIRST = POS_W'(8);
+  localparam logic [POS_W-1:0] CRC_POS_LAST = POS_W'(9);
+  localparam logic [SLOT_CNT_W-1:0] ARM_LEAD_ENDS = SLOT_CNT_W'(ARM_DELAY_SLOTS - 2);
+  localparam logic [COL_W-1:0] ALL_COLS = COL_W'(NUM_COLS);
+  localparam logic [COL_W-1:0] WORD_COLS = COL_W'(GROUP_COLS);
+  localparam logic [2:0] ROWS_R3 = 3'(MIN_ROWS);
+  localparam logic [PHASE_W-1:0] PHASE_LAST = PHASE_W'(NUM_PHASES - 1);
+  localparam logic [BLOCK_IDX_W-1:0] BLOCKS_R4 =
+      BLOCK_IDX_W'((POS_PER_FRAME * (NUM_COLS - 4) * Z - OH_BITS) / CLIENT_W);
+  localparam logic [BLOCK_IDX_W-1:0] BLOCKS_R3 =
+      BLOCK_IDX_W'((POS_PER_FRAME * (NUM_COLS - 3) * Z - OH_BITS) / CLIENT_W);
+
+  logic flush;
+
+  assign flush = arm.clear;
+
+  // --------------------------------------------------------------------------
+  // Exit slot and position count
+  // --------------------------------------------------------------------------
+  logic                  raw_last;
+  logic [SLOT_CNT_W-1:0] slot_count;
+  logic [     SEQ_W-1:0] seq;
+
+  assign raw_last = exitp.valid && exitp.phase == PHASE_LAST;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_count <= '0;
+      seq        <= '0;
+    end else if (raw_last) begin
+      slot_count <= slot_count + 1'b1;
+      seq        <= seq + 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Exit word register
+  // --------------------------------------------------------------------------
+  logic                           word_valid;
+  logic                           word_first;
+  logic                           word_last;
+  pos_tag_t                       word_tag;
+  logic                           word_checked;
+  logic                           word_mask_b1;
+  logic                           word_mask_b2;
+  group_lanes_t                   word_lanes;
+  logic         [  WORD_BITS-1:0] word_hard;
+  logic         [  WORD_BITS-1:0] word_info;
+  logic         [            2:0] word_cols;
+  logic                           word_zero;
+  logic         [      SEQ_W-1:0] word_seq;
+  logic         [ SLOT_CNT_W-1:0] word_slot_count;
+  logic         [BLOCK_IDX_W-1:0] word_blocks;
+
+  always_ff @(posedge clk) begin
+    logic [2:0] rows;
+    logic [COL_W-1:0] info_cols;
+    logic [COL_W-1:0] first_col;
+    logic [2:0] cols;
+    logic [WORD_BITS-1:0] info_mask;
+    group_lanes_t lanes;
+    rows  = cfg.prof[exitp.tag.slot].rows;
+    lanes = '0;
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      if (exitp.phase == PHASE_W'(unsigned'(k))) lanes = cfg.prof[exitp.tag.slot].lanes[k];
+    end
+    info_cols = ALL_COLS - COL_W'(rows);
+    first_col = COL_W'({exitp.phase, 2'b00});
+    if (info_cols <= first_col) begin
+      cols = '0;
+    end else if (info_cols - first_col >= WORD_COLS) begin
+      cols = 3'(GROUP_COLS);
+    end else begin
+      cols = 3'(info_cols - first_col);
+    end
+    for (int a = 0; a < GROUP_COLS; a++) info_mask[a*Z+:Z] = {Z{3'(unsigned'(a)) < cols}};
+
+    word_tag        <= exitp.tag;
+    word_checked    <= exitp.desc.valid && !exitp.desc.skip;
+    word_mask_b1    <= exitp.desc.mask_b1;
+    word_mask_b2    <= exitp.desc.mask_b2;
+    word_lanes      <= lanes;
+    word_hard       <= exitp.hard;
+    word_info       <= exitp.hard & info_mask;
+    word_cols       <= cols;
+    word_zero       <= |(exitp.zero & info_mask);
+    word_seq        <= seq;
+    word_slot_count <= raw_last ? slot_count + 1'b1 : slot_count;
+    word_blocks     <= (rows == ROWS_R3) ? BLOCKS_R3 : BLOCKS_R4;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      word_valid <= 1'b0;
+      word_first <= 1'b0;
+      word_last  <= 1'b0;
+    end else begin
+      word_valid <= exitp.valid;
+      word_first <= exitp.valid && exitp.phase == '0;
+      word_last  <= raw_last;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Syndromes and CRC
+  // --------------------------------------------------------------------------
+  logic syn_done;
+  logic syn_nonzero;
+  logic crc_ok;
+
+  scw_ohp_syn u_syn (
+      .clk       (clk),
+      .rst       (rst),
+      .word_valid(word_valid),
+      .word_first(word_first),
+      .word_last (word_last),
+      .lanes     (word_lanes),
+      .hard      (word_hard),
+      .mask_b1   (word_mask_b1),
+      .mask_b2   (word_mask_b2),
+      .done      (syn_done),
+      .nonzero   (syn_nonzero)
+  );
+
+  scw_ohp_crc u_crc (
+      .clk       (clk),
+      .rst       (rst),
+      .word_valid(word_valid),
+      .word_first(word_first),
+      .word_last (word_last),
+      .pos       (word_tag.pos),
+      .info_cols (word_cols),
+      .hard      (word_info),
+      .crc_ok    (crc_ok)
+  );
+
+  // --------------------------------------------------------------------------
+  // Position records
+  // --------------------------------------------------------------------------
+  typedef struct packed {
+    logic                  valid;
+    pos_tag_t              tag;
+    logic                  zero;
+    logic                  fail;
+    logic                  cover1;
+    logic                  cover2;
+    logic [SEQ_W-1:0]      seq;
+    logic [SLOT_CNT_W-1:0] slot_count;
+  } pos_record_t;
+
+  logic                      position_zero;
+  logic                      pending_valid;
+  pos_tag_t                  pending_tag;
+  logic                      pending_zero;
+  logic     [     SEQ_W-1:0] pending_seq;
+  logic     [SLOT_CNT_W-1:0] pending_slot_count;
+  logic                      pending_checked;
+  logic                      pending_mask_b1;
+  logic                      pending_mask_b2;
+
+  always_ff @(posedge clk) begin
+    if (word_valid) position_zero <= word_zero || (!word_first && position_zero);
+    if (word_valid && word_last) begin
+      pending_tag        <= word_tag;
+      pending_zero       <= word_zero || (!word_first && position_zero);
+      pending_seq        <= word_seq;
+      pending_slot_count <= word_slot_count;
+      pending_checked    <= word_checked;
+      pending_mask_b1    <= word_mask_b1;
+      pending_mask_b2    <= word_mask_b2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      pending_valid <= 1'b0;
+    end else if (word_valid && word_last) begin
+      pending_valid <= 1'b1;
+    end
+  end
+
+  // Row block t closes as position t leaves and judges positions t, t-1, t-2.
+  // Records shift whole, although the older ones need only some fields.
+  pos_record_t current;
+  /* verilator lint_off UNUSEDSIGNAL */
+  pos_record_t previous;
+  pos_record_t oldest;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic checked;
+    checked            = pending_checked && syn_nonzero;
+    current.valid      = pending_valid;
+    current.tag        = pending_tag;
+    current.zero       = pending_zero;
+    current.fail       = checked;
+    current.cover1     = checked && !pending_mask_b1;
+    current.cover2     = checked && !pending_mask_b2;
+    current.seq        = pending_seq;
+    current.slot_count = pending_slot_count;
+  end
+
+  always_ff @(posedge clk) begin
+    if (syn_done) begin
+      previous <= current;
+      oldest   <= previous;
+    end
+    if (rst || flush) begin
+      previous.valid <= 1'b0;
+      oldest.valid   <= 1'b0;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Verdict
+  // --------------------------------------------------------------------------
+  // In a last frame positions 8 and 9 are judged by the CRC instead of row
+  // blocks 10 and 11, which hold the termination.
+  logic               verdict_valid;
+  logic               verdict_uncorrectable;
+  logic [  SEQ_W-1:0] verdict_seq;
+  logic               verdict_trust;
+  logic [TRUST_W-1:0] verdict_frame_idx;
+  logic               judge;
+  logic               uncorrectable;
+
+  always_comb begin
+    logic last_frame;
+    judge = syn_done && oldest.valid && oldest.tag.valid && previous.valid && current.valid;
+    last_frame = current.tag.term &&
+        (oldest.tag.pos == CRC_POS_FIRST || oldest.tag.pos == CRC_POS_LAST);
+    uncorrectable = oldest.zero || oldest.fail;
+    if (last_frame) begin
+      uncorrectable |= !crc_ok;
+      if (oldest.tag.pos == CRC_POS_FIRST) uncorrectable |= previous.cover1;
+    end else begin
+      uncorrectable |= previous.cover1 || current.cover2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    verdict_seq       <= oldest.seq;
+    verdict_frame_idx <= oldest.tag.frame_idx[TRUST_W-1:0];
+    verdict_trust     <= oldest.tag.pos == '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      verdict_valid         <= 1'b0;
+      verdict_uncorrectable <= 1'b0;
+      rxctl.uncorrectable   <= 1'b0;
+      ev.uncorr_pos         <= 1'b0;
+    end else begin
+      verdict_valid         <= judge;
+      verdict_uncorrectable <= uncorrectable;
+      rxctl.uncorrectable   <= judge && uncorrectable;
+      ev.uncorr_pos         <= judge && uncorrectable;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Overhead
+  // --------------------------------------------------------------------------
+  logic                  frame_start;
+  logic                  oh_announce;
+  logic                  oh_slot;
+  logic [OH_COUNT_W-1:0] oh_count;
+
+  assign frame_start = word_valid && word_first && word_tag.pos == '0;
+
+  always_ff @(posedge clk) begin
+    if (frame_start) begin
+      oh_announce <= word_hard[OH_ANN_VALID_BIT];
+      oh_slot     <= word_hard[OH_ANN_SLOT_BIT];
+      oh_count    <= word_hard[OH_COUNT_LSB+:OH_COUNT_W];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Vote
+  // --------------------------------------------------------------------------
+  // Position 2 of the voting frame is the current record when position 0 is
+  // judged. Its slot count already includes its own exit slot.
+  logic                   announce;
+  logic                   announce_slot;
+  logic [FRAME_IDX_W-1:0] announce_frame;
+  logic [ SLOT_CNT_W-1:0] announce_end;
+
+  always_ff @(posedge clk) begin
+    announce_slot  <= oh_slot;
+    announce_frame <= oldest.tag.frame_idx + oh_count;
+    announce_end   <= current.slot_count + ARM_LEAD_ENDS;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || flush) begin
+      announce <= 1'b0;
+    end else begin
+      announce <= judge && oldest.tag.pos == '0 && !uncorrectable && oh_announce;
+    end
+  end
+
+  scw_ohp_vote #(
+      .SLOT_CNT_W(SLOT_CNT_W)
+  ) u_vote (
+      .clk          (clk),
+      .rst          (rst),
+      .clear        (flush),
+      .announce     (announce),
+      .target_slot  (announce_slot),
+      .target_frame (announce_frame),
+      .arm_slot_end (announce_end),
+      .slot_end     (raw_last),
+      .slot_count   (slot_count),
+      .arm          (arm.arm),
+      .arm_slot     (arm.slot),
+      .arm_frame_idx(arm.frame_idx)
+  );
+
+  // --------------------------------------------------------------------------
+  // Client blocks
+  // --------------------------------------------------------------------------
+  scw_ohp_asm #(
+      .SEQ_W  (SEQ_W),
+      .TRUST_W(TRUST_W)
+  ) u_asm (
+      .clk                  (clk),
+      .rst                  (rst),
+      .flush                (flush),
+      .word_valid           (word_valid),
+      .frame_start          (frame_start),
+      .deliver              (word_tag.valid && word_tag.deliver),
+      .frame_idx            (word_tag.frame_idx[TRUST_W-1:0]),
+      .seq                  (word_seq),
+      .info_cols            (word_cols),
+      .info                 (word_info),
+      .valid_map            (word_hard[OH_MAP_LSB+:MAX_BLOCKS]),
+      .num_blocks           (word_blocks),
+      .verdict_valid        (verdict_valid),
+      .verdict_seq          (verdict_seq),
+      .verdict_uncorrectable(verdict_uncorrectable),
+      .verdict_trust        (verdict_trust),
+      .verdict_frame_idx    (verdict_frame_idx),
+      .tdata                (m_axis.tdata),
+      .tvalid               (m_axis.tvalid),
+      .tuser                (m_axis.tuser)
+  );
+
+  assign ev.rx_block  = m_axis.tvalid;
+  assign ev.rx_marked = m_axis.tvalid && m_axis.tuser;
+
+  // Channel signs and histogram bins are counted by the window exit itself.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_exit;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_exit = (^exitp.chan_sign) ^ (^exitp.hist_bin) ^ m_axis.tready;
+
+endmodule

@@ -1,0 +1,85 @@
+// ============================================================================
+// scw_ohp_vote.sv : announcement vote and arm timing
+// ============================================================================
+
+module scw_ohp_vote
+  import scw_pkg::*;
+#(
+    parameter int SLOT_CNT_W = 4
+) (
+    input  logic                   clk,
+    input  logic                   rst,
+    input  logic                   clear,
+    // Trusted overhead that carries an announcement
+    input  logic                   announce,
+    input  logic                   target_slot,
+    input  logic [FRAME_IDX_W-1:0] target_frame,
+    // Slot count at which the arm is presented, less one slot end
+    input  logic [ SLOT_CNT_W-1:0] arm_slot_end,
+    // Exit phase 5 and the slot ends counted before it
+    input  logic                   slot_end,
+    input  logic [ SLOT_CNT_W-1:0] slot_count,
+    output logic                   arm,
+    output logic                   arm_slot,
+    output logic [FRAME_IDX_W-1:0] arm_frame_idx
+);
+
+  localparam int VOTES = 3;
+  localparam int VOTES_W = $clog2(VOTES + 1);
+  localparam logic [VOTES_W-1:0] VOTES_FULL = VOTES_W'(VOTES);
+  localparam logic [VOTES_W-1:0] VOTES_LAST = VOTES_W'(VOTES - 1);
+
+  logic [    VOTES_W-1:0] votes;
+  logic                   vote_slot;
+  logic [FRAME_IDX_W-1:0] vote_frame;
+  logic                   pending;
+  logic [ SLOT_CNT_W-1:0] pending_end;
+
+  // --------------------------------------------------------------------------
+  // Vote
+  // --------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      votes      <= '0;
+      vote_slot  <= 1'b0;
+      vote_frame <= '0;
+    end else if (announce) begin
+      if (votes != '0 && target_slot == vote_slot && target_frame == vote_frame) begin
+        if (votes != VOTES_FULL) votes <= votes + 1'b1;
+      end else begin
+        votes      <= VOTES_W'(1'b1);
+        vote_slot  <= target_slot;
+        vote_frame <= target_frame;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Arm
+  // --------------------------------------------------------------------------
+  logic third;
+
+  assign third = announce && votes == VOTES_LAST && target_slot == vote_slot &&
+      target_frame == vote_frame;
+
+  always_ff @(posedge clk) begin
+    if (rst || clear) begin
+      pending       <= 1'b0;
+      pending_end   <= '0;
+      arm           <= 1'b0;
+      arm_slot      <= 1'b0;
+      arm_frame_idx <= '0;
+    end else begin
+      arm <= pending && slot_end && slot_count == pending_end;
+      if (third) begin
+        pending       <= 1'b1;
+        pending_end   <= arm_slot_end;
+        arm_slot      <= target_slot;
+        arm_frame_idx <= target_frame;
+      end else if (pending && slot_end && slot_count == pending_end) begin
+        pending <= 1'b0;
+      end
+    end
+  end
+
+endmodule
