@@ -1,0 +1,62 @@
+# ============================================================================
+# Makefile : processor unit testbench and lint
+# ============================================================================
+
+ROOT   := $(abspath ../../..)
+BUILD  ?= $(ROOT)/build/proc
+SEED   ?= 1
+
+RTL := $(ROOT)/rtl/scw_pkg.sv \
+       $(ROOT)/rtl/scw_cfg_if.sv \
+       $(ROOT)/rtl/scw_proc_if.sv \
+       $(ROOT)/rtl/scw_perm.sv \
+       $(ROOT)/rtl/scw_cnp.sv \
+       $(ROOT)/rtl/scw_proc.sv
+
+SVA   := $(ROOT)/dv/sva/scw_proc_sva.sv
+MODEL := $(ROOT)/dv/model/scw_ref.c
+HERE  := $(abspath .)
+
+# Slots per run at each circulant size
+SLOTS_40  := 240
+SLOTS_160 := 40
+
+VERILATOR_FLAGS := --binary --timing --assert -Wall \
+                   --x-assign unique --x-initial unique \
+                   -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
+                   -CFLAGS -O1 -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/sw \
+                   --top-module tb_proc
+
+# ----------------------------------------------------------------------------
+# Targets
+# ----------------------------------------------------------------------------
+.PHONY: build test run lint clean
+
+build:
+	$(MAKE) --no-print-directory $(BUILD)/z40/Vtb_proc Z=40 SLOTS=$(SLOTS_40)
+
+test:
+	bash $(ROOT)/dv/suite.sh \
+	  "lint_z40:$(MAKE) --no-print-directory lint Z=40" \
+	  "lint_z160:$(MAKE) --no-print-directory lint Z=160" \
+	  "proc_z40:$(MAKE) --no-print-directory run Z=40 SLOTS=$(SLOTS_40)" \
+	  "proc_z160:$(MAKE) --no-print-directory run Z=160 SLOTS=$(SLOTS_160)"
+
+run: $(BUILD)/z$(Z)/Vtb_proc
+	$(BUILD)/z$(Z)/Vtb_proc +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+
+$(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(SVA) $(MODEL) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(HERE)/lint.vlt
+	mkdir -p $(BUILD)/z$(Z)
+	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/z$(Z) -j 2 \
+	  +define+SCW_Z=$(Z) +define+SCW_N_PROC=12 +define+TB_SLOTS=$(SLOTS) \
+	  $(HERE)/lint.vlt $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(MODEL)
+
+# Lint the processor alone through its flat-port shell
+lint:
+	for index in 0 5; do \
+	  verilator --lint-only -Wall +define+SCW_Z=$(Z) +define+SCW_N_PROC=12 -GPROC_INDEX=$$index \
+	    $(HERE)/lint.vlt $(RTL) $(HERE)/proc_lint_top.sv --top-module proc_lint_top || exit 1; \
+	done
+
+clean:
+	rm -rf $(BUILD)
