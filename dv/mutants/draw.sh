@@ -31,8 +31,11 @@ operators=(
 )
 control_words='valid|ready|state|phase|slot|count|cnt|pending|lock|busy|arm|start|enable|rst|hit|miss|frame|pos|idx|ptr|addr|sel|last|first|term|skip|mask|commit|done|claim|in_use|running|deliver|priming|chain'
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\n' > "$table"
-next=$(($(wc -l < "$table")))
+[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver\n' > "$table"
+next_id() {
+  awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table"
+}
+next=$(next_id)
 
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
@@ -69,5 +72,5 @@ pick() {
 }
 
 pick control "$control" "$unit-control"
-next=$(($(wc -l < "$table")))
+next=$(next_id)
 pick data "$data" "$unit-data"
