@@ -57,7 +57,7 @@ pick() {
   fi
   printf '%s\n' "$lines" | shuf --random-source=<(yes "$seed") | while IFS=$'\t' read -r file line text; do
     [ "$count" -gt 0 ] || break
-    grep -qP "\t$file\t$line\t" "$table" && continue
+    grep -qP "\t$file\t$line\t" "$table" removed.tsv && continue
     for operator in $(printf '%s\n' "${!operators[@]}" | shuf --random-source=<(yes "$seed$line")); do
       old=${operators[$operator]%%||||*}
       new=${operators[$operator]##*||||}
