@@ -33,7 +33,7 @@ control_words='valid|ready|state|phase|slot|count|cnt|pending|lock|busy|arm|star
 
 [ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver\n' > "$table"
 next_id() {
-  awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table"
+  awk -F'\t' 'FNR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table" removed.tsv
 }
 next=$(next_id)
 
@@ -42,7 +42,7 @@ trap 'rm -f "$candidates"' EXIT
 for file in "$@"; do
   awk -v file="$file" '
     /^[ \t]*\/\// { next }
-    /assert|assume|cover|\$display|\$error|localparam|parameter|typedef|import|input|output/ { next }
+    /assert|assume|cover|\$display|\$error|localparam|parameter|typedef|import|input|output|for \(/ { next }
     { print file "\t" FNR "\t" $0 }
   ' "../../$file"
 done > "$candidates"
