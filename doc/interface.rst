@@ -76,7 +76,10 @@ high in every cycle except while ``rst_n`` is low. An access to an address
 that is not listed, a write to a read-only register other than a command
 register, and every refused write described below end with ``pslverr`` high.
 A refused write changes no state except the sticky error bit that it sets.
-Write strobes apply per byte to read-write registers. A command register acts
+Read data is taken in the setup cycle of a transfer, so a read of ``STATUS``
+or ``ERR`` shows the state of the cycle before the access. A write, a load, a
+snapshot or an error clear is seen by the next transfer. Write strobes apply
+per byte to read-write registers. A command register acts
 only when ``pstrb[0]`` and ``pstrb[1]`` are both high, and is otherwise
 ignored without an error.
 
@@ -179,7 +182,8 @@ use is refused with ``ERR.SLOT_IN_USE``. A write to a slot window while a load
 is running is refused in the same way. An accepted write clears the slot's
 valid bit.
 
-A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT``. The load is
+A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT`` and clears
+its valid bit at once. The load is
 refused like a slot write when the slot is in use or a load is running.
 ``BUSY`` is high during the load, which takes 30 cycles. The load checks the
 rules of section 2.1 of the functional specification and sets the slot's valid

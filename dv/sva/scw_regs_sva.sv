@@ -1,0 +1,143 @@
+// ============================================================================
+// scw_regs_sva.sv : register block protocol and slot checks
+// ============================================================================
+
+module scw_regs_sva (
+    input logic        clk,
+    input logic        rst,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic [15:0] paddr,
+    input logic        pready,
+    input logic        pslverr,
+    input logic        slot_write,
+    input logic        slot_refused,
+    input logic        sel_slot,
+    input logic        load_start,
+    input logic        load_busy,
+    input logic [ 1:0] slot_valid,
+    input logic [ 1:0] claim,
+    input logic        arm,
+    input logic        pending,
+    input logic        take
+);
+
+  // ==========================================================================
+  // APB4 requester
+  // ==========================================================================
+  property p_setup_to_access;
+    @(posedge clk) psel && !penable |=> psel && penable;
+  endproperty
+
+  property p_access_after_setup;
+    @(posedge clk) psel && penable |-> $past(
+        psel
+    );
+  endproperty
+
+  property p_held_transfer;
+    @(posedge clk) psel && !(penable && pready) |=> $stable(
+        paddr
+    ) && $stable(
+        pwrite
+    ) && psel;
+  endproperty
+
+  a_setup_to_access :
+  assume property (p_setup_to_access);
+  a_access_after_setup :
+  assume property (p_access_after_setup);
+  a_held_transfer :
+  assume property (p_held_transfer);
+
+  // ==========================================================================
+  // APB4 completer
+  // ==========================================================================
+  property p_pready_reset;
+    @(posedge clk) pready == !rst;
+  endproperty
+
+  property p_pslverr_access;
+    @(posedge clk) pslverr |-> psel && penable && pready;
+  endproperty
+
+  as_pready_reset :
+  assert property (p_pready_reset);
+  as_pslverr_access :
+  assert property (p_pslverr_access);
+
+  // ==========================================================================
+  // Profile slots
+  // ==========================================================================
+  // The receive path only claims a valid slot.
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    a_claim_valid :
+    assume property (@(posedge clk) disable iff (rst) claim[s] |-> slot_valid[s]);
+  end
+
+  property p_write_clears_valid;
+    @(posedge clk) disable iff (rst) slot_write && !slot_refused |=> !slot_valid[$past(
+        sel_slot
+    )];
+  endproperty
+
+  property p_load_length;
+    @(posedge clk) disable iff (rst) load_start |=> load_busy [* 30] ##1 !load_busy;
+  endproperty
+
+  property p_load_single;
+    @(posedge clk) disable iff (rst) load_start |-> !load_busy;
+  endproperty
+
+  as_write_clears_valid :
+  assert property (p_write_clears_valid);
+  as_load_length :
+  assert property (p_load_length);
+  as_load_single :
+  assert property (p_load_single);
+
+  // ==========================================================================
+  // Arm and snapshot
+  // ==========================================================================
+  property p_arm_not_pending;
+    @(posedge clk) disable iff (rst) arm |-> !pending;
+  endproperty
+
+  property p_arm_pulse;
+    @(posedge clk) disable iff (rst) arm |=> !arm;
+  endproperty
+
+  property p_take_in_access;
+    @(posedge clk) take |-> psel && penable && pready && pwrite;
+  endproperty
+
+  as_arm_not_pending :
+  assert property (p_arm_not_pending);
+  as_arm_pulse :
+  assert property (p_arm_pulse);
+  as_take_in_access :
+  assert property (p_take_in_access);
+
+endmodule
+
+bind scw_regs scw_regs_sva u_scw_regs_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .psel        (apb.psel),
+    .penable     (apb.penable),
+    .pwrite      (apb.pwrite),
+    .paddr       (apb.paddr),
+    .pready      (apb.pready),
+    .pslverr     (apb.pslverr),
+    .slot_write  (slot_write),
+    .slot_refused(slot_refused),
+    .sel_slot    (sel_slot_q),
+    .load_start  (load_start),
+    .load_busy   (load_busy),
+    .slot_valid  (slot_valid_q),
+    .claim       (rxctl.claim),
+    .arm         (txctl.arm),
+    .pending     (txctl.pending),
+    .take        (snap.take)
+);

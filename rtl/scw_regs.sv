@@ -1,0 +1,501 @@
+// ============================================================================
+// scw_regs.sv : APB4 register file and profile slots
+// ============================================================================
+
+module scw_regs
+  import scw_pkg::*;
+  import scw_regmap_pkg::*;
+#(
+    parameter bit TX_PATH   = 1,
+    parameter bit HISTOGRAM = 1
+) (
+    input  logic                clk,
+    input  logic                rst,
+           scw_apb_if.completer apb,
+           scw_cfg_if.regs      cfg,
+           scw_txctl_if.regs    txctl,
+           scw_rxctl_if.regs    rxctl,
+           scw_statrd_if.regs   snap,
+    output logic                irq
+);
+
+  localparam int NUM_ENTRIES = NUM_MATS * MAX_ROWS * NUM_COLS;
+  localparam int ENTRY_IDX_W = $clog2(NUM_ENTRIES);
+  localparam int ENTRY_FIRST_WORD = int'(SLOT_ENTRY_BASE) / 4;
+  localparam int CNT_FIRST_WORD = int'(REG_CNT_BASE) / 4;
+  localparam int CNT_IDX_W = $clog2(NUM_CNT_WORDS);
+  localparam int HIST_IDX_W = $clog2(HIST_BINS);
+
+  localparam logic [5:0] HIST_LAST_WORD = 6'(N_PROC);
+  localparam logic [ADDR_W-1:0] SLOT0_BASE = REG_SLOT_BASE;
+  localparam logic [ADDR_W-1:0] SLOT1_BASE = REG_SLOT_BASE + REG_SLOT_STRIDE;
+  localparam logic [4:0] CNT_FIRST = 5'(CNT_FIRST_WORD);
+  localparam logic [4:0] CNT_END = 5'(CNT_FIRST_WORD + NUM_CNT_WORDS);
+  localparam logic [9:0] ENTRY_FIRST = 10'(ENTRY_FIRST_WORD);
+  localparam logic [9:0] ENTRY_END = 10'(ENTRY_FIRST_WORD + NUM_ENTRIES);
+  localparam logic [ITER_W-1:0] ITERS_MAX = ITER_W'(N_PROC);
+  localparam logic [OH_COUNT_W-1:0] LEAD_MIN = OH_COUNT_W'(MIN_LEAD);
+  localparam logic [8:0] CHAIN_MIN = 9'(MIN_CHAIN_FRAMES);
+
+  localparam logic [DATA_W-1:0] CTRL_BITS = 32'h0000_0037;
+  localparam logic [DATA_W-1:0] DEC_BITS = 32'h0000_030F;
+  localparam logic [DATA_W-1:0] BUILD_VALUE = {18'd0, HISTOGRAM, TX_PATH, 4'(N_PROC), 8'(Z)};
+
+  typedef enum logic [3:0] {
+    REGION_NONE,
+    REGION_CTRL,
+    REGION_CNT,
+    REGION_HIST,
+    REGION_SLOT
+  } region_e;
+
+  // ==========================================================================
+  // Address decode, setup phase
+  // ==========================================================================
+  // paddr is stable from the setup phase, so every decode and every read word
+  // is registered there and the access phase only selects among them.
+  logic                   pready_int;
+  logic                   capture;
+  logic [     ADDR_W-1:0] addr;
+  logic [            4:0] low_word;
+  logic [            5:0] hist_word;
+  logic [            9:0] slot_word;
+  logic                   aligned;
+  logic                   in_low;
+  logic                   in_hist;
+  logic                   in_slot;
+  logic                   addr_slot;
+  logic [ENTRY_IDX_W-1:0] entry_idx;
+  logic [  CNT_IDX_W-1:0] cnt_idx;
+  logic [ HIST_IDX_W-1:0] hist_idx;
+
+  assign pready_int = !rst;
+  assign capture = apb.psel && !(apb.penable && pready_int);
+  assign addr = apb.paddr;
+  assign aligned = addr[1:0] == 2'b00;
+  assign low_word = addr[6:2];
+  assign hist_word = addr[7:2];
+  assign slot_word = addr[11:2];
+  assign in_low = aligned && addr[15:7] == '0;
+  assign in_hist = aligned && HISTOGRAM && addr[15:8] == REG_HIST_BASE[15:8]
+                   && hist_word <= HIST_LAST_WORD;
+  assign in_slot = aligned
+                   && (addr[15:12] == SLOT0_BASE[15:12] || addr[15:12] == SLOT1_BASE[15:12]);
+  assign addr_slot = addr[15:12] == SLOT1_BASE[15:12];
+  assign entry_idx = ENTRY_IDX_W'(slot_word - ENTRY_FIRST);
+  assign cnt_idx = CNT_IDX_W'(low_word - CNT_FIRST);
+  assign hist_idx = HIST_IDX_W'(hist_word);
+
+  // Register kinds
+  logic is_id;
+  logic is_build;
+  logic is_ctrl;
+  logic is_dec;
+  logic is_status;
+  logic is_err;
+  logic is_irq_en;
+  logic is_prof_cmd;
+  logic is_prof_status;
+  logic is_arm;
+  logic is_snap;
+  logic is_cnt;
+  logic is_hist;
+  logic is_rows;
+  logic is_entry;
+
+  assign is_id          = in_low && low_word == 5'(REG_ID >> 2);
+  assign is_build       = in_low && low_word == 5'(REG_BUILD >> 2);
+  assign is_ctrl        = in_low && low_word == 5'(REG_CTRL >> 2);
+  assign is_dec         = in_low && low_word == 5'(REG_DEC >> 2);
+  assign is_status      = in_low && low_word == 5'(REG_STATUS >> 2);
+  assign is_err         = in_low && low_word == 5'(REG_ERR >> 2);
+  assign is_irq_en      = in_low && low_word == 5'(REG_IRQ_EN >> 2);
+  assign is_prof_cmd    = in_low && low_word == 5'(REG_PROF_CMD >> 2);
+  assign is_prof_status = in_low && low_word == 5'(REG_PROF_STATUS >> 2);
+  assign is_arm         = in_low && low_word == 5'(REG_ARM >> 2);
+  assign is_snap        = in_low && low_word == 5'(REG_SNAP >> 2);
+  assign is_cnt         = in_low && low_word >= CNT_FIRST && low_word < CNT_END;
+  assign is_hist        = in_hist;
+  assign is_rows        = in_slot && slot_word == 10'(SLOT_ROWS >> 2);
+  assign is_entry       = in_slot && slot_word >= ENTRY_FIRST && slot_word < ENTRY_END;
+
+  // ==========================================================================
+  // Register state
+  // ==========================================================================
+  logic   [ DATA_W-1:0]                  ctrl_q;
+  logic   [ DATA_W-1:0]                  dec_q;
+  logic   [NUM_ERR-1:0]                  err_q;
+  logic   [NUM_ERR-1:0]                  irq_en_q;
+  logic   [        1:0]                  slot_valid_q;
+  logic   [        1:0][            3:0] cause_q;
+  logic   [        1:0][            2:0] slot_rows_q;
+  entry_t [        1:0][NUM_ENTRIES-1:0] slot_entry_q;
+  logic                                  lock_q;
+
+  logic                                  load_busy;
+  logic                                  load_done;
+  logic                                  load_done_slot;
+  logic   [        3:0]                  load_cause;
+
+  // ==========================================================================
+  // Read words, setup phase
+  // ==========================================================================
+  logic   [ DATA_W-1:0]                  status_word;
+  logic   [ DATA_W-1:0]                  prof_status_word;
+  logic   [ DATA_W-1:0]                  ctrl_word;
+  logic   [ DATA_W-1:0]                  slot_word_data;
+  entry_t                                entry_read;
+
+  always_comb begin
+    status_word                           = '0;
+    status_word[ST_TX_RUN]                = TX_PATH && txctl.running;
+    status_word[ST_TX_SLOT]               = TX_PATH && txctl.active_slot;
+    status_word[ST_TX_PENDING]            = TX_PATH && txctl.pending;
+    status_word[ST_RX_LOCK]               = rxctl.lock;
+    status_word[ST_RX_SLOT]               = rxctl.rx_slot;
+    status_word[ST_RX_RUN]                = rxctl.running;
+    status_word[ST_RX_ARMED]              = rxctl.armed;
+    status_word[ST_SLOT_VALID+:2]         = slot_valid_q;
+    status_word[ST_TX_IN_USE+:2]          = TX_PATH ? txctl.in_use : 2'b00;
+    status_word[ST_RX_IN_USE+:2]          = rxctl.in_use;
+    status_word[ST_COUNTDOWN+:OH_COUNT_W] = TX_PATH ? txctl.countdown : '0;
+    status_word[ST_CHAIN_FRAMES+:8]       = TX_PATH ? txctl.chain_frames : 8'd0;
+  end
+
+  always_comb begin
+    prof_status_word                = '0;
+    prof_status_word[PST_VALID+:2]  = slot_valid_q;
+    prof_status_word[PST_BUSY]      = load_busy;
+    prof_status_word[PST_CAUSE0+:4] = cause_q[0];
+    prof_status_word[PST_CAUSE1+:4] = cause_q[1];
+  end
+
+  always_comb begin
+    ctrl_word = '0;
+    if (is_id) ctrl_word = ID_VALUE;
+    if (is_build) ctrl_word = BUILD_VALUE;
+    if (is_ctrl) ctrl_word = ctrl_q;
+    if (is_dec) ctrl_word = dec_q;
+    if (is_status) ctrl_word = status_word;
+    if (is_err) ctrl_word = DATA_W'(err_q);
+    if (is_irq_en) ctrl_word = DATA_W'(irq_en_q);
+    if (is_prof_status) ctrl_word = prof_status_word;
+  end
+
+  // Selects compare every index, so no read can pass the end of an array.
+  logic [DATA_W-1:0] cnt_read;
+  logic [DATA_W-1:0] hist_read;
+
+  always_comb begin
+    entry_read = '0;
+    cnt_read   = '0;
+    hist_read  = '0;
+    for (int k = 0; k < NUM_ENTRIES; k++) begin
+      if (entry_idx == ENTRY_IDX_W'(unsigned'(k))) entry_read = slot_entry_q[addr_slot][k];
+    end
+    for (int k = 0; k < NUM_CNT_WORDS; k++) begin
+      if (cnt_idx == CNT_IDX_W'(unsigned'(k))) cnt_read = snap.cnt[k];
+    end
+    for (int k = 0; k < HIST_BINS; k++) begin
+      if (HISTOGRAM && hist_idx == HIST_IDX_W'(unsigned'(k))) hist_read = snap.hist[k];
+    end
+  end
+
+  always_comb begin
+    slot_word_data = '0;
+    if (is_rows) begin
+      slot_word_data[2:0] = slot_rows_q[addr_slot];
+    end else begin
+      slot_word_data[SHIFT_W-1:0] = entry_read.shift;
+      slot_word_data[ENTRY_NZ]    = entry_read.nz;
+    end
+  end
+
+  // ==========================================================================
+  // Setup-phase registers
+  // ==========================================================================
+  region_e                   region_q;
+  logic    [     DATA_W-1:0] ctrl_data_q;
+  logic    [     DATA_W-1:0] cnt_data_q;
+  logic    [     DATA_W-1:0] hist_data_q;
+  logic    [     DATA_W-1:0] slot_data_q;
+  logic                      unlisted_q;
+  logic                      read_only_q;
+  logic                      sel_ctrl_q;
+  logic                      sel_dec_q;
+  logic                      sel_err_q;
+  logic                      sel_irq_en_q;
+  logic                      sel_prof_cmd_q;
+  logic                      sel_arm_q;
+  logic                      sel_snap_q;
+  logic                      sel_rows_q;
+  logic                      sel_entry_q;
+  logic                      sel_slot_q;
+  logic    [ENTRY_IDX_W-1:0] sel_entry_idx_q;
+
+  // A setup phase in the last reset cycle is still captured, so that an
+  // access in the first cycle after reset is served.
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      ctrl_data_q <= ctrl_word;
+      cnt_data_q <= cnt_read;
+      hist_data_q <= hist_read;
+      slot_data_q <= slot_word_data;
+      unlisted_q      <= !(is_id || is_build || is_ctrl || is_dec || is_status || is_err
+                           || is_irq_en || is_prof_cmd || is_prof_status || is_arm || is_snap
+                           || is_cnt || is_hist || is_rows || is_entry);
+      read_only_q <= is_id || is_build || is_status || is_prof_status || is_cnt || is_hist;
+      sel_ctrl_q <= is_ctrl;
+      sel_dec_q <= is_dec;
+      sel_err_q <= is_err;
+      sel_irq_en_q <= is_irq_en;
+      sel_prof_cmd_q <= is_prof_cmd;
+      sel_arm_q <= is_arm;
+      sel_snap_q <= is_snap;
+      sel_rows_q <= is_rows;
+      sel_entry_q <= is_entry;
+      sel_slot_q <= addr_slot;
+      sel_entry_idx_q <= entry_idx;
+      if (is_cnt) region_q <= REGION_CNT;
+      else if (is_hist) region_q <= REGION_HIST;
+      else if (is_rows || is_entry) region_q <= REGION_SLOT;
+      else if (in_low) region_q <= REGION_CTRL;
+      else region_q <= REGION_NONE;
+    end else if (rst) begin
+      unlisted_q     <= 1'b0;
+      read_only_q    <= 1'b0;
+      sel_ctrl_q     <= 1'b0;
+      sel_dec_q      <= 1'b0;
+      sel_err_q      <= 1'b0;
+      sel_irq_en_q   <= 1'b0;
+      sel_prof_cmd_q <= 1'b0;
+      sel_arm_q      <= 1'b0;
+      sel_snap_q     <= 1'b0;
+      sel_rows_q     <= 1'b0;
+      sel_entry_q    <= 1'b0;
+      region_q       <= REGION_NONE;
+    end
+  end
+
+  // ==========================================================================
+  // Access phase
+  // ==========================================================================
+  logic               access;
+  logic               write;
+  logic [ DATA_W-1:0] byte_mask;
+  logic               command_ok;
+  logic [        1:0] slot_busy;
+  logic [NUM_ERR-1:0] err_mask;
+
+  assign access     = apb.psel && apb.penable && pready_int;
+  assign write      = access && apb.pwrite;
+  assign command_ok = apb.pstrb[0] && apb.pstrb[1];
+  for (genvar b = 0; b < 4; b++) begin : g_byte_mask
+    assign byte_mask[8*b+:8] = {8{apb.pstrb[b]}};
+  end
+  assign err_mask = byte_mask[NUM_ERR-1:0];
+
+  // A claim in this cycle counts as in use, so the claim wins a collision.
+  assign slot_busy = (TX_PATH ? txctl.in_use : 2'b00) | rxctl.in_use | rxctl.claim | {2{load_busy}};
+
+  // --------------------------------------------------------------------------
+  // Write requests
+  // --------------------------------------------------------------------------
+  logic [    DATA_W-1:0] ctrl_next;
+  logic [    DATA_W-1:0] dec_next;
+  logic [   NUM_ERR-1:0] irq_en_next;
+  logic [    ITER_W-1:0] iters_next;
+  logic                  slot_write;
+  logic                  slot_refused;
+  logic                  load_request;
+  logic                  load_slot;
+  logic                  load_refused;
+  logic                  load_start;
+  logic                  dec_write;
+  logic                  dec_refused;
+  logic                  arm_request;
+  logic                  arm_slot;
+  logic [OH_COUNT_W-1:0] arm_lead;
+  logic                  arm_refused;
+  logic                  snap_take;
+  logic                  address_error;
+
+  assign ctrl_next = ((ctrl_q & ~byte_mask) | (apb.pwdata & byte_mask)) & CTRL_BITS;
+  assign dec_next = ((dec_q & ~byte_mask) | (apb.pwdata & byte_mask)) & DEC_BITS;
+  assign irq_en_next = (irq_en_q & ~err_mask) | (apb.pwdata[NUM_ERR-1:0] & err_mask);
+  assign iters_next = dec_next[DEC_ITERS_LSB+:ITER_W];
+
+  assign slot_write = write && (sel_rows_q || sel_entry_q);
+  assign slot_refused = slot_write && slot_busy[sel_slot_q];
+
+  assign load_request = write && sel_prof_cmd_q && command_ok && apb.pwdata[PCMD_LOAD];
+  assign load_slot = apb.pwdata[PCMD_SLOT];
+  assign load_refused = load_request && slot_busy[load_slot];
+  assign load_start = load_request && !load_refused;
+
+  assign dec_write = write && sel_dec_q;
+  assign dec_refused = dec_write && (iters_next == '0 || iters_next > ITERS_MAX);
+
+  assign arm_request = write && sel_arm_q && command_ok;
+  assign arm_slot = apb.pwdata[ARM_SLOT];
+  assign arm_lead = apb.pwdata[ARM_LEAD_LSB+:OH_COUNT_W];
+
+  // The TX state seen here already includes any frame start of this cycle.
+  always_comb begin
+    arm_refused = 1'b0;
+    if (!TX_PATH || !txctl.running) arm_refused = 1'b1;
+    if (!slot_valid_q[arm_slot] || arm_slot == txctl.active_slot) arm_refused = 1'b1;
+    if (txctl.pending) arm_refused = 1'b1;
+    if (arm_lead < LEAD_MIN) arm_refused = 1'b1;
+    if ({1'b0, txctl.chain_frames} + 9'(arm_lead) < CHAIN_MIN) arm_refused = 1'b1;
+    arm_refused = arm_refused && arm_request;
+  end
+
+  assign snap_take     = write && sel_snap_q && command_ok && apb.pwdata[SNAP_TAKE];
+  assign address_error = access && (unlisted_q || (apb.pwrite && read_only_q));
+
+  // --------------------------------------------------------------------------
+  // APB response
+  // --------------------------------------------------------------------------
+  always_comb begin
+    case (region_q)
+      REGION_CTRL: apb.prdata = ctrl_data_q;
+      REGION_CNT:  apb.prdata = cnt_data_q;
+      REGION_HIST: apb.prdata = hist_data_q;
+      REGION_SLOT: apb.prdata = slot_data_q;
+      REGION_NONE: apb.prdata = '0;
+      default:     apb.prdata = '0;
+    endcase
+  end
+
+  assign apb.pready  = pready_int;
+  assign apb.pslverr = address_error || slot_refused || load_refused || dec_refused || arm_refused;
+
+  // ==========================================================================
+  // Control registers
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ctrl_q   <= '0;
+      dec_q    <= '0;
+      irq_en_q <= '0;
+      dec_q[DEC_ITERS_LSB+:ITER_W]    <= ITER_W'(N_PROC);
+      dec_q[DEC_OFFSET_LSB+:OFFSET_W] <= OFFSET_W'(DEC_OFFSET_RESET);
+    end else begin
+      if (write && sel_ctrl_q) ctrl_q <= ctrl_next;
+      if (dec_write && !dec_refused) dec_q <= dec_next;
+      if (write && sel_irq_en_q) irq_en_q <= irq_en_next;
+    end
+  end
+
+  // ==========================================================================
+  // Error bits
+  // ==========================================================================
+  logic [NUM_ERR-1:0] err_event;
+  logic [NUM_ERR-1:0] err_clear;
+
+  always_comb begin
+    err_event                   = '0;
+    err_event[ERR_SLOT_IN_USE]  = slot_refused || load_refused;
+    err_event[ERR_PROF_ILLEGAL] = load_done && load_cause != CAUSE_NONE;
+    err_event[ERR_ARM_REFUSED]  = arm_refused;
+    err_event[ERR_ITER_RANGE]   = dec_refused;
+    err_event[ERR_RX_SLOT_INV]  = rxctl.slot_invalid;
+    err_event[ERR_UNANNOUNCED]  = rxctl.unannounced;
+    err_event[ERR_TX_SLOT_INV]  = TX_PATH && txctl.start_refused;
+    err_event[ERR_ADDR]         = address_error;
+    err_event[ERR_UNCORR]       = rxctl.uncorrectable;
+    err_event[ERR_LOCK_LOSS]    = lock_q && !rxctl.lock;
+  end
+
+  assign err_clear = (write && sel_err_q) ? apb.pwdata[NUM_ERR-1:0] & err_mask : '0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      err_q  <= '0;
+      lock_q <= 1'b0;
+    end else begin
+      err_q  <= (err_q & ~err_clear) | err_event;
+      lock_q <= rxctl.lock;
+    end
+  end
+
+  assign irq = |(err_q & irq_en_q);
+
+  // ==========================================================================
+  // Profile slots
+  // ==========================================================================
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_rows_q  <= '0;
+      slot_entry_q <= '0;
+    end else if (slot_write && !slot_refused) begin
+      if (sel_rows_q && apb.pstrb[0]) slot_rows_q[sel_slot_q] <= apb.pwdata[2:0];
+      if (sel_entry_q && apb.pstrb[0]) begin
+        slot_entry_q[sel_slot_q][sel_entry_idx_q].shift <= apb.pwdata[SHIFT_W-1:0];
+      end
+      if (sel_entry_q && apb.pstrb[ENTRY_NZ/8]) begin
+        slot_entry_q[sel_slot_q][sel_entry_idx_q].nz <= apb.pwdata[ENTRY_NZ];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      slot_valid_q <= '0;
+      cause_q      <= '0;
+    end else begin
+      if (slot_write && !slot_refused) slot_valid_q[sel_slot_q] <= 1'b0;
+      if (load_start) slot_valid_q[load_slot] <= 1'b0;
+      if (load_done) begin
+        slot_valid_q[load_done_slot] <= load_cause == CAUSE_NONE;
+        cause_q[load_done_slot]      <= load_cause;
+      end
+    end
+  end
+
+  scw_regs_load #(
+      .NUM_ENTRIES(NUM_ENTRIES)
+  ) u_load (
+      .clk       (clk),
+      .rst       (rst),
+      .start     (load_start),
+      .start_slot(load_slot),
+      .slot_rows (slot_rows_q),
+      .slot_entry(slot_entry_q),
+      .busy      (load_busy),
+      .done      (load_done),
+      .done_slot (load_done_slot),
+      .done_cause(load_cause),
+      .prof      (cfg.prof)
+  );
+
+  // ==========================================================================
+  // Outputs to the units
+  // ==========================================================================
+  assign cfg.slot_valid    = slot_valid_q;
+  assign cfg.iters         = dec_q[DEC_ITERS_LSB+:ITER_W];
+  assign cfg.offset        = dec_q[DEC_OFFSET_LSB+:OFFSET_W];
+  assign cfg.tx_en         = ctrl_q[CTRL_TX_EN];
+  assign cfg.rx_en         = ctrl_q[CTRL_RX_EN];
+  assign cfg.tx_start_slot = ctrl_q[CTRL_TX_SLOT];
+  assign cfg.tx_rst        = ctrl_q[CTRL_TX_SRST];
+  assign cfg.rx_rst        = ctrl_q[CTRL_RX_SRST];
+
+  // An arm, take or clear acts in the access cycle itself, so a read in the
+  // next transfer already sees its effect.
+  assign txctl.arm         = arm_request && !arm_refused;
+  assign txctl.arm_slot    = txctl.arm && arm_slot;
+  assign txctl.arm_lead    = txctl.arm ? arm_lead : '0;
+
+  assign snap.take         = snap_take;
+  assign snap.clear        = snap_take && apb.pwdata[SNAP_CLEAR];
+
+  // The TX state already holds the effect of any frame start or commit of
+  // this cycle, so the events themselves are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{apb.pprot, txctl.pending_slot, txctl.frame_start, txctl.commit};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
