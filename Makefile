@@ -74,7 +74,7 @@ elab-%: tool-check-$(SYNTH_TOOL)
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose own benches pass; their rows of the table run in CI
-MUTANT_UNITS := txfrm enc rxalign ohp stat perm cnp
+MUTANT_UNITS := txfrm enc rxalign ohp stat perm cnp regs
 
 mutants:
 	bash dv/mutants/run.sh dv/mutants/mutants.tsv
