@@ -5,64 +5,51 @@
 # Usage: run.sh TABLE [UNIT...]
 # A mutant is killed when its test fails after a clean build. A build error
 # is reported and never counts as a kill. Survivors fail the run unless the
-# table marks them waived.
+# table marks them waived. JOBS rows run at once.
 set -uo pipefail
-root=$(cd "$(dirname "$0")/../.." && pwd)
-table=$1
-shift
-units=" $* "
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
 work=$root/build/mutants
-mkdir -p "$work"
 
-killed=0
-survived=0
-broken=0
-while IFS=$'\t' read -r id unit file line class old new test waiver; do
-  [ "$id" = id ] && continue
-  if [ "$units" != "  " ] && [[ "$units" != *" $unit "* ]]; then
-    continue
-  fi
-
-  # Copy of the tracked tree
+# One row, run by the loop below
+if [ "${1:-}" = --row ]; then
+  IFS=$'\037' read -r id unit file line old new test waiver <<< "$2"
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
-
-  # One-line fault
-  if ! python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-text = open(path).read().split('\n')
-if old not in text[line - 1]:
-    sys.exit(1)
-text[line - 1] = text[line - 1].replace(old, new, 1)
-open(path, 'w').write('\n'.join(text))
-PY
-  then
-    echo "$id $file:$line line gone"
-    broken=$((broken + 1))
-    continue
-  fi
-
-  if ! make -s -C "$copy/$test" build > "$copy/build.log" 2>&1; then
-    echo "$id $file:$line build error (not a kill)"
-    broken=$((broken + 1))
-    continue
-  fi
-  if make -s -C "$copy/$test" test > "$copy/test.log" 2>&1; then
-    if [ -n "${waiver:-}" ]; then
-      echo "$id $file:$line survived, waived: $waiver"
+  if ! python3 "$here/apply.py" "$copy/$file" "$line" "$old" "$new"; then
+    echo "broken $id $file:$line line gone"
+  elif ! make -s -C "$copy/$test" build > "$copy/build.log" 2>&1; then
+    echo "broken $id $file:$line build error (not a kill)"
+  elif make -s -C "$copy/$test" test > "$copy/test.log" 2>&1; then
+    if [ -n "$waiver" ]; then
+      echo "waived $id $file:$line survived, waived: $waiver"
     else
-      echo "$id $file:$line SURVIVED ($old -> $new, $test)"
-      survived=$((survived + 1))
+      echo "survived $id $file:$line ($old -> $new, $test)"
     fi
   else
-    echo "$id $file:$line killed by $test"
-    killed=$((killed + 1))
+    echo "killed $id $file:$line by $test"
     rm -rf "$copy"
   fi
-done < "$table"
+  exit 0
+fi
 
-echo "mutants: $killed killed, $survived survived, $broken not built"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+table=$(cd "$(dirname "$1")" && pwd)/$(basename "$1")
+shift
+units=" $* "
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$work"
+results=$work/results.txt
+
+awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " ")) {
+  printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9 }' "$table" |
+  tr '\n' '\0' | xargs -0 -P "$jobs" -n 1 bash "$0" --row | tee "$results"
+
+rows=$(wc -l < "$results")
+killed=$(grep -c '^killed' "$results")
+survived=$(grep -c '^survived' "$results")
+waived=$(grep -c '^waived' "$results")
+broken=$(grep -c '^broken' "$results")
+echo "mutants: $rows run, $killed killed, $survived survived, $waived waived, $broken not built"
+[ "$rows" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
