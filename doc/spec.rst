@@ -317,8 +317,8 @@ It is added to the posterior and the result is limited to -127 to 127.
 
 The row block is satisfied when the XOR of the posterior sign bits read over
 every unmasked edge of each check is 0. The histogram bin of a row block is
-the lowest processor index that updated it and found it satisfied, or N_PROC
-when none did.
+the lowest processor index that found it satisfied, whether or not that
+processor updated it, or N_PROC when none did.
 
 5.4 Window exit and deframer
 ----------------------------

@@ -11,7 +11,7 @@ interface scw_event_if;
   logic                aw_miss;
   logic                gap_word;
 
-  // Window exit, one word per cycle
+  // Window exit, one event per position
   logic                exit_valid;
   logic [BITCNT_W-1:0] corr_bits;
   logic [BITCNT_W-1:0] dec_bits;

@@ -188,7 +188,7 @@ package scw_pkg;
   // --------------------------------------------------------------------------
   // Statistics events
   // --------------------------------------------------------------------------
-  localparam int BITCNT_W         = $clog2(WORD_BITS + 1);
+  localparam int BITCNT_W         = $clog2(POS_BITS + 1);
   localparam int CNT_W            = 32;
   localparam int WIDE_CNT_W       = 48;
 

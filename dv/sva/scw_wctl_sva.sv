@@ -1,0 +1,103 @@
+// ============================================================================
+// scw_wctl_sva.sv : slot timer and frame rule assertions
+// ============================================================================
+
+module scw_wctl_sva
+  import scw_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst,
+    input logic     [   PHASE_W-1:0] phase_q,
+    input logic     [   PHASE_W-1:0] phase_lead_q,
+    input logic                      resync,
+    input logic                      flush,
+    input logic                      enter_valid,
+    input logic     [   PHASE_W-1:0] enter_word,
+    input logic                      frame_start,
+    input logic                      term_point,
+    input logic                      rx_valid,
+    input logic     [WORD_IDX_W-1:0] rx_word_idx,
+    input logic     [           1:0] claim,
+    input logic     [           1:0] slot_valid,
+    input logic     [           1:0] in_use,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pos_tag_t                  tag_q,
+    input rb_desc_t                  desc_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                      arm_clear,
+    input logic                      armed
+);
+
+  function automatic logic [PHASE_W-1:0] next_phase(logic [PHASE_W-1:0] phase);
+    return (int'(phase) == NUM_PHASES - 1) ? '0 : phase + 1'b1;
+  endfunction
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Checks start with the first reset, before which the state is random
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  default disable iff (rst || !reset_seen);
+
+  // Slot timer steps by one every cycle except right after a resync
+  a_phase_range :
+  assert property (int'(phase_q) < NUM_PHASES && int'(phase_lead_q) < NUM_PHASES);
+  a_phase_step :
+  assert property (!resync |=> phase_lead_q == next_phase($past(phase_lead_q)));
+  a_phase_lead :
+  assert property (1'b1 |=> phase_q == $past(phase_lead_q));
+
+  // The timer only moves while no valid word or record is entering
+  a_resync_idle :
+  assert property (resync |-> !enter_valid && !tag_q.valid);
+  a_enter_phase :
+  assert property (enter_valid |-> enter_word == phase_q);
+
+  // Claims are single, of valid slots, at frame starts only
+  a_claim_onehot :
+  assert property ($onehot0(claim));
+  a_claim_valid :
+  assert property ((claim & ~slot_valid) == '0);
+  a_claim_start :
+  assert property (claim != '0 |-> frame_start);
+  a_claim_in_use :
+  assert property (claim != '0 |=> (in_use & $past(claim)) == $past(claim));
+
+  // The next frame's word 0 is at the aligner when position 10 enters
+  a_term_next :
+  assert property (term_point && rx_valid |-> rx_word_idx == '0);
+
+  // Loss of lock clears the entry record and the arm
+  a_flush_tag :
+  assert property (flush |=> !tag_q.valid && !desc_q.valid);
+  a_flush_arm :
+  assert property (flush |=> !armed ##0 arm_clear);
+
+endmodule
+
+bind scw_wctl scw_wctl_sva u_wctl_sva (
+    .clk         (clk),
+    .rst         (rst),
+    .phase_q     (phase_q),
+    .phase_lead_q(phase_lead_q),
+    .resync      (resync),
+    .flush       (flush),
+    .enter_valid (enter_valid),
+    .enter_word  (enter_word),
+    .frame_start (frame_start),
+    .term_point  (term_point),
+    .rx_valid    (rx.valid),
+    .rx_word_idx (rx.word_idx),
+    .claim       (claim),
+    .slot_valid  (cfg.slot_valid),
+    .in_use      (rxctl.in_use),
+    .tag_q       (tag_q),
+    .desc_q      (desc_q),
+    .arm_clear   (arm.clear),
+    .armed       (rxctl.armed)
+);

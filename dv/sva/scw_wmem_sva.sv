@@ -1,0 +1,160 @@
+// ============================================================================
+// scw_wmem_sva.sv : conveyor and exit assertions
+// ============================================================================
+
+// The segment and exit checkers bind to different modules, so both live here.
+/* verilator lint_off DECLFILENAME */
+module scw_wmem_seg_sva
+  import scw_pkg::*;
+#(
+    parameter int SEG = 0
+) (
+    input logic                       clk,
+    input logic                       rst,
+    input logic                       flush,
+    input logic      [   PHASE_W-1:0] phase,
+    input logic      [NUM_PHASES-1:0] phase_hot,
+    input logic      [NUM_PHASES-1:0] wb_hot,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       wb_valid,
+    input logic      [   PHASE_W-1:0] wb_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input pos_tag_t                   tag_q    [NUM_MATS],
+    input rb_desc_t                   desc_q   [NUM_MATS],
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rb_desc_t                   in_desc,
+    input rb_state_t                  st_out,
+    input logic                       sat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input rb_state_t                  st_in
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Checks start with the first reset, before which the state is random
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  default disable iff (rst || !reset_seen);
+
+  // Local timer
+  a_phase_hot :
+  assert property ($onehot(phase_hot) && phase_hot[phase]);
+
+  // Write-back of phase k arrives four cycles after word k moved in
+  if (SEG > 0) begin : g_wb
+    // State and satisfied flag of the previous processor hold over the slot
+    a_proc_state_stable :
+    assert property (in_desc.valid && !phase_hot[0] |-> $stable(st_out) && $stable(sat));
+
+    a_wb_phase :
+    assert property (wb_valid |-> int'(wb_phase) == (int'(phase) + NUM_PHASES - WB_LAG) % NUM_PHASES);
+  end
+
+  // Each word moves once per slot, at its own phase
+  logic carrying;
+
+  assign carrying = tag_q[0].valid || tag_q[1].valid || tag_q[2].valid;
+
+  a_move_once :
+  assert property (carrying && $past(
+      carrying
+  ) && !$past(
+      rst
+  ) |-> phase_hot == {$past(
+      phase_hot[NUM_PHASES-2:0]
+  ), $past(
+      phase_hot[NUM_PHASES-1]
+  )});
+  a_wb_apart :
+  assert property ((wb_hot & phase_hot) == '0);
+  a_wb_one :
+  assert property ($onehot0(wb_hot));
+
+  // Records clear at once on loss of lock and move only at slot ends
+  for (genvar m = 0; m < NUM_MATS; m++) begin : g_rec
+    a_flush :
+    assert property (flush |=> !tag_q[m].valid && !desc_q[m].valid);
+  end
+
+  rb_desc_t rd_desc;
+
+  assign rd_desc = desc_q[0];
+
+  a_desc_stable :
+  assert property (!phase_hot[0] && !$past(flush) && $past(rd_desc.valid) |-> $stable(rd_desc))
+  else $error("descriptor %h became %h in phase %0d", $past(rd_desc), rd_desc, phase);
+  a_state_stable :
+  assert property (!phase_hot[0] |-> $stable(st_in));
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+module scw_wmem_sva
+  import scw_pkg::*;
+(
+    input logic               clk,
+    input logic               rst,
+    input logic               flush,
+    input logic               exit_valid,
+    input logic [PHASE_W-1:0] exit_phase,
+    input logic               pos_valid_q,
+    input logic [        1:0] busy
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // Checks start with the first reset, before which the state is random
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  default disable iff (rst || !reset_seen);
+
+  // Exit stops at once and statistics follow the exit by two cycles
+  a_exit_flush :
+  assert property (flush |=> !exit_valid);
+  a_stat_delay :
+  assert property (##3 pos_valid_q == $past(exit_valid && int'(exit_phase) == NUM_PHASES - 1, 3));
+
+  // A valid exit word holds its slot in use
+  a_exit_busy :
+  assert property (exit_valid && int'(exit_phase) == NUM_PHASES - 1 |=> busy != '0);
+
+endmodule
+
+bind scw_wmem_seg scw_wmem_seg_sva #(
+    .SEG(SEG)
+) u_seg_sva (
+    .clk      (clk),
+    .rst      (rst),
+    .flush    (flush),
+    .phase    (phase),
+    .phase_hot(phase_hot),
+    .wb_hot   (wb_hot),
+    .wb_valid (wb_valid),
+    .wb_phase (wb_phase),
+    .tag_q    (tag_q),
+    .desc_q   (desc_q),
+    .st_in    (st_in),
+    .in_desc  (in_desc),
+    .st_out   (st_out),
+    .sat      (sat)
+);
+
+bind scw_wmem scw_wmem_sva u_wmem_sva (
+    .clk        (clk),
+    .rst        (rst),
+    .flush      (entry.flush),
+    .exit_valid (exitp.valid),
+    .exit_phase (exit_phase),
+    .pos_valid_q(pos_valid_q),
+    .busy       (entry.busy)
+);

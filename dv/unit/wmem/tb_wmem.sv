@@ -1,0 +1,808 @@
+// ============================================================================
+// tb_wmem.sv : window control and conveyor testbench
+// ============================================================================
+
+module tb_wmem;
+  import scw_pkg::*;
+  import tb_wmem_pkg::*;
+
+  localparam int MAX_CYCLES = 9000;
+  localparam int MAX_POS = 1200;
+  localparam int EXIT_SLOTS = 3 * N_PROC + 3;
+  localparam int MARGIN = 3 * NUM_PHASES;
+  localparam int RESET_CYCLES = 10;
+
+  // ==========================================================================
+  // Clock, reset and interfaces
+  // ==========================================================================
+  logic clk;
+
+  initial clk = 1'b0;
+  logic rst;
+
+  always #5 clk = ~clk;
+
+  scw_cfg_if cfg ();
+  scw_rxword_if rx ();
+  scw_arm_if arm ();
+  scw_rxctl_if rxctl ();
+  scw_event_if ev ();
+  scw_exit_if exitp ();
+  scw_entry_if entry ();
+
+  logic                       rd_valid [N_PROC];
+  logic        [ PHASE_W-1:0] rd_phase [N_PROC];
+  post_word_t  [NUM_MATS-1:0] rd_post  [N_PROC];
+  rb_desc_t                   rd_desc  [N_PROC];
+  rb_state_t                  st_in    [N_PROC];
+  logic                       wb_valid [N_PROC];
+  logic        [ PHASE_W-1:0] wb_phase [N_PROC];
+  delta_word_t [NUM_MATS-1:0] wb_delta [N_PROC];
+  rb_state_t                  st_out   [N_PROC];
+  logic                       sat      [N_PROC];
+  int                         row_block[N_PROC];
+
+  scw_wctl u_wctl (
+      .clk  (clk),
+      .rst  (rst),
+      .cfg  (cfg),
+      .rx   (rx),
+      .arm  (arm),
+      .rxctl(rxctl),
+      .ev   (ev),
+      .entry(entry)
+  );
+
+  scw_wmem u_wmem (
+      .clk     (clk),
+      .rst     (rst),
+      .entry   (entry),
+      .rd_valid(rd_valid),
+      .rd_phase(rd_phase),
+      .rd_post (rd_post),
+      .rd_desc (rd_desc),
+      .st_in   (st_in),
+      .wb_valid(wb_valid),
+      .wb_phase(wb_phase),
+      .wb_delta(wb_delta),
+      .st_out  (st_out),
+      .sat     (sat),
+      .exitp   (exitp),
+      .ev_exit (ev)
+  );
+
+  for (genvar i = 0; i < N_PROC; i++) begin : g_proc
+    tb_proc #(
+        .PROC_INDEX(i)
+    ) u_proc (
+        .clk      (clk),
+        .rst      (rst),
+        .row_block(row_block[i]),
+        .rd_valid (rd_valid[i]),
+        .rd_phase (rd_phase[i]),
+        .rd_post  (rd_post[i]),
+        .rd_desc  (rd_desc[i]),
+        .st_in    (st_in[i]),
+        .wb_valid (wb_valid[i]),
+        .wb_phase (wb_phase[i]),
+        .wb_delta (wb_delta[i]),
+        .st_out   (st_out[i]),
+        .sat      (sat[i])
+    );
+  end
+
+  // ==========================================================================
+  // Stimulus schedule, one entry per cycle
+  // ==========================================================================
+  bit       s_valid     [MAX_CYCLES];
+  int       s_word      [MAX_CYCLES];
+  bit       s_hit       [MAX_CYCLES];
+  bit       s_pol       [MAX_CYCLES];
+  bit       s_lock_start[MAX_CYCLES];
+  bit       s_arm       [MAX_CYCLES];
+  bit       s_arm_slot  [MAX_CYCLES];
+  int       s_arm_frame [MAX_CYCLES];
+  bit [1:0] s_slot_valid[MAX_CYCLES];
+  int       s_iters     [MAX_CYCLES];
+  int       s_offset    [MAX_CYCLES];
+  int       last_cycle;
+  int       build_cycle;
+  int       build_frame;
+
+  function automatic void add_idle(int cycles);
+    for (int c = 0; c < cycles; c++) begin
+      s_valid[build_cycle] = 1'b0;
+      build_cycle++;
+    end
+  endfunction
+
+  function automatic void add_frame(bit hit, bit pol, bit lock_start);
+    if (lock_start) build_frame = 0;
+    else build_frame = (build_frame + 1) % 16;
+    for (int w = 0; w < WORDS_PER_FRAME; w++) begin
+      s_valid[build_cycle]      = 1'b1;
+      s_word[build_cycle]       = w;
+      s_hit[build_cycle]        = hit;
+      s_pol[build_cycle]        = pol;
+      s_lock_start[build_cycle] = lock_start && (w == 0);
+      build_cycle++;
+    end
+  endfunction
+
+  function automatic void add_arm(int at, bit slot, int frame);
+    s_arm[at]       = 1'b1;
+    s_arm_slot[at]  = slot;
+    s_arm_frame[at] = frame % 16;
+  endfunction
+
+  function automatic void set_slot_valid(int from, bit [1:0] value);
+    for (int c = from; c < MAX_CYCLES; c++) s_slot_valid[c] = value;
+  endfunction
+
+  // Frame start cycle of the next frame to be added
+  function automatic int next_frame_cycle();
+    return build_cycle;
+  endfunction
+
+  task automatic build_schedule();
+    int f;
+    for (int c = 0; c < MAX_CYCLES; c++) begin
+      s_valid[c]      = 1'b0;
+      s_word[c]       = 0;
+      s_hit[c]        = 1'b0;
+      s_pol[c]        = 1'b0;
+      s_lock_start[c] = 1'b0;
+      s_arm[c]        = 1'b0;
+      s_arm_slot[c]   = 1'b0;
+      s_arm_frame[c]  = 0;
+      s_slot_valid[c] = 2'b11;
+    end
+
+    // Iteration count and offset change every 23 to 70 cycles
+    begin
+      int c;
+      int iters;
+      int offset;
+      c = 0;
+      iters = N_PROC;
+      offset = 1;
+      while (c < MAX_CYCLES) begin
+        int run;
+        run = 23 + int'(mix(c, 1, 2, 3) % 48);
+        for (int d = 0; d < run && c < MAX_CYCLES; d++) begin
+          s_iters[c]  = iters;
+          s_offset[c] = offset;
+          c++;
+        end
+        iters  = 1 + int'(mix(c, 4, 5, 6) % N_PROC);
+        offset = int'(mix(c, 7, 8, 9) % 4);
+      end
+    end
+
+    build_cycle = 0;
+    build_frame = 0;
+    add_idle(40);
+
+    // Lock A, priming then slot 0 with a missed AW
+    add_frame(1, 0, 1);
+    add_frame(1, 0, 0);
+    add_frame(0, 0, 0);
+    add_frame(1, 0, 0);
+
+    // Unannounced chain start by polarity, frame 4 under slot 1
+    add_frame(1, 1, 0);
+
+    // Frame 6 misses its AW and takes slot 0 from an arm
+    f = next_frame_cycle();
+    add_arm(f + 30, 1'b0, 6);
+    add_frame(1, 1, 0);
+    add_frame(0, 1, 0);
+
+    // Frame 9 switches to slot 1 by polarity, announced
+    add_frame(1, 0, 0);
+    f = next_frame_cycle();
+    add_arm(f + 3, 1'b1, 9);
+    add_frame(1, 0, 0);
+    add_frame(1, 1, 0);
+
+    // Frames 11 and 12 under an invalid slot 0, frame 13 primes again
+    f = next_frame_cycle();
+    add_frame(1, 1, 0);
+    add_frame(1, 0, 0);
+    set_slot_valid(f + 40, 2'b10);
+    f = next_frame_cycle();
+    add_frame(1, 0, 0);
+    set_slot_valid(f + 50, 2'b11);
+    add_frame(1, 0, 0);
+    add_frame(1, 0, 0);
+
+    // Frame 15 misses its AW with an arm pending for a later frame
+    f = next_frame_cycle();
+    add_arm(f + 10, 1'b1, 3);
+    add_frame(0, 0, 0);
+    add_frame(1, 0, 0);
+
+    // Lock is lost in word 5 of frame 18 with an arm pending
+    f = next_frame_cycle();
+    add_arm(f + 5, 1'b1, 7);
+    add_frame(1, 0, 0);
+    for (int w = 0; w < 5; w++) begin
+      s_valid[build_cycle] = 1'b1;
+      s_word[build_cycle]  = w;
+      s_hit[build_cycle]   = 1'b1;
+      s_pol[build_cycle]   = 1'b0;
+      build_cycle++;
+    end
+
+    // Lock B out of phase with the old timer, under slot 1, then an
+    // announced switch at frame 4 whose AW misses
+    add_idle(170);
+    add_frame(1, 1, 1);
+    add_frame(1, 1, 0);
+    f = next_frame_cycle();
+    add_arm(f + 60, 1'b0, 4);
+    add_frame(1, 1, 0);
+    add_frame(0, 1, 0);
+    add_frame(0, 1, 0);
+    add_frame(1, 0, 0);
+    add_frame(1, 0, 0);
+
+    // Keep the lock while the last checked positions leave
+    for (int extra = 0; extra < (EXIT_SLOTS + POS_PER_FRAME - 1) / POS_PER_FRAME + 1; extra++) begin
+      add_frame(1, 0, 0);
+    end
+    last_cycle = build_cycle;
+  endtask
+
+  // ==========================================================================
+  // Reference state
+  // ==========================================================================
+  typedef struct {
+    bit valid;
+    bit slot;
+    int frame;
+  } tb_arm_t;
+
+  int             errors;
+  int             checks;
+  int             cycle;
+  bit             in_epoch;
+  int             epoch_base;
+  int             top_pos;
+  bit             pos_dead           [MAX_POS];
+  int             pos_exit           [MAX_POS];
+  int             pos_entry          [MAX_POS];
+  pos_tag_t       exp_tag            [MAX_POS];
+  rb_desc_t       exp_desc           [MAX_POS];
+  byte            ref_post           [MAX_POS] [NUM_PHASES][WORD_BITS];
+  bit             ref_chan           [MAX_POS] [NUM_PHASES][WORD_BITS];
+
+  tb_arm_t        arm_ref;
+  int             fr_idx;
+  bit             fr_slot;
+  bit             fr_valid;
+  bit             fr_priming;
+  bit             fr_chain;
+  bit             fr_term;
+  bit             run_ref;
+  bit             rx_slot_ref;
+
+  int             cnt_invalid;
+  int             cnt_switch;
+  int             cnt_unannounced;
+  int             dut_invalid;
+  int             dut_switch;
+  int             dut_unannounced;
+  int             dut_rx_unannounced;
+  int             cnt_frames_valid;
+  int             cnt_priming;
+  int             cnt_term;
+  int             cnt_exit_words;
+  int             cnt_updates;
+  int             cnt_saturated;
+
+  int             pos_corr;
+  int             exp_corr           [      $];
+  int             exp_hist           [      $];
+  bit       [1:0] busy_hist          [      4];
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) fail(what);
+  endfunction
+
+  function automatic bit flush_at(int c);
+    if (c < 1) return 1'b0;
+    return s_valid[c-1] && !s_valid[c];
+  endfunction
+
+  // A word delivered at c-12 enters valid unless a flush came in between
+  function automatic bit enters_valid(int c);
+    if (c < ENTRY_DELAY) return 1'b0;
+    if (!s_valid[c-ENTRY_DELAY]) return 1'b0;
+    for (int d = c - ENTRY_DELAY + 1; d <= c; d++) begin
+      if (flush_at(d)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Position of the current epoch, entered and not flushed
+  function automatic bit tracked(int p);
+    if (!in_epoch || p < 0 || p > top_pos) return 1'b0;
+    return !pos_dead[p];
+  endfunction
+
+  function automatic bit update_expected(int i, int r);
+    if (!tracked(r)) return 1'b0;
+    return exp_desc[r].valid && !exp_desc[r].skip && (i < int'(exp_desc[r].iters));
+  endfunction
+
+  function automatic rb_state_t state_expected(int i, int r);
+    for (int j = i - 1; j >= 0; j--) begin
+      if (update_expected(j, r)) return state_pattern(j, r);
+    end
+    return '0;
+  endfunction
+
+  function automatic int bin_expected(int r);
+    if (!tracked(r) || !exp_desc[r].valid || exp_desc[r].skip) return N_PROC;
+    for (int j = 0; j < N_PROC; j++) begin
+      if (sat_value(j, r)) return j;
+    end
+    return N_PROC;
+  endfunction
+
+  function automatic bit info_column(bit slot, int word, int a);
+    int rows;
+    rows = slot ? 3 : 4;
+    return (word * GROUP_COLS + a) < (NUM_COLS - rows);
+  endfunction
+
+  // ==========================================================================
+  // Per-cycle checks and reference, at the end of each cycle
+  // ==========================================================================
+  int slot_now;
+  int phase_now;
+
+  function automatic void check_reads();
+    for (int i = 0; i < N_PROC; i++) begin
+      int r;
+      r = slot_now - 3 * i - 1;
+      if (in_epoch) begin
+        check(int'(rd_phase[i]) == phase_now, $sformatf("proc %0d rd_phase %0d", i, rd_phase[i]));
+      end
+      if (tracked(r)) begin
+        check(rd_desc[i] == exp_desc[r], $sformatf("proc %0d rd_desc of row block %0d", i, r));
+        if (phase_now == 0 && exp_desc[r].valid) begin
+          check(st_in[i] == state_expected(i, r), $sformatf("proc %0d st_in of row block %0d", i, r
+                ));
+        end
+        for (int m = 0; m < NUM_MATS; m++) begin
+          int q;
+          q = r - m;
+          if (q >= 0) begin
+            bit ok;
+            ok = 1'b1;
+            for (int b = 0; b < WORD_BITS; b++) begin
+              if (rd_post[i][m][b] != ref_post[q][phase_now][b]) ok = 1'b0;
+            end
+            check(ok, $sformatf(
+                  "proc %0d read of position %0d word %0d via B%0d: %0d %0d %0d, expected %0d %0d %0d",
+                  i,
+                  q,
+                  phase_now,
+                  m,
+                  rd_post[i][m][0],
+                  rd_post[i][m][1],
+                  rd_post[i][m][2],
+                  ref_post[q][phase_now][0],
+                  ref_post[q][phase_now][1],
+                  ref_post[q][phase_now][2]
+                  ));
+          end
+        end
+      end else begin
+        check(!rd_desc[i].valid, $sformatf("proc %0d rd_desc valid outside the epoch", i));
+      end
+    end
+  endfunction
+
+  function automatic void apply_updates(int s);
+    for (int i = 0; i < N_PROC; i++) begin
+      int r;
+      r = s - 3 * i - 1;
+      if (update_expected(i, r)) begin
+        cnt_updates++;
+        for (int m = 0; m < NUM_MATS; m++) begin
+          int q;
+          q = r - m;
+          if (q >= 0) begin
+            for (int k = 0; k < NUM_PHASES; k++) begin
+              for (int b = 0; b < WORD_BITS; b++) begin
+                int v;
+                v = int'(ref_post[q][k][b]) + delta_value(i, r, m, k, b);
+                if (v > POST_MAX) begin
+                  v = POST_MAX;
+                  cnt_saturated++;
+                end
+                if (v < -POST_MAX) begin
+                  v = -POST_MAX;
+                  cnt_saturated++;
+                end
+                ref_post[q][k][b] = byte'(v);
+              end
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_exit();
+    int p;
+    bit expect_valid;
+    p = slot_now - EXIT_SLOTS;
+    expect_valid = tracked(p) ? exp_tag[p].valid : 1'b0;
+    check(exitp.valid == expect_valid, $sformatf("exit valid %0b for position %0d", exitp.valid, p
+          ));
+    if (!expect_valid || !exitp.valid) return;
+    cnt_exit_words++;
+    check(int'(exitp.phase) == phase_now, "exit phase");
+    check(exitp.tag == exp_tag[p], $sformatf(
+          "exit tag of position %0d: %h, expected %h", p, exitp.tag, exp_tag[p]));
+    check(exitp.desc == exp_desc[p], $sformatf("exit descriptor of position %0d", p));
+    check(int'(exitp.hist_bin) == bin_expected(p), $sformatf(
+          "exit bin of row block %0d: %0d, expected %0d", p, exitp.hist_bin, bin_expected(p)));
+    begin
+      bit ok_hard;
+      bit ok_zero;
+      bit ok_chan;
+      int corr;
+      ok_hard = 1'b1;
+      ok_zero = 1'b1;
+      ok_chan = 1'b1;
+      corr = 0;
+      for (int b = 0; b < WORD_BITS; b++) begin
+        bit hard;
+        hard = ref_post[p][phase_now][b] < 0;
+        if (exitp.hard[b] != hard) ok_hard = 1'b0;
+        if (exitp.zero[b] != (ref_post[p][phase_now][b] == 0)) ok_zero = 1'b0;
+        if (exitp.chan_sign[b] != ref_chan[p][phase_now][b]) ok_chan = 1'b0;
+        if (hard != ref_chan[p][phase_now][b]) corr++;
+      end
+      check(ok_hard, $sformatf("exit hard decisions of position %0d word %0d", p, phase_now));
+      check(ok_zero, $sformatf("exit zero flags of position %0d word %0d", p, phase_now));
+      check(ok_chan, $sformatf("exit channel signs of position %0d word %0d", p, phase_now));
+      // Counters move once per position, at its last word
+      if (phase_now == 0) pos_corr = 0;
+      pos_corr += corr;
+      if (phase_now == NUM_PHASES - 1) exp_corr.push_back(pos_corr);
+    end
+    if (phase_now == NUM_PHASES - 1 && exp_desc[p].valid && !exp_desc[p].skip)
+      exp_hist.push_back(bin_expected(p));
+  endfunction
+
+  function automatic void check_events();
+    if (ev.exit_valid) begin
+      if (exp_corr.size() == 0) begin
+        fail("exit event without an exit word");
+      end else begin
+        int corr;
+        corr = exp_corr.pop_front();
+        check(int'(ev.corr_bits) == corr, $sformatf(
+              "corrected bits %0d, expected %0d", ev.corr_bits, corr));
+        check(int'(ev.dec_bits) == POS_BITS, "decoded bits per position");
+      end
+    end
+    if (ev.hist_valid) begin
+      if (exp_hist.size() == 0) begin
+        fail("histogram event without a row block");
+      end else begin
+        int bin;
+        bin = exp_hist.pop_front();
+        check(int'(ev.hist_bin) == bin, $sformatf(
+              "histogram bin %0d, expected %0d", ev.hist_bin, bin));
+      end
+    end
+    // The event follows the last word by three cycles
+    check(exp_corr.size() <= 1, "exit event latency");
+    if (rxctl.slot_invalid) dut_invalid++;
+    if (ev.rx_switch) dut_switch++;
+    if (ev.unannounced) dut_unannounced++;
+    if (rxctl.unannounced) dut_rx_unannounced++;
+  endfunction
+
+  // Slots that must be in use at cycle c: window records and the exit margin
+  function automatic bit [1:0] busy_expected(int c);
+    bit [1:0] busy;
+    busy = '0;
+    if (!in_epoch && !(top_pos >= 0)) return busy;
+    for (int p = 0; p <= top_pos; p++) begin
+      int last_exit;
+      last_exit = pos_exit[p] + NUM_PHASES - 1;
+      if (exp_tag[p].valid && pos_entry[p] <= c - 1 && c <= last_exit + MARGIN) begin
+        if (!pos_dead[p]) busy[exp_tag[p].slot] = 1'b1;
+      end
+    end
+    return busy;
+  endfunction
+
+  function automatic void check_status(bit [1:0] claim_ref);
+    bit [1:0] must;
+    bit [1:0] may;
+    must = busy_hist[0];
+    if (arm_ref.valid) must[arm_ref.slot] = 1'b1;
+    may = must | busy_hist[1] | busy_hist[2] | busy_hist[3];
+    check((rxctl.in_use & must) == must, $sformatf("in_use %b, required %b", rxctl.in_use, must));
+    check((rxctl.in_use & ~may) == '0, $sformatf("in_use %b, allowed %b", rxctl.in_use, may));
+    check(rxctl.claim == claim_ref, $sformatf("claim %b, expected %b", rxctl.claim, claim_ref));
+    check(rxctl.armed == arm_ref.valid, "armed");
+    check(rxctl.running == (run_ref && s_valid[cycle]), "running");
+    check(rxctl.rx_slot == rx_slot_ref, "rx_slot");
+  endfunction
+
+  // Frame rules on the entering word
+  function automatic bit [1:0] enter_word();
+    bit      [1:0] claim;
+    tb_arm_t       seen;
+    int            d;
+    int            word;
+    int            pos;
+    int            k;
+    int            p;
+    bit            term_now;
+    claim = '0;
+    seen  = arm_ref;
+    if (s_arm[cycle]) seen = '{valid: 1'b1, slot: s_arm_slot[cycle], frame: s_arm_frame[cycle]};
+
+    if (enters_valid(cycle)) begin
+      d    = cycle - ENTRY_DELAY;
+      word = s_word[d];
+      pos  = word / NUM_PHASES;
+      k    = word % NUM_PHASES;
+
+      if (s_lock_start[d]) begin
+        in_epoch   = 1'b1;
+        epoch_base = cycle;
+        top_pos    = -1;
+        for (int q = 0; q < MAX_POS; q++) pos_dead[q] = 1'b0;
+      end
+      p = (cycle - epoch_base) / NUM_PHASES;
+      check((cycle - epoch_base) % NUM_PHASES == k, "entry phase of the schedule");
+
+      if (word == 0) begin
+        int idx;
+        bit arm_hit;
+        bit slot;
+        bit valid;
+        idx        = s_lock_start[d] ? 0 : (fr_idx + 1) % 16;
+        arm_hit    = seen.valid && seen.frame == idx;
+        slot       = s_hit[d] ? s_pol[d] : (arm_hit ? seen.slot : fr_slot);
+        valid      = s_slot_valid[cycle][slot];
+        fr_priming = s_lock_start[d] || !fr_valid;
+        fr_chain   = valid && !fr_priming && (slot != fr_slot);
+        if (!valid) cnt_invalid++;
+        if (valid) cnt_frames_valid++;
+        if (valid && fr_priming) cnt_priming++;
+        if (fr_chain) cnt_switch++;
+        if (fr_chain && !(arm_hit && seen.slot == slot)) cnt_unannounced++;
+        if (valid) claim[slot] = 1'b1;
+        if (arm_hit) seen.valid = 1'b0;
+        fr_idx      = idx;
+        fr_slot     = slot;
+        fr_valid    = valid;
+        fr_term     = 1'b0;
+        run_ref     = valid;
+        rx_slot_ref = slot;
+      end
+
+      if (word == (POS_PER_FRAME - 2) * NUM_PHASES) begin
+        bit n_arm;
+        bit n_slot;
+        n_arm   = seen.valid && seen.frame == (fr_idx + 1) % 16;
+        n_slot  = s_hit[cycle] ? s_pol[cycle] : (n_arm ? seen.slot : fr_slot);
+        fr_term = s_valid[cycle] && (n_slot != fr_slot);
+        if (fr_term) cnt_term++;
+      end
+      term_now = fr_term && pos >= POS_PER_FRAME - 2;
+
+      if (k == 0) begin
+        top_pos = p;
+        pos_entry[p] = cycle;
+        pos_exit[p] = epoch_base + NUM_PHASES * (p + EXIT_SLOTS);
+        exp_tag[p] = '{
+            valid: fr_valid,
+            slot: fr_slot,
+            deliver: fr_valid && !fr_priming,
+            term: term_now,
+            last_frame: term_now,
+            chain_start: fr_chain && pos == 0,
+            frame_idx: FRAME_IDX_W'(fr_idx),
+            pos: POS_W'(pos)
+        };
+        exp_desc[p] = '{
+            valid: fr_valid,
+            slot: fr_slot,
+            skip: fr_priming && pos < 2,
+            mask_b1: fr_chain && pos == 0,
+            mask_b2: fr_chain && pos < 2,
+            iters: ITER_W'(s_iters[cycle]),
+            offset: OFFSET_W'(s_offset[cycle])
+        };
+      end
+
+      for (int b = 0; b < WORD_BITS; b++) begin
+        int llr;
+        llr = llr_value(d, b);
+        ref_chan[p][k][b] = llr < 0;
+        if (term_now && info_column(fr_slot, k, b / Z)) ref_post[p][k][b] = byte'(KNOWN_ZERO_POST);
+        else ref_post[p][k][b] = byte'(llr);
+      end
+    end
+
+    if (flush_at(cycle)) begin
+      seen.valid = 1'b0;
+      fr_valid   = 1'b0;
+      if (in_epoch) begin
+        for (int q = 0; q <= top_pos; q++) begin
+          if (pos_exit[q] + NUM_PHASES - 1 > cycle) pos_dead[q] = 1'b1;
+        end
+      end
+      in_epoch = 1'b0;
+    end
+    arm_ref = seen;
+    return claim;
+  endfunction
+
+  // ==========================================================================
+  // Main loop
+  // ==========================================================================
+  always @(posedge clk) begin
+    bit [1:0] claim_ref;
+    if (!rst) begin
+      if (in_epoch && cycle >= epoch_base) begin
+        slot_now  = (cycle - epoch_base) / NUM_PHASES;
+        phase_now = (cycle - epoch_base) % NUM_PHASES;
+      end else begin
+        slot_now  = -1000;
+        phase_now = -1;
+      end
+
+      // Observations of this cycle
+      if (in_epoch) check_reads();
+      else begin
+        for (int i = 0; i < N_PROC; i++)
+        check(!rd_desc[i].valid, "rd_desc valid outside the epoch");
+      end
+      check_events();
+      check_exit();
+
+      // Rules for the word entering now, then the slot-end write-backs
+      busy_hist[3] = busy_hist[2];
+      busy_hist[2] = busy_hist[1];
+      busy_hist[1] = busy_hist[0];
+      busy_hist[0] = busy_expected(cycle);
+      begin
+        tb_arm_t arm_before;
+        bit      run_before;
+        bit      slot_before;
+        arm_before  = arm_ref;
+        run_before  = run_ref;
+        slot_before = rx_slot_ref;
+        claim_ref   = enter_word();
+        check_claim(claim_ref, arm_before, run_before, slot_before);
+      end
+      if (in_epoch && phase_now == NUM_PHASES - 1) apply_updates(slot_now - 2);
+    end
+
+    // Stimulus of the next cycle
+    cycle <= cycle + 1;
+    rst   <= (cycle + 1) < RESET_CYCLES;
+    drive(cycle + 1);
+  end
+
+  function automatic void check_claim(bit [1:0] claim_ref, tb_arm_t arm_before, bit run_before,
+                                      bit slot_before);
+    tb_arm_t keep;
+    bit      run_keep;
+    bit      slot_keep;
+    keep        = arm_ref;
+    run_keep    = run_ref;
+    slot_keep   = rx_slot_ref;
+    arm_ref     = arm_before;
+    run_ref     = run_before;
+    rx_slot_ref = slot_before;
+    check_status(claim_ref);
+    arm_ref     = keep;
+    run_ref     = run_keep;
+    rx_slot_ref = slot_keep;
+  endfunction
+
+  // Inputs for cycle c, applied after this edge
+  task automatic drive(int c);
+    llr_word_t llr;
+    for (int b = 0; b < WORD_BITS; b++) llr[b] = llr_t'(llr_value(c, b));
+    rx.llr         <= llr;
+    rx.valid       <= s_valid[c];
+    rx.word_idx    <= WORD_IDX_W'(s_word[c]);
+    rx.aw_hit      <= s_hit[c];
+    rx.aw_polarity <= s_pol[c];
+    rx.lock_start  <= s_lock_start[c];
+    arm.arm        <= s_arm[c];
+    arm.slot       <= s_arm_slot[c];
+    arm.frame_idx  <= FRAME_IDX_W'(s_arm_frame[c]);
+    cfg.slot_valid <= s_slot_valid[c];
+    cfg.iters      <= ITER_W'(s_iters[c]);
+    cfg.offset     <= OFFSET_W'(s_offset[c]);
+    for (int i = 0; i < N_PROC; i++) begin
+      int s;
+      s = (in_epoch && c >= epoch_base) ? (c - epoch_base) / NUM_PHASES : -1000;
+      row_block[i] <= s - 3 * i - 1;
+    end
+  endtask
+
+  // ==========================================================================
+  // Test sequence
+  // ==========================================================================
+  initial begin
+    build_schedule();
+    cycle       = 0;
+    rst         = 1'b1;
+    errors      = 0;
+    checks      = 0;
+    in_epoch    = 1'b0;
+    top_pos     = -1;
+    arm_ref     = '{valid: 1'b0, slot: 1'b0, frame: 0};
+    fr_idx      = 0;
+    fr_slot     = 1'b0;
+    fr_valid    = 1'b0;
+    run_ref     = 1'b0;
+    rx_slot_ref = 1'b0;
+    for (int j = 0; j < 4; j++) busy_hist[j] = '0;
+    cfg.prof = '0;
+    cfg.prof[0].rows = 3'd4;
+    cfg.prof[1].rows = 3'd3;
+    cfg.tx_en = 1'b0;
+    cfg.rx_en = 1'b1;
+    cfg.tx_start_slot = 1'b0;
+    cfg.tx_rst = 1'b0;
+    cfg.rx_rst = 1'b0;
+
+    wait (cycle == last_cycle);
+    @(posedge clk);
+
+    // Event totals
+    check(dut_invalid == cnt_invalid, $sformatf(
+          "invalid-slot events %0d, expected %0d", dut_invalid, cnt_invalid));
+    check(dut_switch == cnt_switch, $sformatf(
+          "switch events %0d, expected %0d", dut_switch, cnt_switch));
+    check(dut_unannounced == cnt_unannounced, $sformatf(
+          "unannounced events %0d, expected %0d", dut_unannounced, cnt_unannounced));
+    check(dut_rx_unannounced == cnt_unannounced, "unannounced flags");
+    check(exp_corr.size() <= 1 && exp_hist.size() <= 1, "exit events left over");
+
+    // The sequence must have reached every rule
+    check(cnt_invalid >= 2, "coverage: invalid frames");
+    check(cnt_priming >= 3, "coverage: priming frames");
+    check(cnt_switch >= 4, "coverage: chain starts");
+    check(cnt_unannounced >= 1 && cnt_unannounced < cnt_switch,
+          "coverage: announced and unannounced");
+    check(cnt_term >= 4, "coverage: terminated frames");
+    check(cnt_saturated > 0, "coverage: saturated write-backs");
+
+    $display(
+        "frames valid %0d, priming %0d, invalid %0d, chain starts %0d, unannounced %0d, terminated %0d",
+        cnt_frames_valid, cnt_priming, cnt_invalid, cnt_switch, cnt_unannounced, cnt_term);
+    $display("exit words %0d, updates %0d, saturations %0d, checks %0d", cnt_exit_words,
+             cnt_updates, cnt_saturated, checks);
+    if (errors == 0) $display("PASS tb_wmem N_PROC=%0d Z=%0d", N_PROC, Z);
+    else $display("FAIL tb_wmem N_PROC=%0d Z=%0d: %0d errors", N_PROC, Z, errors);
+    $finish;
+  end
+
+endmodule
