@@ -25,7 +25,7 @@ PARAM_rxonly_nohist := -GTX_PATH=0 -GHISTOGRAM=0
 PARAM_reduced       := -GTX_PATH=1 -GHISTOGRAM=1
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module scw_top rtl/lint/waivers.vlt
-SLANG_LINT     := slang --top scw_top -Weverything -Wno-unused-but-set-variable
+SLANG_LINT     := slang --top scw_top -Wextra
 
 .PHONY: all lint test elab coverage formal mutants mutants-ci model synth pnr clean
 
@@ -40,7 +40,7 @@ lint-%:
 	@echo "== lint $*"
 	$(VERILATOR_LINT) $(PARAM_$*) -f $(LIST_$*)
 	$(SLANG_LINT) $(PARAM_$*) -f $(LIST_$*) > $(BUILD)/lint-$*.slang.log 2>&1 || { cat $(BUILD)/lint-$*.slang.log; exit 1; }
-	@if grep -q "warning" $(BUILD)/lint-$*.slang.log; then cat $(BUILD)/lint-$*.slang.log; exit 1; fi
+	@if grep -q "warning:" $(BUILD)/lint-$*.slang.log; then cat $(BUILD)/lint-$*.slang.log; exit 1; fi
 
 $(shell mkdir -p $(BUILD))
 

@@ -85,7 +85,7 @@ module scw_ohp
       if (exitp.phase == PHASE_W'(unsigned'(k))) lanes = cfg.prof[exitp.tag.slot].lanes[k];
     end
     info_cols = ALL_COLS - COL_W'(rows);
-    first_col = COL_W'({exitp.phase, 2'b00});
+    first_col = {exitp.phase, 2'b00};
     if (info_cols <= first_col) begin
       cols = '0;
     end else if (info_cols - first_col >= WORD_COLS) begin

@@ -30,9 +30,9 @@ module scw_txfrm_build
   endfunction
 
   function automatic int last_slots(int k);
-    int slots = 0;
-    while (slots < frame_slots(k) && OH_BITS + CLIENT_W * (slots + 1) <= 10 * k * Z) slots++;
-    return slots;
+    int count = 0;
+    while (count < frame_slots(k) && OH_BITS + CLIENT_W * (count + 1) <= 10 * k * Z - CRC_W) count++;
+    return count;
   endfunction
 
   localparam int SLOTS_R4 = frame_slots(NUM_COLS - 4);

@@ -67,7 +67,7 @@ module scw_txfrm_fifo
   logic [            2:0]               after_pop;
 
   assign after_pop = queued - 3'(pop);
-  assign read_en   = unread != '0 && 3'(after_pop + 3'(read_pending)) < 3'(QUEUE_DEPTH);
+  assign read_en   = unread != '0 && (after_pop + 3'(read_pending)) < 3'(QUEUE_DEPTH);
   assign head      = queue[0];
   assign next      = queue[1];
 

@@ -112,7 +112,7 @@ module scw_txfrm_gear
   function automatic crc_back_t crc_back_matrix(int steps);
     crc_back_t m;
     crc_back_t t;
-    for (int i = 0; i < CRC_W; i++) m[i] = CRC_W'(1) << i;
+    for (int i = 0; i < CRC_W; i++) m[i] = 1 << i;
     for (int n = 0; n < steps; n++) begin
       for (int i = 1; i < CRC_W; i++) t[i-1] = m[i] ^ (CRC_POLY[i] ? m[0] : '0);
       t[CRC_W-1] = m[0];
