@@ -23,7 +23,9 @@ if [ "${1:-}" = --row ]; then
   elif ! make -s -C "$copy/$test" build > "$copy/build.log" 2>&1; then
     echo "broken $id $file:$line build error (not a kill)"
   elif make -s -C "$copy/$test" test > "$copy/test.log" 2>&1; then
-    if [ -n "$waiver" ]; then
+    if [[ "$waiver" == equivalent:* ]]; then
+      echo "equivalent $id $file:$line survived, $waiver"
+    elif [ -n "$waiver" ]; then
       echo "waived $id $file:$line survived, waived: $waiver"
     else
       echo "survived $id $file:$line ($old -> $new, $test)"
@@ -51,5 +53,6 @@ killed=$(grep -c '^killed' "$results")
 survived=$(grep -c '^survived' "$results")
 waived=$(grep -c '^waived' "$results")
 broken=$(grep -c '^broken' "$results")
-echo "mutants: $rows run, $killed killed, $survived survived, $waived waived, $broken not built"
+equivalent=$(grep -c '^equivalent' "$results")
+echo "mutants: $rows run, $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken not built"
 [ "$rows" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]

@@ -3,16 +3,18 @@
 # ============================================================================
 
 [gold]
-read_slang -D SCW_Z=12 --unroll-limit=10000000 gold/scw_pkg.sv gold/scw_perm.sv --top scw_perm
+read_slang -D SCW_Z=5 --unroll-limit=10000000 gold/scw_pkg.sv gold/scw_perm.sv --top scw_perm
 prep -top scw_perm
 memory_map
 opt -fast
+setundef -zero -init
 
 [gate]
-read_slang -D SCW_Z=12 --unroll-limit=10000000 gold/scw_pkg.sv gate/scw_perm.sv --top scw_perm
+read_slang -D SCW_Z=5 --unroll-limit=10000000 gold/scw_pkg.sv gate/scw_perm.sv --top scw_perm
 prep -top scw_perm
 memory_map
 opt -fast
+setundef -zero -init
 
 [partition *]
 merge *

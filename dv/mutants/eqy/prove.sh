@@ -9,7 +9,7 @@ root=$(cd "$here/../../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 build=$root/build/eqy
 jobs=$(nproc)
-ids=${*:-M17 M18 M19 M20}
+ids=${*:-M17 M18 M19 M20 control}
 
 # Copy FILE to DEST with the row's fault, or with OLD -> NEW when given
 apply_fault() {
@@ -30,23 +30,28 @@ PY
 
 # Gold and gate folders for one unit file
 setup() {
-  local id=$1 work=$2 unit=$3
+  local work=$1 unit=$2
   rm -rf "$work"
   mkdir -p "$work/gold" "$work/gate"
   cp "$root/rtl/scw_pkg.sv" "$root/rtl/$unit" "$work/gold/"
 }
 
+# EXPECT is PASS for the mutant and FAIL for a control fault
 run_eqy() {
-  local id=$1 unit=$2 work=$build/$1
-  setup "$id" "$work" "$unit"
-  apply_fault "$id" "$work/gate/$unit" || return 1
+  local name=$1 id=$2 unit=$3 expect=$4 work=$build/$1
+  shift 4
+  setup "$work" "$unit"
+  apply_fault "$id" "$work/gate/$unit" "$@" || return 1
   (cd "$work" && eqy -f -j "$jobs" -d work "$here/$id.eqy" > eqy.log 2>&1)
-  local rc=$?
-  if [ $rc -eq 0 ] && [ -f "$work/work/PASS" ]; then
-    echo "$id equivalent"
+  local status=ERROR
+  for s in PASS FAIL UNKNOWN TIMEOUT; do
+    [ -f "$work/work/$s" ] && status=$s
+  done
+  if [ "$status" = "$expect" ]; then
+    echo "$name $status as expected"
     return 0
   fi
-  echo "$id NOT PROVED (eqy rc $rc, see build/eqy/$id/eqy.log)"
+  echo "$name $status, expected $expect (see build/eqy/$name/eqy.log)"
   return 1
 }
 
@@ -55,7 +60,7 @@ run_eqy() {
 run_miter() {
   local name=$1 expect=$2 work=$build/$1
   shift 2
-  setup M19 "$work" scw_cnp.sv
+  setup "$work" scw_cnp.sv
   apply_fault M19 "$work/gate/scw_cnp.sv" "$@" || return 1
   sed -i 's/^module scw_cnp$/module scw_cnp_mutant/' "$work/gate/scw_cnp.sv"
   grep -q '^module scw_cnp_mutant$' "$work/gate/scw_cnp.sv" || { echo "$name: rename failed"; return 1; }
@@ -77,8 +82,13 @@ run_miter() {
 failed=0
 for id in $ids; do
   case $id in
-    M17 | M18) run_eqy "$id" scw_perm.sv || failed=$((failed + 1)) ;;
-    M20) run_eqy "$id" scw_cnp.sv || failed=$((failed + 1)) ;;
+    M17 | M18) run_eqy "$id" "$id" scw_perm.sv PASS || failed=$((failed + 1)) ;;
+    M20) run_eqy M20 M20 scw_cnp.sv PASS || failed=$((failed + 1)) ;;
+    control)
+      # The eqy flow must catch a shifter that loses its last stage
+      run_eqy M17_control M17 scw_perm.sv FAIL " < HALF_SHIFT_W" " < HALF_SHIFT_W - 1" ||
+        failed=$((failed + 1))
+      ;;
     M19)
       run_miter M19 PASS || failed=$((failed + 1))
       # The same miter must catch a parity that starts inverted
