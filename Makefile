@@ -68,13 +68,14 @@ elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%: tool-check-$(SYNTH_TOOL)
 	@echo "== elab $*"
-	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(addprefix $(SYNTH_LINT_OURS) ,$(wildcard rtl/macros/*.sv)) -f $(LIST_$*)
+	grep -v scw_macros.f $(LIST_$*) > $(BUILD)/elab-$*.f
+	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(addprefix $(SYNTH_LINT_OURS) ,$(shell cat rtl/scw_macros.f)) -f $(BUILD)/elab-$*.f
 
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose own benches pass; their rows of the table run in CI
-MUTANT_UNITS := txfrm enc rxalign ohp stat perm cnp regs
+MUTANT_UNITS := txfrm enc rxalign ohp stat perm cnp regs wmem wctl
 
 mutants:
 	bash dv/mutants/run.sh dv/mutants/mutants.tsv
