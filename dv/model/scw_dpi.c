@@ -217,6 +217,12 @@ int scw_dpi_tx_fifo_level(int h, long long cycle)
     return tx ? scw_tx_fifo_level(tx, cycle) : 0;
 }
 
+int scw_dpi_tx_in_use(int h, long long cycle)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    return tx ? (int)scw_tx_in_use(tx, cycle) : 0;
+}
+
 /* -------------------------------------------------------------------------- */
 /* Channel                                                                    */
 /* -------------------------------------------------------------------------- */

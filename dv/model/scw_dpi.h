@@ -68,6 +68,9 @@ long long scw_dpi_tx_blocks(int h);
 /* Client FIFO level at cycle, see scw_tx_fifo_level */
 int       scw_dpi_tx_fifo_level(int h, long long cycle);
 
+/* STATUS.TX_IN_USE at cycle, see scw_tx_in_use */
+int       scw_dpi_tx_in_use(int h, long long cycle);
+
 /* -------------------------------------------------------------------------- */
 /* Channel                                                                    */
 /* -------------------------------------------------------------------------- */

@@ -15,7 +15,7 @@ int scw_frame_last_slots(int k, int z)
     int slots = 0;
 
     while (slots < scw_frame_slots(k, z) &&
-           SCW_OH_BITS + SCW_BLOCK_BITS * (slots + 1) <= 10 * k * z)
+           SCW_OH_BITS + SCW_BLOCK_BITS * (slots + 1) <= 10 * k * z - 32)
         slots++;
     return slots;
 }

@@ -3,6 +3,7 @@
 /* Word-level model of the receive path                                       */
 /* ========================================================================== */
 
+#include <limits.h>
 #include <stddef.h>
 #include <stdlib.h>
 #include <string.h>
@@ -133,6 +134,7 @@ struct scw_rx {
     int            arm_slot;
     int            arm_target;
     long long      arm_visible;
+    int            arm_seen;
 
     /* Window and deframer */
     scw_win_t     *win;
@@ -200,7 +202,7 @@ scw_rx_t *scw_rx_new(int z, int n_proc)
     rx->hist = (unsigned long long *)calloc((size_t)n_proc + 1, sizeof(unsigned long long));
     rx->dec_size = 16;
     rx->dec = (dec_change_t *)calloc((size_t)rx->dec_size, sizeof(dec_change_t));
-    rx->dec[0].in_word = -1;
+    rx->dec[0].in_word = LLONG_MIN;
     rx->dec[0].iters = n_proc;
     rx->dec[0].offset = 1;
     rx->dec_count = 1;
@@ -251,9 +253,11 @@ void scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset)
     rx->dec_count++;
 }
 
+/* The reset values sit at LLONG_MIN, so a write keyed before the first
+   input word still overrides them. Equal keys go to the later call. */
 static void dec_values(const scw_rx_t *rx, long long in_word, int *iters, int *offset)
 {
-    long long best = -2;
+    long long best = LLONG_MIN;
 
     for (int i = 0; i < rx->dec_count; i++)
         if (rx->dec[i].in_word <= in_word && rx->dec[i].in_word >= best) {
@@ -261,6 +265,13 @@ static void dec_values(const scw_rx_t *rx, long long in_word, int *iters, int *o
             *iters = rx->dec[i].iters;
             *offset = rx->dec[i].offset;
         }
+}
+
+void scw_rx_dec_at(const scw_rx_t *rx, long long in_word, int *iters, int *offset)
+{
+    *iters = rx->n_proc;
+    *offset = 1;
+    dec_values(rx, in_word, iters, offset);
 }
 
 /* -------------------------------------------------------------------------- */
@@ -387,6 +398,7 @@ static void vote(scw_rx_t *rx, frame_t *f, long long q)
     for (int i = 0; i < 4; i++) countdown |= f->info[SCW_OH_COUNT + i] << i;
     target = (f->idx + countdown) % 16;
 
+    if (rx->vote_count >= 3 && rx->vote_slot == ann_slot && rx->vote_target == target) return;
     if (rx->vote_count > 0 && rx->vote_slot == ann_slot && rx->vote_target == target) {
         rx->vote_count++;
     } else {
@@ -399,6 +411,7 @@ static void vote(scw_rx_t *rx, frame_t *f, long long q)
         rx->arm_slot = ann_slot;
         rx->arm_target = target;
         rx->arm_visible = q + 3 * rx->n_proc + 3 + ARM_DELAY_SLOTS;
+        rx->arm_seen = 0;
     }
 }
 
@@ -433,7 +446,7 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
     e->judged = 1;
     e->uncorr = uncorr;
     if (!e->tag.valid) return;
-    if (uncorr) {
+    if (uncorr && e->tag.deliver) {
         count(rx, SCW_CNT_UNCORR_POS, 1);
         rx->errors |= 1u << 8;
     }
@@ -443,7 +456,7 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
     f->judged = pos + 1;
     if (last_frame) f->last = 1;
     if (pos == 0) {
-        f->trusted = !uncorr;
+        f->trusted = !uncorr && f->deliver;
         f->overhead_known = 1;
         for (int b = 0; b < scw_frame_slots(k, z); b++) f->map[b] = f->info[SCW_OH_MAP + b];
         vote(rx, f, e->number + 2);
@@ -532,6 +545,19 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
 /* Window entry                                                               */
 /* -------------------------------------------------------------------------- */
 
+/* Drops an arm whose target has already entered at the first slot in which
+   it is visible. A target 13 to 15 indices ahead of the next frame to enter
+   counts as entered, because the 4-bit index cannot tell it apart. */
+static void arm_check(scw_rx_t *rx)
+{
+    int ahead;
+
+    if (!rx->arm_valid || rx->arm_seen || scw_win_slot(rx->win) < rx->arm_visible) return;
+    rx->arm_seen = 1;
+    ahead = (rx->arm_target - rx->frame_counter) & 15;
+    if (ahead >= 13) rx->arm_valid = 0;
+}
+
 static int arm_visible_for(const scw_rx_t *rx, int frame_idx)
 {
     return rx->arm_valid && scw_win_slot(rx->win) >= rx->arm_visible &&
@@ -589,6 +615,7 @@ static void enter_word(scw_rx_t *rx, const aligned_t *a)
     int pos = a->word / SCW_WORDS_PER_POS;
     int phase = a->word % SCW_WORDS_PER_POS;
 
+    arm_check(rx);
     if (a->word == 0) frame_rules(rx, a);
     if (!rx->entered_any) return;
 

@@ -67,6 +67,9 @@ void      scw_rx_set_slot(scw_rx_t *rx, int slot, const scw_prof_t *p, int valid
 /* DEC values for every position whose input word is in_word or later */
 void      scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset);
 
+/* DEC values that a position with the given input word takes */
+void      scw_rx_dec_at(const scw_rx_t *rx, long long in_word, int *iters, int *offset);
+
 /* One input word of 4z LLRs (-32 to 31) with rx_valid */
 void      scw_rx_push(scw_rx_t *rx, const int *llr, int valid);
 

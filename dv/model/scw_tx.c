@@ -54,6 +54,8 @@ struct scw_tx {
     int            count_next;
     int            committed_pending;
     int            last_countdown;
+    int            old_slot;
+    long long      old_until;
 
     /* Client FIFO */
     tx_block_t    *fifo;
@@ -112,6 +114,7 @@ void scw_tx_reset(scw_tx_t *tx)
     tx->arm_pending = 0;
     tx->counting = 0;
     tx->committed_pending = 0;
+    tx->old_until = 0;
     tx->framed = tx->taken;
     for (int i = 0; i < FRAME_RING; i++) tx->frames[i].info.number = -1;
 }
@@ -128,6 +131,7 @@ void scw_tx_start(scw_tx_t *tx, long long cycle, int slot)
     tx->counting = 0;
     tx->committed_pending = 0;
     tx->last_countdown = 0;
+    tx->old_until = 0;
     for (int i = 0; i < FRAME_RING; i++) tx->frames[i].info.number = -1;
 }
 
@@ -153,7 +157,11 @@ static void build_frame(scw_tx_t *tx)
 
     /* Chain and switch state */
     if (tx->new_chain) {
-        if (tx->committed_pending) tx->slot = tx->count_slot;
+        if (tx->committed_pending) {
+            tx->old_slot = tx->slot;
+            tx->old_until = start + TX_MAP_LEAD;
+            tx->slot = tx->count_slot;
+        }
         tx->chain_frames = 0;
         tx->chain_position = 0;
         tx->committed_pending = 0;
@@ -371,6 +379,19 @@ void scw_tx_status(scw_tx_t *tx, long long cycle, scw_tx_status_t *status)
     status->pending = tx->arm_pending || tx->committed_pending;
     status->countdown = tx->last_countdown;
     status->chain_frames = tx->chain_frames > 255 ? 255 : tx->chain_frames;
+}
+
+unsigned scw_tx_in_use(scw_tx_t *tx, long long cycle)
+{
+    unsigned mask;
+
+    advance(tx, cycle);
+    if (!tx->running) return 0;
+    mask = 1u << tx->slot;
+    if (tx->arm_pending) mask |= 1u << tx->arm_slot;
+    if (tx->committed_pending) mask |= 1u << tx->count_slot;
+    if (cycle < tx->old_until) mask |= 1u << tx->old_slot;
+    return mask;
 }
 
 int scw_tx_fifo_level(scw_tx_t *tx, long long cycle)

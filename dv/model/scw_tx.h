@@ -78,6 +78,12 @@ int       scw_tx_frame_at(scw_tx_t *tx, long long cycle, scw_tx_frame_t *frame);
 /* Coded bits of position pos of the frame that leaves at cycle, [24][z] */
 int       scw_tx_position_bits(scw_tx_t *tx, long long cycle, int pos, unsigned char *bits);
 
+/* Slots in TX use at cycle, bit per slot, after the events of that cycle.
+   The active slot and an armed target are in use. After a commit the old
+   slot stays in use up to the cycle before word 0 of the new chain, in
+   which the last word of the old chain has left tx_data. */
+unsigned  scw_tx_in_use(scw_tx_t *tx, long long cycle);
+
 /* Blocks in the client FIFO at cycle: taken before cycle, less those framed
    by frame starts up to and including cycle. s_axis_tready may be high only
    while this is below 80. */

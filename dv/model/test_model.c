@@ -889,6 +889,258 @@ static void test_e2e(void)
 }
 
 /* ========================================================================== */
+/* Settled rules                                                              */
+/* ========================================================================== */
+
+static void test_dec_keys(void)
+{
+    scw_rx_t *rx = scw_rx_new(40, 12);
+    int iters, offset, ok = 1;
+
+    scw_rx_dec_at(rx, 0, &iters, &offset);
+    ok &= iters == 12 && offset == 1;
+    scw_rx_set_dec(rx, -12, 6, 2);
+    scw_rx_dec_at(rx, 0, &iters, &offset);
+    ok &= iters == 6 && offset == 2;
+    scw_rx_dec_at(rx, -13, &iters, &offset);
+    ok &= iters == 12 && offset == 1;
+    scw_rx_set_dec(rx, 500, 3, 0);
+    scw_rx_dec_at(rx, 499, &iters, &offset);
+    ok &= iters == 6 && offset == 2;
+    scw_rx_dec_at(rx, 500, &iters, &offset);
+    ok &= iters == 3 && offset == 0;
+    scw_check(&result, ok, "DEC change keyed before the first input word", NULL);
+    scw_rx_free(rx);
+}
+
+static void test_last_slots(void)
+{
+    int bad = 0, first_k = 0, first_z = 0, differ = 0;
+
+    for (int k = 20; k <= 21; k++)
+        for (int z = 8; z <= 255; z++) {
+            int expect = 0;
+            while (expect < scw_frame_slots(k, z) && 512 + 1024 * (expect + 1) <= 10 * k * z - 32) expect++;
+            if ((10 * k * z - 512) % 1024 < 32) differ++;
+            if (scw_frame_last_slots(k, z) != expect && !bad++) {
+                first_k = k;
+                first_z = z;
+            }
+        }
+    snprintf(detail, sizeof(detail), "%d sizes wrong (first K %d, Z %d), %d sizes where the CRC decides",
+             bad, first_k, first_z, differ);
+    scw_check(&result, bad == 0 && differ > 0, "last-frame slots stop short of the CRC", detail);
+}
+
+static void test_tx_in_use(void)
+{
+    int z = 40;
+    long long origin = 100;
+    int lead = 7, arm_frame = 14;
+    long long arm_cycle = origin + 72LL * arm_frame - 48 - 10;
+    long long word0_new = origin + 72LL * (arm_frame + lead);
+    scw_tx_t *tx = scw_tx_new(z);
+    scw_prof_t prof[2];
+    int bad = 0, accepted = 0;
+    long long first_bad = -1;
+
+    for (int s = 0; s < 2; s++) {
+        scw_ref_prof_reference(s, z, &prof[s]);
+        scw_tx_set_slot(tx, s, &prof[s], 1);
+    }
+    scw_tx_start(tx, origin, 0);
+    for (long long cycle = 0; cycle < word0_new + 200; cycle++) {
+        unsigned expect = cycle < arm_cycle ? 1u : cycle < word0_new ? 3u : 2u;
+        if (cycle == arm_cycle) accepted = scw_tx_arm(tx, cycle, 1, lead);
+        if (scw_tx_in_use(tx, cycle) != expect && !bad++) first_bad = cycle;
+    }
+    snprintf(detail, sizeof(detail), "arm %s, %d cycles wrong, first at %lld", accepted ? "accepted" : "refused",
+             bad, first_bad);
+    scw_check(&result, accepted && bad == 0, "TX slot use ends with the last word of the old chain", detail);
+    scw_tx_free(tx);
+}
+
+/* Uncorrectable positions per frame from the frame hook */
+typedef struct {
+    long long frames;
+    unsigned long long priming_uncorr;
+    unsigned long long delivered_uncorr;
+} uncorr_log_t;
+
+static void log_uncorr(void *user, long long frame_number, int slot, int last,
+                       const unsigned char *info_bits, const int *uncorrectable, int k)
+{
+    uncorr_log_t *log = (uncorr_log_t *)user;
+    unsigned long long n = 0;
+
+    (void)slot;
+    (void)last;
+    (void)info_bits;
+    (void)k;
+    for (int p = 0; p < SCW_POS_PER_FRAME; p++) n += uncorrectable[p] != 0;
+    if (frame_number == 0) log->priming_uncorr += n;
+    else log->delivered_uncorr += n;
+    log->frames++;
+}
+
+typedef struct {
+    int       n_proc;
+    int       rx_first_frame;
+    int       arm_frame;
+    int       lead;
+    int       frames;
+    long long burst_word;
+    int       burst_words;
+    long long reset_when_armed;
+} switch_cfg_t;
+
+typedef struct {
+    unsigned long long switches;
+    unsigned long long unannounced;
+    unsigned long long uncorr_pos;
+    unsigned           errors;
+    long long          armed_words;
+    int                reset_done;
+    int                armed_after_reset;
+    uncorr_log_t       log;
+} switch_res_t;
+
+/* Clean line at Z = 40 with one switch, the receiver joining at a chosen
+   frame. The RX sees no input before word 0 of rx_first_frame, so the frame
+   two later is its priming frame. */
+static void run_switch(const switch_cfg_t *cfg, switch_res_t *res)
+{
+    int z = 40;
+    int n = 4 * z;
+    long long origin = 100;
+    long long rx_start = origin + 72LL * cfg->rx_first_frame;
+    long long arm_cycle = origin + 72LL * cfg->arm_frame - 48 - 10;
+    scw_tx_t *tx = scw_tx_new(z);
+    scw_rx_t *rx = scw_rx_new(z, cfg->n_proc);
+    scw_chan_t *ch = scw_chan_new(z, 20.0 / 24.0, EBN0_CLEAN, SEED_CHANNEL);
+    scw_prof_t prof[2];
+    scw_rng_t rng;
+    unsigned char bits[160];
+    int *llr = (int *)malloc(sizeof(int) * n);
+    uint32_t word[32];
+
+    memset(res, 0, sizeof(*res));
+    scw_rng_seed(&rng, SEED_TX);
+    for (int s = 0; s < 2; s++) {
+        scw_ref_prof_reference(s, z, &prof[s]);
+        scw_tx_set_slot(tx, s, &prof[s], 1);
+        scw_rx_set_slot(rx, s, &prof[s], 1);
+    }
+    scw_rx_set_frame_hook(rx, log_uncorr, &res->log);
+    scw_tx_start(tx, origin, 0);
+
+    for (long long cycle = 0; cycle < origin + 72LL * cfg->frames; cycle++) {
+        scw_rx_block_t blk;
+        scw_rx_status_t st;
+
+        if (scw_tx_blocks_taken(tx) - scw_tx_blocks_framed(tx) < 79 && scw_rng_next(&rng) % 100 < 50) {
+            random_block(&rng, word);
+            scw_tx_block(tx, cycle, word);
+        }
+        if (cycle == arm_cycle && !scw_tx_arm(tx, cycle, 1, cfg->lead)) res->errors |= 1u << 31;
+        if (cycle >= origin) {
+            scw_tx_word(tx, cycle, word);
+            for (int i = 0; i < n; i++) bits[i] = (unsigned char)((word[i / 32] >> (i % 32)) & 1u);
+            if (cycle - origin == cfg->burst_word) scw_chan_burst(ch, SCW_BURST_ZERO, cfg->burst_words, 0.0);
+            {
+                int valid = scw_chan_word(ch, bits, llr, NULL);
+                if (cycle >= rx_start) scw_rx_push(rx, llr, valid);
+            }
+        }
+        while (scw_rx_pop(rx, &blk)) {
+        }
+        scw_rx_status(rx, &st);
+        res->armed_words += st.armed;
+        if (st.armed && cfg->reset_when_armed && !res->reset_done) {
+            scw_rx_reset(rx);
+            scw_rx_status(rx, &st);
+            res->reset_done = 1;
+            res->armed_after_reset = st.armed;
+        }
+    }
+    scw_rx_drain(rx);
+    res->switches = scw_rx_counter(rx, SCW_CNT_RX_SWITCHES);
+    res->unannounced = scw_rx_counter(rx, SCW_CNT_UNANNOUNCED);
+    res->uncorr_pos = scw_rx_counter(rx, SCW_CNT_UNCORR_POS);
+    res->errors |= scw_rx_take_errors(rx);
+    free(llr);
+    scw_tx_free(tx);
+    scw_chan_free(ch);
+    scw_rx_free(rx);
+}
+
+static void test_vote_rules(void)
+{
+    switch_cfg_t cfg;
+    switch_res_t res;
+
+    /* Frames 14 to 20 carry countdowns 7 to 1 and frame 21 starts the new
+       chain. Priming on frame 17 (countdown 4) at N_PROC 3: only frames 18
+       to 20 vote, the arm from frame 20 comes too late and is dropped. */
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.n_proc = 3;
+    cfg.rx_first_frame = 15;
+    cfg.arm_frame = 14;
+    cfg.lead = 7;
+    cfg.frames = 40;
+    cfg.burst_word = -1;
+    run_switch(&cfg, &res);
+    snprintf(detail, sizeof(detail), "switches %llu, unannounced %llu, arm %s", res.switches, res.unannounced,
+             res.errors >> 31 ? "refused" : "accepted");
+    scw_check(&result, !(res.errors >> 31) && res.switches == 1 && res.unannounced == 1,
+              "priming frame does not vote", detail);
+
+    /* Priming on frame 16 at N_PROC 3: frames 17 to 19 arm in time */
+    cfg.rx_first_frame = 14;
+    run_switch(&cfg, &res);
+    snprintf(detail, sizeof(detail), "switches %llu, unannounced %llu", res.switches, res.unannounced);
+    scw_check(&result, res.switches == 1 && res.unannounced == 0, "vote of three frames after priming", detail);
+
+    /* Priming on frame 17 at N_PROC 12: the third vote has countdown 1, its
+       target has entered when the arm is visible, so the arm is dropped at
+       once and not kept for a later frame with the same index */
+    cfg.n_proc = 12;
+    cfg.rx_first_frame = 15;
+    run_switch(&cfg, &res);
+    snprintf(detail, sizeof(detail), "switches %llu, unannounced %llu, armed for %lld words",
+             res.switches, res.unannounced, res.armed_words);
+    scw_check(&result,
+              res.switches == 1 && res.unannounced == 1 && res.armed_words > 0 &&
+                  res.armed_words <= 6 * (3 * 12 + 7),
+              "arm for a frame already entered is dropped", detail);
+
+    /* RX reset while the arm waits out its delay */
+    cfg.rx_first_frame = 0;
+    cfg.reset_when_armed = 1;
+    run_switch(&cfg, &res);
+    snprintf(detail, sizeof(detail), "reset %s, armed after reset %d",
+             res.reset_done ? "done" : "not reached", res.armed_after_reset);
+    scw_check(&result, res.reset_done && !res.armed_after_reset, "RX reset clears a waiting arm", detail);
+
+    /* Priming frame 2 erased after its AW: its positions never count */
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.n_proc = 12;
+    cfg.arm_frame = 30;
+    cfg.lead = 7;
+    cfg.frames = 12;
+    cfg.burst_word = 72 * 2 + 1;
+    cfg.burst_words = 71;
+    run_switch(&cfg, &res);
+    snprintf(detail, sizeof(detail), "%lld frames judged, priming %llu, delivered %llu, counter %llu, ERR.UNCORR %u",
+             res.log.frames, res.log.priming_uncorr, res.log.delivered_uncorr, res.uncorr_pos,
+             (res.errors >> 8) & 1u);
+    scw_check(&result,
+              res.log.frames >= 5 && res.log.priming_uncorr > 0 && res.uncorr_pos == res.log.delivered_uncorr &&
+                  ((res.errors >> 8) & 1u) == (res.log.delivered_uncorr > 0),
+              "priming frame does not count uncorrectable positions", detail);
+}
+
+/* ========================================================================== */
 /* Decoder on a noisy chain                                                   */
 /* ========================================================================== */
 
@@ -925,6 +1177,10 @@ int main(void)
     test_align(40);
     test_align(160);
     test_e2e();
+    test_dec_keys();
+    test_last_slots();
+    test_tx_in_use();
+    test_vote_rules();
     test_chain();
     return scw_check_done(&result, "test_model");
 }
