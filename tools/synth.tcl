@@ -1,0 +1,185 @@
+# ============================================================================
+# synth.tcl : gatesyn synthesis of one top against ASAP7
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Arguments
+# ----------------------------------------------------------------------------
+set top      ""
+set top_list ""
+set out_dir  ""
+set sdc_file ""
+set threads  1
+set skipped  {}
+set params   {}
+set libs     {}
+set dont_use {}
+
+foreach {option value} $argv {
+  switch -- $option {
+    -top      { set top $value }
+    -list     { set top_list $value }
+    -out      { set out_dir $value }
+    -sdc      { set sdc_file $value }
+    -threads  { set threads $value }
+    -skip     { lappend skipped $value }
+    -param    { lappend params $value }
+    -lib      { lappend libs $value }
+    -dont_use { lappend dont_use $value }
+    default   { error "synth.tcl: unknown option $option" }
+  }
+}
+
+foreach required {top top_list out_dir sdc_file} {
+  if {[set $required] eq ""} {
+    error "synth.tcl: -[string map {top_list list out_dir out sdc_file sdc} $required] is required"
+  }
+}
+
+# ----------------------------------------------------------------------------
+# File list
+# ----------------------------------------------------------------------------
+# The shipped lists carry the macros' simulation models through a nested
+# list. Those lists are given with -skip, so that the macros stay library
+# cells from their Liberty views and are never built from the models.
+proc read_list {path skipped sources_name defines_name} {
+  upvar $sources_name sources
+  upvar $defines_name defines
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+
+  foreach line [split $text "\n"] {
+    regsub {//.*$|#.*$} $line "" line
+    foreach word $line {
+      if {[info exists nested]} {
+        if {[lsearch -exact $skipped $word] < 0} {
+          read_list $word $skipped sources defines
+        }
+        unset nested
+      } elseif {$word eq "-f"} {
+        set nested 1
+      } elseif {[string match "+define+*" $word]} {
+        foreach define [lrange [split $word "+"] 2 end] {
+          if {$define ne ""} { lappend defines $define }
+        }
+      } else {
+        lappend sources $word
+      }
+    }
+  }
+}
+
+set sources {}
+set defines {}
+read_list $top_list $skipped sources defines
+
+# ----------------------------------------------------------------------------
+# Libraries
+# ----------------------------------------------------------------------------
+# The first library sets the time unit, so the standard cells (ps) must come
+# ahead of the macros (ns).
+set_thread_count $threads
+read_liberty $libs
+if {[llength $dont_use] > 0} {
+  set_dont_use $dont_use
+}
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+set read_options [list -top $top]
+foreach define $defines {
+  lappend read_options -define $define
+}
+foreach param $params {
+  lappend read_options -parameter $param
+}
+read_rtl {*}$read_options $sources
+
+# Registers keep their polarity so that the netlist can be proved against
+# the RTL register by register.
+set_design_rules -same_polarity
+
+read_sdc $sdc_file
+
+# ----------------------------------------------------------------------------
+# Build
+# ----------------------------------------------------------------------------
+synthesize
+
+file mkdir $out_dir
+write_netlist $out_dir/$top.v
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+report_results                            > $out_dir/results.rpt
+report_checks -path_count 20              > $out_dir/timing.rpt
+report_checks -format end -path_count 200 > $out_dir/endpoints.rpt
+report_estimate -path_count 4             > $out_dir/estimate.rpt
+report_cell_usage                         > $out_dir/cells.rpt
+report_memories                           > $out_dir/memories.rpt
+
+# ----------------------------------------------------------------------------
+# Summary
+# ----------------------------------------------------------------------------
+proc read_text {path} {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+set results [read_text $out_dir/results.rpt]
+regexp -line {^cells\s+(\d+)}     $results -> cell_count
+regexp -line {^registers\s+(\d+)} $results -> register_count
+regexp -line {^area\s+(\S+)}      $results -> area
+set macro_count [llength [get_cells -quiet -filter "is_macro==true" *]]
+set period      [get_property [lindex [get_clocks clk] 0] period]
+
+# Ideal clock, wires by fan-out
+set ideal_slack [worst_slack -max]
+set ideal_start ""
+set ideal_end   ""
+regexp -line {^Endpoint\s+(\S+),}  [read_text $out_dir/timing.rpt] -> ideal_end
+regexp -line {^Startpoint\s+(\S+),} [read_text $out_dir/timing.rpt] -> ideal_start
+
+# Layout estimate: clock tree, placed wires and port buffers
+set estimate_slack 1e30
+set estimate_start ""
+set estimate_end   ""
+foreach {-> from to slack} [regexp -all -inline -line \
+    {^Path from (\S+) to (\S+): .* slack (-?[0-9.]+)$} [read_text $out_dir/estimate.rpt]] {
+  if {$slack < $estimate_slack} {
+    set estimate_slack $slack
+    set estimate_start $from
+    set estimate_end   $to
+  }
+}
+
+proc slack_text {slack} {
+  if {$slack >= 1e29} { return "none (no timed path)" }
+  return [format "%.1f" $slack]
+}
+
+set channel [open $out_dir/summary.txt w]
+puts $channel [format "%-22s %s" top $top]
+puts $channel [format "%-22s %s" list $top_list]
+puts $channel [format "%-22s %s" parameters [expr {[llength $params] ? [join $params " "] : "default"}]]
+puts $channel [format "%-22s %s" period_ps $period]
+puts $channel [format "%-22s %s" cells $cell_count]
+puts $channel [format "%-22s %s" registers $register_count]
+puts $channel [format "%-22s %s" macros $macro_count]
+puts $channel [format "%-22s %s" area_um2 $area]
+puts $channel [format "%-22s %s" setup_slack_ps [slack_text $estimate_slack]]
+if {$estimate_slack < 0} {
+  puts $channel [format "%-22s %s" worst_start $estimate_start]
+  puts $channel [format "%-22s %s" worst_end $estimate_end]
+}
+puts $channel [format "%-22s %s" ideal_setup_slack_ps [slack_text $ideal_slack]]
+if {$ideal_slack < 0} {
+  puts $channel [format "%-22s %s" ideal_worst_start $ideal_start]
+  puts $channel [format "%-22s %s" ideal_worst_end $ideal_end]
+}
+close $channel
