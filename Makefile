@@ -8,6 +8,7 @@ BUILD       ?= build
 JOBS        ?= $(shell nproc)
 
 include tools/tools.mk
+include tools/synth.mk
 
 # ----------------------------------------------------------------------------
 # Shipped builds: name, file list and top parameters
