@@ -273,8 +273,8 @@ module scw_ohp
     end else begin
       verdict_valid         <= judge;
       verdict_uncorrectable <= uncorrectable;
-      rxctl.uncorrectable   <= judge && uncorrectable;
-      ev.uncorr_pos         <= judge && uncorrectable;
+      rxctl.uncorrectable   <= judge && uncorrectable && oldest.tag.deliver;
+      ev.uncorr_pos         <= judge && uncorrectable && oldest.tag.deliver;
     end
   end
 
@@ -316,7 +316,8 @@ module scw_ohp
     if (rst || flush) begin
       announce <= 1'b0;
     end else begin
-      announce <= judge && oldest.tag.pos == '0 && !uncorrectable && oh_announce;
+      announce <= judge && oldest.tag.pos == '0 && !uncorrectable && oh_announce &&
+          oldest.tag.deliver;
     end
   end
 

@@ -177,9 +177,9 @@ module scw_wctl
   // ==========================================================================
   arm_t arm_q;
   arm_t arm_seen;
-
+  logic arm_take;
   // An arm is visible in the cycle it arrives
-  assign arm_seen = arm.arm ? '{valid: 1'b1, slot: arm.slot, frame_idx: arm.frame_idx} : arm_q;
+  assign arm_seen = arm_take ? '{valid: 1'b1, slot: arm.slot, frame_idx: arm.frame_idx} : arm_q;
 
   // ==========================================================================
   // Frame rules
@@ -377,5 +377,18 @@ module scw_wctl
     if (tag_q.valid) rxctl.in_use[tag_q.slot] = 1'b1;
     if (arm_q.valid) rxctl.in_use[arm_q.slot] = 1'b1;
   end
+
+  // ==========================================================================
+  // Late arms
+  // ==========================================================================
+  // An arm whose frame has already entered is dropped rather than held for
+  // the next frame of the same index. Targets 13 to 15 frames ahead of the
+  // next frame to enter count as entered.
+  localparam logic [FRAME_IDX_W-1:0] ARM_AHEAD_LATE = FRAME_IDX_W'(13);
+
+  logic [FRAME_IDX_W-1:0] arm_ahead;
+
+  assign arm_ahead = arm.frame_idx - new_idx;
+  assign arm_take  = arm.arm && (arm_ahead < ARM_AHEAD_LATE);
 
 endmodule

@@ -5,28 +5,32 @@
 module scw_wctl_sva
   import scw_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst,
-    input logic     [   PHASE_W-1:0] phase_q,
-    input logic     [   PHASE_W-1:0] phase_lead_q,
-    input logic                      resync,
-    input logic                      flush,
-    input logic                      enter_valid,
-    input logic     [   PHASE_W-1:0] enter_word,
-    input logic                      frame_start,
-    input logic                      term_point,
-    input logic                      rx_valid,
-    input logic     [WORD_IDX_W-1:0] rx_word_idx,
-    input logic     [           1:0] claim,
-    input logic     [           1:0] slot_valid,
-    input logic     [           1:0] in_use,
+    input logic                       clk,
+    input logic                       rst,
+    input logic     [    PHASE_W-1:0] phase_q,
+    input logic     [    PHASE_W-1:0] phase_lead_q,
+    input logic                       resync,
+    input logic                       flush,
+    input logic                       enter_valid,
+    input logic     [    PHASE_W-1:0] enter_word,
+    input logic                       frame_start,
+    input logic                       term_point,
+    input logic                       rx_valid,
+    input logic     [ WORD_IDX_W-1:0] rx_word_idx,
+    input logic     [            1:0] claim,
+    input logic     [            1:0] slot_valid,
+    input logic     [            1:0] in_use,
     /* verilator lint_off UNUSEDSIGNAL */
-    input pos_tag_t                  tag_q,
-    input rb_desc_t                  desc_q,
+    input pos_tag_t                   tag_q,
+    input rb_desc_t                   desc_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                      arm_clear,
-    input logic                      armed
+    input logic                       arm_clear,
+    input logic                       armed,
+    input logic     [FRAME_IDX_W-1:0] arm_frame_idx,
+    input logic     [FRAME_IDX_W-1:0] frame_idx
 );
+
+  localparam logic [FRAME_IDX_W-1:0] AHEAD_LATE = FRAME_IDX_W'(13);
 
   function automatic logic [PHASE_W-1:0] next_phase(logic [PHASE_W-1:0] phase);
     return (int'(phase) == NUM_PHASES - 1) ? '0 : phase + 1'b1;
@@ -78,26 +82,32 @@ module scw_wctl_sva
   a_flush_arm :
   assert property (flush |=> !armed ##0 arm_clear);
 
+  // A held arm never targets a frame that has already entered
+  a_arm_ahead :
+  assert property (armed |-> FRAME_IDX_W'(arm_frame_idx - frame_idx - 1'b1) < AHEAD_LATE);
+
 endmodule
 
 bind scw_wctl scw_wctl_sva u_wctl_sva (
-    .clk         (clk),
-    .rst         (rst),
-    .phase_q     (phase_q),
-    .phase_lead_q(phase_lead_q),
-    .resync      (resync),
-    .flush       (flush),
-    .enter_valid (enter_valid),
-    .enter_word  (enter_word),
-    .frame_start (frame_start),
-    .term_point  (term_point),
-    .rx_valid    (rx.valid),
-    .rx_word_idx (rx.word_idx),
-    .claim       (claim),
-    .slot_valid  (cfg.slot_valid),
-    .in_use      (rxctl.in_use),
-    .tag_q       (tag_q),
-    .desc_q      (desc_q),
-    .arm_clear   (arm.clear),
-    .armed       (rxctl.armed)
+    .clk          (clk),
+    .rst          (rst),
+    .phase_q      (phase_q),
+    .phase_lead_q (phase_lead_q),
+    .resync       (resync),
+    .flush        (flush),
+    .enter_valid  (enter_valid),
+    .enter_word   (enter_word),
+    .frame_start  (frame_start),
+    .term_point   (term_point),
+    .rx_valid     (rx.valid),
+    .rx_word_idx  (rx.word_idx),
+    .claim        (claim),
+    .slot_valid   (cfg.slot_valid),
+    .in_use       (rxctl.in_use),
+    .tag_q        (tag_q),
+    .desc_q       (desc_q),
+    .arm_clear    (arm.clear),
+    .armed        (rxctl.armed),
+    .arm_frame_idx(arm_q.frame_idx),
+    .frame_idx    (frame_idx_q)
 );

@@ -75,6 +75,7 @@ struct FrameSpec {
   std::vector<BitSpot> zeros;
   bool crc_bad = false;
   bool clear_before = false;
+  int clear_at = -1;
   bool reset_before = false;
   bool silent = false;
 };
@@ -193,7 +194,7 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       pos.skip = spec.priming && p < 2;
       pos.mask_b1 = spec.chain_start && p == 0;
       pos.mask_b2 = spec.chain_start && p < 2;
-      pos.clear_before = spec.clear_before && p == 0;
+      pos.clear_before = (spec.clear_before && p == 0) || p == spec.clear_at;
       pos.reset_before = spec.reset_before && p == 0;
       pos.silent = spec.silent;
       stream.push_back(pos);
@@ -214,7 +215,8 @@ struct Reference {
 };
 
 // A clear or a reset flushes every record, so the positions before it that
-// still wait for row blocks are never judged.
+// still wait for row blocks are never judged. It arrives with the last word
+// of the position before, which is lost as well.
 bool Cut(const Position &p) { return p.clear_before || p.reset_before; }
 
 bool RowBlockFails(const std::vector<Position> &stream, int r) {
@@ -266,13 +268,13 @@ Reference Judge(const std::vector<Position> &stream) {
     cover2[r] = fails[r] && !stream[r].mask_b2;
   }
 
-  // Records are flushed by a clear, so a position is judged only when it and
-  // the next two positions leave with no clear in between.
+  // A position is judged only when it and the next two positions leave with
+  // no clear before the position after them.
   ref.judged.assign(n, false);
   ref.uncorrectable.assign(n, false);
   for (int g = 0; g + 2 < n; g++) {
     if (!stream[g].tag_valid) continue;
-    if (Cut(stream[g + 1]) || Cut(stream[g + 2])) continue;
+    if (Cut(stream[g + 1]) || Cut(stream[g + 2]) || (g + 3 < n && Cut(stream[g + 3]))) continue;
     const Position &pos = stream[g];
     const int k = InfoCols(pos.slot);
     bool zero = false;
@@ -290,17 +292,15 @@ Reference Judge(const std::vector<Position> &stream) {
     }
     ref.judged[g] = true;
     ref.uncorrectable[g] = bad;
-    if (bad) ref.uncorrectable_count++;
+    if (bad && pos.deliver) ref.uncorrectable_count++;
   }
 
   // Blocks, and the frames whose blocks a clear may cut
   int frames = n / kPositions;
   std::vector<bool> risky(frames, false);
-  for (int f = 0; f < frames; f++) {
-    if (Cut(stream[f * kPositions])) {
-      risky[f] = true;
-      if (f > 0) risky[f - 1] = true;
-    }
+  for (int g = 0; g < n; g++) {
+    if (!Cut(stream[g])) continue;
+    for (int d = 0; d <= 3 && g - d >= 0; d++) risky[(g - d) / kPositions] = true;
   }
   for (int f = 0; f < frames; f++) {
     const int base = f * kPositions;
@@ -343,12 +343,16 @@ Reference Judge(const std::vector<Position> &stream) {
     }
   }
 
-  // Vote
+  // Vote, restarted by every clear up to the frame's own judgement. Only the
+  // trusted overhead of a delivered frame votes.
   int votes = 0, vote_slot = 0, vote_frame = 0;
+  int scanned = 0;
   for (int f = 0; f < frames; f++) {
     const int base = f * kPositions;
-    if (Cut(stream[base])) votes = 0;
-    if (!ref.judged[base] || ref.uncorrectable[base]) continue;
+    for (; scanned <= base + 3 && scanned < n; scanned++) {
+      if (Cut(stream[scanned])) votes = 0;
+    }
+    if (!ref.judged[base] || ref.uncorrectable[base] || !stream[base].deliver) continue;
     const std::vector<uint8_t> &word = stream[base].hard;
     if (!word[SCW_OH_ANN_VALID]) continue;
     int slot = word[SCW_OH_ANN_SLOT];
@@ -359,8 +363,13 @@ Reference Judge(const std::vector<Position> &stream) {
       if (votes < 3) {
         votes++;
         if (votes == 3) {
+          // A clear while the arm waits out its delay cancels it
           long long cycle = stream[base + 2].first_drive + kArmDelayWords;
-          ref.arms.push_back({cycle, slot, target});
+          bool cancelled = false;
+          for (int g = base + 4; g < n && stream[g].first_drive < cycle; g++) {
+            cancelled = cancelled || Cut(stream[g]);
+          }
+          if (!cancelled) ref.arms.push_back({cycle, slot, target});
         }
       }
     } else {
@@ -628,6 +637,86 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
       s.frames.push_back(frame);
     }
     s.frames.push_back(Plain(slot));
+    list.push_back(s);
+  }
+
+  // A priming frame with errors and an announcement, which neither counts
+  // nor votes, so the two frames after it cannot arm
+  {
+    Scenario s;
+    s.name = "priming overhead";
+    const int k = InfoCols(0);
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    first.announce = true;
+    first.announce_slot = 1;
+    first.countdown = 3;
+    first.flips = {BitSpot{5, 0, 7}, BitSpot{9, 2, 11}};
+    first.zeros = {BitSpot{7, k - 1, 3}};
+    s.frames.push_back(first);
+    for (int f = 1; f <= 2; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 3 - f;
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(0));
+    s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // Six announcements of one pair arm once, and three of another pair arm
+  // again, after which the same pair is ignored
+  {
+    Scenario s;
+    s.name = "repeated pair";
+    FrameSpec first = Plain(1);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 6; f++) {
+      FrameSpec frame = Plain(1);
+      frame.announce = true;
+      frame.announce_slot = 0;
+      frame.countdown = 10 - f;
+      s.frames.push_back(frame);
+    }
+    for (int f = 7; f <= 10; f++) {
+      FrameSpec frame = Plain(1);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 13 - f;
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(1));
+    s.frames.push_back(Plain(1));
+    list.push_back(s);
+  }
+
+  // A clear while the arm waits out its delay cancels it and the vote. The
+  // positions whose row blocks it cuts off, one with an error, are not judged.
+  {
+    Scenario s;
+    s.name = "clear while arming";
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 6; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 9 - f;
+      if (f == 3) {
+        frame.clear_at = 5;
+        frame.flips = {BitSpot{3, 1, 4}};
+      }
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(0));
+    s.frames.push_back(Plain(0));
     list.push_back(s);
   }
   return list;

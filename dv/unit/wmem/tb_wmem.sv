@@ -247,6 +247,23 @@ module tb_wmem;
     add_frame(1, 0, 0);
     add_frame(1, 0, 0);
 
+    // After frame 7 enters, arms for frame 7 and for 13 frames past the next
+    // are dropped, and one for 12 frames past the next is kept
+    f = next_frame_cycle();
+    add_frame(1, 0, 0);
+    add_arm(f + ENTRY_DELAY + 2, 1'b1, build_frame);
+    add_arm(f + ENTRY_DELAY + 4, 1'b1, build_frame + 14);
+    add_arm(f + ENTRY_DELAY + 6, 1'b1, build_frame + 13);
+
+    // Slot 0 is invalid for one cycle just before the claim of frame 8 and
+    // in the claim cycle of frame 9
+    f = next_frame_cycle();
+    s_slot_valid[f+ENTRY_DELAY-1] = 2'b10;
+    add_frame(1, 0, 0);
+    f = next_frame_cycle();
+    s_slot_valid[f+ENTRY_DELAY] = 2'b10;
+    add_frame(1, 0, 0);
+
     // Keep the lock while the last checked positions leave
     for (int extra = 0; extra < (EXIT_SLOTS + POS_PER_FRAME - 1) / POS_PER_FRAME + 1; extra++) begin
       add_frame(1, 0, 0);
@@ -300,6 +317,7 @@ module tb_wmem;
   int             cnt_exit_words;
   int             cnt_updates;
   int             cnt_saturated;
+  int             cnt_late_arms;
 
   int             pos_corr;
   int             exp_corr           [      $];
@@ -558,7 +576,19 @@ module tb_wmem;
     bit            term_now;
     claim = '0;
     seen  = arm_ref;
-    if (s_arm[cycle]) seen = '{valid: 1'b1, slot: s_arm_slot[cycle], frame: s_arm_frame[cycle]};
+
+    // An arm 13 to 15 frames ahead of the next frame to enter is dropped
+    if (s_arm[cycle]) begin
+      int next_idx;
+      next_idx = (fr_idx + 1) % 16;
+      if (enters_valid(cycle) && s_word[cycle-ENTRY_DELAY] == 0 && s_lock_start[cycle-ENTRY_DELAY])
+        next_idx = 0;
+      if ((s_arm_frame[cycle] - next_idx + 16) % 16 >= 13) begin
+        cnt_late_arms++;
+      end else begin
+        seen = '{valid: 1'b1, slot: s_arm_slot[cycle], frame: s_arm_frame[cycle]};
+      end
+    end
 
     if (enters_valid(cycle)) begin
       d    = cycle - ENTRY_DELAY;
@@ -751,18 +781,19 @@ module tb_wmem;
   // ==========================================================================
   initial begin
     build_schedule();
-    cycle       = 0;
-    rst         = 1'b1;
-    errors      = 0;
-    checks      = 0;
-    in_epoch    = 1'b0;
-    top_pos     = -1;
-    arm_ref     = '{valid: 1'b0, slot: 1'b0, frame: 0};
-    fr_idx      = 0;
-    fr_slot     = 1'b0;
-    fr_valid    = 1'b0;
-    run_ref     = 1'b0;
-    rx_slot_ref = 1'b0;
+    cycle         = 0;
+    rst           = 1'b1;
+    errors        = 0;
+    checks        = 0;
+    cnt_late_arms = 0;
+    in_epoch      = 1'b0;
+    top_pos       = -1;
+    arm_ref       = '{valid: 1'b0, slot: 1'b0, frame: 0};
+    fr_idx        = 0;
+    fr_slot       = 1'b0;
+    fr_valid      = 1'b0;
+    run_ref       = 1'b0;
+    rx_slot_ref   = 1'b0;
     for (int j = 0; j < 4; j++) busy_hist[j] = '0;
     cfg.prof = '0;
     cfg.prof[0].rows = 3'd4;
@@ -794,12 +825,13 @@ module tb_wmem;
           "coverage: announced and unannounced");
     check(cnt_term >= 4, "coverage: terminated frames");
     check(cnt_saturated > 0, "coverage: saturated write-backs");
+    check(cnt_late_arms >= 2, "coverage: late arms");
 
     $display(
         "frames valid %0d, priming %0d, invalid %0d, chain starts %0d, unannounced %0d, terminated %0d",
         cnt_frames_valid, cnt_priming, cnt_invalid, cnt_switch, cnt_unannounced, cnt_term);
-    $display("exit words %0d, updates %0d, saturations %0d, checks %0d", cnt_exit_words,
-             cnt_updates, cnt_saturated, checks);
+    $display("exit words %0d, updates %0d, saturations %0d, late arms %0d, checks %0d",
+             cnt_exit_words, cnt_updates, cnt_saturated, cnt_late_arms, checks);
     if (errors == 0) $display("PASS tb_wmem N_PROC=%0d Z=%0d", N_PROC, Z);
     else $display("FAIL tb_wmem N_PROC=%0d Z=%0d: %0d errors", N_PROC, Z, errors);
     $finish;
