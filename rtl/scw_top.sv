@@ -60,16 +60,9 @@ module scw_top
 
   assign rst = ~rst_n;
 
-  // Software resets are registered so that each path leaves reset on a clean edge
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tx_rst <= 1'b1;
-      rx_rst <= 1'b1;
-    end else begin
-      tx_rst <= cfg.tx_rst;
-      rx_rst <= cfg.rx_rst;
-    end
-  end
+  // Each path leaves its reset in the first cycle after CTRL clears it
+  assign tx_rst = rst | cfg.tx_rst;
+  assign rx_rst = rst | cfg.rx_rst;
 
   // --------------------------------------------------------------------------
   // Registers
@@ -108,11 +101,16 @@ module scw_top
   assign s_axis.tvalid = s_axis_tvalid;
   assign s_axis.tuser  = 1'b0;
   // A port never takes or offers a transfer while the logic behind it is in reset
-  assign s_axis_tready = s_axis.tready & rst_n & ~tx_rst & ~cfg.tx_rst;
+  assign s_axis_tready = s_axis.tready & ~tx_rst;
 
   if (TX_PATH) begin : g_tx
-    scw_txword_if info_word ();
-    scw_txword_if coded_word ();
+    scw_txword_if         info_word ();
+    scw_txword_if         coded_word ();
+    logic [WORD_BITS-1:0] tx_line_data;
+    logic                 tx_line_valid;
+
+    assign tx_valid = tx_line_valid & ~tx_rst;
+    assign tx_data  = tx_valid ? tx_line_data : '0;
 
     scw_txfrm u_txfrm (
         .clk     (clk),
@@ -122,8 +120,8 @@ module scw_top
         .ctl     (txctl),
         .to_enc  (info_word),
         .from_enc(coded_word),
-        .tx_data (tx_data),
-        .tx_valid(tx_valid),
+        .tx_data (tx_line_data),
+        .tx_valid(tx_line_valid),
         .ev      (ev)
     );
 
@@ -200,7 +198,7 @@ module scw_top
 
   assign m_axis.tready = 1'b1;
   assign m_axis_tdata  = m_axis.tdata;
-  assign m_axis_tvalid = m_axis.tvalid & rst_n & ~rx_rst;
+  assign m_axis_tvalid = m_axis.tvalid & ~rx_rst;
   assign m_axis_tuser  = m_axis.tuser;
 
   // --------------------------------------------------------------------------
