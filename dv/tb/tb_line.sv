@@ -1,0 +1,149 @@
+// ============================================================================
+// tb_line.sv : line paths into rx_llr
+// ============================================================================
+
+module tb_line
+  import scw_pkg::*;
+  import tb_pkg::*;
+(
+    input  logic                            clk,
+    input  longint unsigned                 cycle,
+    input  logic            [WORD_BITS-1:0] tx_data,
+    input  logic                            tx_valid,
+    output logic            [ LLR_BITS-1:0] rx_llr,
+    output logic                            rx_valid
+);
+
+  localparam int MODE_IDLE = 0;
+  localparam int MODE_LOOP = 1;
+  localparam int MODE_INJECT = 2;
+
+  typedef struct {
+    llr_bits_t llr;
+    bit        valid;
+    longint    tag;
+  } line_entry_t;
+
+  // --------------------------------------------------------------------------
+  // Settings, written by the test
+  // --------------------------------------------------------------------------
+  int                              mode = MODE_IDLE;
+  int unsigned                     delay = 4;
+  int unsigned                     bit_offset = 0;
+  int                              chan = -1;
+  bit                              noiseless = 0;
+
+  // Channel burst that starts with the word of source tag burst_tag
+  longint                          burst_tag = -1;
+  int                              burst_kind = 0;
+  int                              burst_words = 0;
+  bit                              burst_done = 0;
+
+  // Generator of model-made line streams
+  int                              gen = -1;
+  int unsigned                     gen_num = 0;
+  int unsigned                     gen_den = 1;
+  longint unsigned                 gen_credit = 0;
+  longint                          gen_cycle = 0;
+  bit                              gen_clients = 1;
+  int unsigned                     gen_seq = 0;
+  longint unsigned                 gen_state = 64'hD1B5_4A32_D192_ED03;
+  block_scoreboard                 sb;
+
+  // --------------------------------------------------------------------------
+  // Records
+  // --------------------------------------------------------------------------
+  // The tag of an rx_llr word is the cycle of its tx_data word in loopback
+  // and the generator cycle in injection, or -1 for a word with no source.
+  line_entry_t                     pipe                                [$];
+  longint                          rx_tag;
+  longint unsigned                 words_out = 0;
+  bit              [WORD_BITS-1:0] previous = '0;
+  bit                              previous_valid = 0;
+
+  initial begin
+    rx_llr   = '0;
+    rx_valid = 1'b0;
+  end
+
+  function automatic void set_generator_load(int unsigned ppm, int unsigned slots);
+    gen_num = ppm * slots;
+    gen_den = 72_000_000;
+  endfunction
+
+  // Bits of the source word delayed by bit_offset line bits
+  function automatic bit [WORD_BITS-1:0] shifted(bit [WORD_BITS-1:0] current);
+    bit [2*WORD_BITS-1:0] both;
+    both = {current, previous};
+    return both[WORD_BITS-bit_offset+:WORD_BITS];
+  endfunction
+
+  // Noiseless 6-bit LLRs of +31 for bit 0 and -31 for bit 1
+  function automatic llr_bits_t clean_llr(bit [WORD_BITS-1:0] bits);
+    llr_bits_t llr;
+    for (int i = 0; i < WORD_BITS; i++) llr[LLR_W*i+:LLR_W] = bits[i] ? 6'(-31) : 6'(31);
+    return llr;
+  endfunction
+
+  always @(posedge clk) begin
+    line_entry_t                 entry;
+    bit          [WORD_BITS-1:0] word;
+    bit                          word_valid;
+    longint                      tag;
+
+    // Source word of this cycle
+    word_valid = 0;
+    word = '0;
+    tag = -1;
+    if (mode == MODE_LOOP) begin
+      word_valid = tx_valid;
+      word = tx_data;
+      tag = longint'(cycle);
+    end else if (mode == MODE_INJECT && gen >= 0) begin
+      bit [CLIENT_W-1:0] data;
+      if (gen_clients && gen_num != 0) begin
+        gen_credit += gen_num;
+        while (gen_credit >= gen_den) begin
+          gen_credit -= gen_den;
+          data = make_block(gen_seq, gen_state);
+          gen_seq++;
+          scw_dpi_tx_block(gen, gen_cycle, data);
+          if (sb != null) sb.add_sent(data, cycle);
+        end
+      end
+      word_valid = scw_dpi_tx_word(gen, gen_cycle, word) != 0;
+      tag = gen_cycle;
+      gen_cycle++;
+    end
+
+    // Offset, channel and delay
+    entry.tag   = tag;
+    entry.valid = 0;
+    entry.llr   = '0;
+    if (word_valid) begin
+      bit [WORD_BITS-1:0] line_word;
+      line_word = bit_offset == 0 ? word : shifted(word);
+      if (tag == burst_tag && chan >= 0) begin
+        scw_dpi_chan_burst(chan, burst_kind, burst_words, 0.0);
+        burst_done = 1;
+      end
+      if (noiseless || chan < 0) begin
+        entry.llr   = clean_llr(line_word);
+        entry.valid = 1;
+      end else begin
+        entry.valid = scw_dpi_chan_word(chan, line_word, entry.llr) != 0;
+      end
+    end
+    previous = word_valid ? word : '0;
+    pipe.push_back(entry);
+
+    if (pipe.size() > delay) begin
+      entry = pipe.pop_front();
+      rx_llr   <= entry.llr;
+      rx_valid <= entry.valid;
+      rx_tag   <= entry.tag;
+      words_out++;
+    end
+  end
+
+endmodule

@@ -1,0 +1,314 @@
+// ============================================================================
+// tb_pkg.sv : testbench types, C imports and block scoreboard
+// ============================================================================
+
+package tb_pkg;
+
+  import scw_pkg::*;
+
+  typedef bit [CLIENT_W-1:0] block_t;
+
+  localparam int LLR_BITS = WORD_BITS * LLR_W;
+
+  typedef bit [WORD_BITS-1:0] line_word_t;
+  typedef bit [LLR_BITS-1:0] llr_bits_t;
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+  import "DPI-C" function void scw_dpi_free(input int h);
+  import "DPI-C" function int scw_dpi_prof_reference(
+    input int id,
+    input int rate,
+    input int z
+  );
+  import "DPI-C" function void scw_dpi_prof_clear(
+    input int id,
+    input int rows
+  );
+  import "DPI-C" function void scw_dpi_prof_set(
+    input int id,
+    input int m,
+    input int j,
+    input int c,
+    input int nz,
+    input int shift
+  );
+  import "DPI-C" function void scw_dpi_prof_get(
+    input  int id,
+    input  int m,
+    input  int j,
+    input  int c,
+    output int nz,
+    output int shift
+  );
+  import "DPI-C" function int scw_dpi_prof_rows(input int id);
+  import "DPI-C" function int scw_dpi_prof_cause(
+    input int id,
+    input int z
+  );
+
+  import "DPI-C" function int scw_dpi_tx_new(input int z);
+  import "DPI-C" function void scw_dpi_tx_set_slot(
+    input int h,
+    input int slot,
+    input int id,
+    input int valid
+  );
+  import "DPI-C" function void scw_dpi_tx_start(
+    input int h,
+    input longint cycle,
+    input int slot
+  );
+  import "DPI-C" function void scw_dpi_tx_reset(input int h);
+  import "DPI-C" function void scw_dpi_tx_block(
+    input int h,
+    input longint cycle,
+    input bit [CLIENT_W-1:0] data
+  );
+  import "DPI-C" function int scw_dpi_tx_arm(
+    input int h,
+    input longint cycle,
+    input int slot,
+    input int lead
+  );
+  import "DPI-C" function int scw_dpi_tx_word(
+    input int h,
+    input longint cycle,
+    output bit [WORD_BITS-1:0] data
+  );
+  import "DPI-C" function void scw_dpi_tx_status(
+    input int h,
+    input longint cycle,
+    output int run,
+    output int slot,
+    output int pending,
+    output int countdown,
+    output int chain_frames
+  );
+  import "DPI-C" function longint scw_dpi_tx_blocks(input int h);
+
+  import "DPI-C" function int scw_dpi_chan_new(
+    input int z,
+    input real rate,
+    input real ebn0_db,
+    input longint seed
+  );
+  import "DPI-C" function void scw_dpi_chan_set_ebn0(
+    input int  h,
+    input real ebn0_db
+  );
+  import "DPI-C" function void scw_dpi_chan_burst(
+    input int  h,
+    input int  kind,
+    input int  words,
+    input real ebn0_db
+  );
+  import "DPI-C" function void scw_dpi_chan_minus32(
+    input int h,
+    input int enable
+  );
+  import "DPI-C" function int scw_dpi_chan_word(
+    input int h,
+    input bit [WORD_BITS-1:0] line,
+    output bit [LLR_BITS-1:0] llr
+  );
+
+  import "DPI-C" function int scw_dpi_rx_new(
+    input int z,
+    input int n_proc
+  );
+  import "DPI-C" function void scw_dpi_rx_set_slot(
+    input int h,
+    input int slot,
+    input int id,
+    input int valid
+  );
+  import "DPI-C" function void scw_dpi_rx_set_dec(
+    input int h,
+    input longint in_word,
+    input int iters,
+    input int offset
+  );
+  import "DPI-C" function void scw_dpi_rx_push(
+    input int h,
+    input bit [LLR_BITS-1:0] llr,
+    input int valid
+  );
+  import "DPI-C" function void scw_dpi_rx_reset(input int h);
+  import "DPI-C" function int scw_dpi_rx_pop(
+    input int h,
+    output bit [CLIENT_W-1:0] data,
+    output int marked,
+    output int at_risk,
+    output longint frame_number,
+    output int block
+  );
+  import "DPI-C" function longint scw_dpi_rx_counter(
+    input int h,
+    input int word
+  );
+  import "DPI-C" function longint scw_dpi_rx_hist(
+    input int h,
+    input int bin
+  );
+  import "DPI-C" function int scw_dpi_rx_status(input int h);
+  import "DPI-C" function int scw_dpi_rx_errors(input int h);
+  import "DPI-C" function longint scw_dpi_rx_words(input int h);
+
+  localparam int BURST_ZERO = 1;
+  localparam int BURST_NOISE = 2;
+  localparam int BURST_GAP = 3;
+
+  // --------------------------------------------------------------------------
+  // Testbench helpers in C
+  // --------------------------------------------------------------------------
+  import "DPI-C" function int tb_prof_entry(
+    input int id,
+    input int m,
+    input int j,
+    input int c
+  );
+  import "DPI-C" function longint tb_align_word();
+  import "DPI-C" function void tb_synd_init(input int z);
+  import "DPI-C" function void tb_synd_set_slot(
+    input int slot,
+    input int id
+  );
+  import "DPI-C" function void tb_synd_restart();
+  import "DPI-C" function void tb_synd_word(input bit [WORD_BITS-1:0] data);
+  import "DPI-C" function longint tb_synd_count(input int which);
+  import "DPI-C" function int tb_frame_slots(
+    input int rows,
+    input int z
+  );
+
+  // --------------------------------------------------------------------------
+  // Block payload
+  // --------------------------------------------------------------------------
+  // Words 0 and 1 carry the sequence number and its complement, so a
+  // delivered block names its own place in the sent order.
+  function automatic block_t make_block(int unsigned seq, ref longint unsigned state);
+    block_t data;
+    for (int word = 1; word < CLIENT_W / 64; word++) begin
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      data[64*word+:64] = state;
+    end
+    data[31:0]  = seq;
+    data[63:32] = ~seq;
+    return data;
+  endfunction
+
+  function automatic bit block_seq(block_t data, output int unsigned seq);
+    seq = data[31:0];
+    return data[63:32] == ~data[31:0];
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Ordered delivery scoreboard
+  // --------------------------------------------------------------------------
+  class block_scoreboard;
+    block_t          sent[int unsigned];
+    longint unsigned sent_cycle[int unsigned];
+    longint unsigned out_cycle[int unsigned];
+    int unsigned     num_sent;
+    int unsigned     next_seq;
+    bit              started;
+    int              gaps_allowed;
+    int unsigned     delivered;
+    int unsigned     marked;
+    int unsigned     lost;
+    int unsigned     lost_allowed;
+    int unsigned     startup_lost;
+    int unsigned     duplicated;
+    int unsigned     corrupt_unmarked;
+    int unsigned     corrupt_marked;
+    int unsigned     errors;
+
+    function new();
+      num_sent = 0;
+      next_seq = 0;
+      started = 0;
+      gaps_allowed = 0;
+      delivered = 0;
+      marked = 0;
+      lost = 0;
+      lost_allowed = 0;
+      startup_lost = 0;
+      duplicated = 0;
+      corrupt_unmarked = 0;
+      corrupt_marked = 0;
+      errors = 0;
+    endfunction
+
+    function void add_sent(block_t data, longint unsigned cycle);
+      int unsigned seq;
+      void'(block_seq(data, seq));
+      sent[seq] = data;
+      sent_cycle[seq] = cycle;
+      num_sent++;
+    endfunction
+
+    // A gap opened here may drop any number of blocks once, for a reset
+    // window or the priming frame after a lock.
+    function void allow_gap();
+      gaps_allowed++;
+    endfunction
+
+    function void add_received(block_t data, bit tuser, longint unsigned cycle);
+      int unsigned seq;
+      bit          framed;
+      framed = block_seq(data, seq);
+      delivered++;
+      if (tuser) marked++;
+
+      // Corrupt payload
+      if (!framed || !sent.exists(seq) || sent[seq] != data) begin
+        if (tuser) begin
+          corrupt_marked++;
+          next_seq++;
+        end else begin
+          corrupt_unmarked++;
+          errors++;
+          $error("sb: cycle %0d unmarked corrupt block (expected seq %0d)", cycle, next_seq);
+        end
+        return;
+      end
+
+      // Order
+      if (started && seq < next_seq) begin
+        duplicated++;
+        errors++;
+        $error("sb: cycle %0d block %0d again or out of order (expected %0d)", cycle, seq,
+               next_seq);
+        return;
+      end
+      if (seq > next_seq) begin
+        if (!started || gaps_allowed > 0) begin
+          lost_allowed += seq - next_seq;
+          if (started) gaps_allowed--;
+          else startup_lost = seq - next_seq;
+        end else begin
+          lost += seq - next_seq;
+          errors++;
+          $error("sb: cycle %0d blocks %0d to %0d lost", cycle, next_seq, seq - 1);
+        end
+      end
+      started = 1;
+      out_cycle[seq] = cycle;
+      next_seq = seq + 1;
+    endfunction
+
+    function void report();
+      $display("sb: sent %0d delivered %0d marked %0d lost %0d dup %0d", num_sent, delivered,
+               marked, lost, duplicated);
+      $display("sb: %0d lost before the first delivery and %0d in allowed gaps", startup_lost,
+               lost_allowed - startup_lost);
+      $display("sb: corrupt marked %0d unmarked %0d errors %0d", corrupt_marked, corrupt_unmarked,
+               errors);
+    endfunction
+  endclass
+
+endpackage

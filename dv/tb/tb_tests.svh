@@ -1,0 +1,805 @@
+// ============================================================================
+// tb_tests.svh : top-level test sequences
+// ============================================================================
+
+// ============================================================================
+// Common sequences
+// ============================================================================
+localparam int MODE_IDLE = 0;
+localparam int MODE_LOOP = 1;
+localparam int MODE_INJECT = 2;
+
+int arg_prof = 0;
+int arg_iters = N_PROC;
+int arg_load = 950_000;
+int arg_frames = 12;
+real arg_ebn0 = -1.0;
+string arg_mode = "";
+
+task automatic read_args();
+  void'($value$plusargs("prof=%d", arg_prof));
+  void'($value$plusargs("iters=%d", arg_iters));
+  void'($value$plusargs("load=%d", arg_load));
+  void'($value$plusargs("frames=%d", arg_frames));
+  void'($value$plusargs("ebn0=%f", arg_ebn0));
+  void'($value$plusargs("mode=%s", arg_mode));
+  void'($value$plusargs("line_delay=%d", line.delay));
+endtask
+
+function automatic int other_prof(int id);
+  return id == PROF_5_6 ? PROF_7_8 : PROF_5_6;
+endfunction
+
+// Reset, models and both reference profiles, slot 0 holding prof
+task automatic bring_up(int prof, real ebn0, int iters);
+  bit err;
+  setup_models(ebn0, prof == PROF_5_6 ? RATE_5_6 : RATE_7_8);
+  reset_block();
+  load_slot(0, prof);
+  load_slot(1, other_prof(prof));
+  if (iters != N_PROC) begin
+    apb.scw_set_iters(iters, err);
+    if (err) fail($sformatf("iters %0d refused", iters));
+  end
+endtask
+
+// Loopback with traffic, TX starting under slot 0
+task automatic start_loopback(int prof, int unsigned load_ppm);
+  line.mode = MODE_LOOP;
+  source_load(load_ppm, prof);
+  source.enable = 1;
+  apb.ctrl_write(1, 1, 0, 0, 0);
+endtask
+
+task automatic wait_frames(int frames);
+  wait_cycles(longint'(frames) * WORDS_PER_FRAME);
+endtask
+
+// Source stops, the line runs on with empty frames until every block is out.
+// A full client FIFO needs TX_FIFO_DEPTH / S frames to empty.
+task automatic drain();
+  source.enable = 0;
+  wait (!s_axis_tvalid);
+  wait_frames(8 + (TX_FIFO_DEPTH + slots_of(arg_prof) - 1) / slots_of(arg_prof));
+endtask
+
+task automatic check_all_delivered();
+  if (sb.next_seq != source.next_seq && sb.next_seq != line.gen_seq)
+    fail($sformatf("sb: %0d blocks sent, delivery stopped at block %0d", sb.num_sent, sb.next_seq));
+endtask
+
+task automatic wait_status(int bit_index, bit value, int limit_frames);
+  longint unsigned deadline;
+  deadline = cycle + longint'(limit_frames) * WORDS_PER_FRAME;
+  do begin
+    apb.read_ok(REG_STATUS, apb.status);
+    if (cycle > deadline) begin
+      fail($sformatf("status bit %0d not %0d after %0d frames", bit_index, value, limit_frames));
+      return;
+    end
+  end while (apb.status[bit_index] != value);
+endtask
+
+// Deliveries must have started before a disturbance, so that the loss it
+// causes is told apart from the start-up loss.
+task automatic wait_delivering(int limit_frames);
+  longint unsigned deadline;
+  deadline = cycle + longint'(limit_frames) * WORDS_PER_FRAME;
+  while (!sb.started && cycle < deadline) wait_cycles(WORDS_PER_FRAME);
+  if (!sb.started) fail($sformatf("no block delivered after %0d frames", limit_frames));
+  wait_frames(2);
+endtask
+
+task automatic check_error_free();
+  if (sb.marked != 0) fail($sformatf("rx: %0d blocks marked in an error-free run", sb.marked));
+  if (sb.lost != 0) fail("rx: blocks lost in an error-free run");
+endtask
+
+// ============================================================================
+// regs_basic
+// ============================================================================
+task automatic test_regs_basic();
+  logic [31:0] data;
+  bit          err;
+  int          cause;
+  logic [31:0] build;
+  logic [15:0] unlisted[6] = '{16'h001C, 16'h0028, 16'h0080, 16'h0800, 16'h3000, 16'hFFFC};
+
+  setup_models(-1.0, RATE_5_6);
+
+  // pready low in reset, checked by the port rules
+  rst_n <= 1'b0;
+  wait_cycles(6);
+
+  // Access in the first cycle after rst_n rises
+  rst_n <= 1'b1;
+  ctrl_q = '0;
+  dec_q  = 32'((1 << DEC_OFFSET_LSB) | N_PROC);
+  apb.apb_read(REG_ID, data, err);
+  if (err || data !== ID_VALUE) fail($sformatf("ID after reset is 0x%08h err %0d", data, err));
+
+  // Identity and reset values
+  build = 32'(Z) | (32'(N_PROC) << 8) | (32'(TX_PATH) << 12) | (32'(HISTOGRAM) << 13);
+  apb.read_ok(REG_BUILD, data);
+  if (data !== build) fail($sformatf("BUILD is 0x%08h, expected 0x%08h", data, build));
+  apb.read_ok(REG_CTRL, data);
+  if (data !== 32'h0) fail($sformatf("CTRL reset value 0x%08h", data));
+  apb.read_ok(REG_DEC, data);
+  if (data !== dec_q) fail($sformatf("DEC reset value 0x%08h, expected 0x%08h", data, dec_q));
+  apb.read_ok(REG_ERR, data);
+  if (data !== 32'h0) fail($sformatf("ERR reset value 0x%08h", data));
+  apb.read_ok(REG_IRQ_EN, data);
+  if (data !== 32'h0) fail($sformatf("IRQ_EN reset value 0x%08h", data));
+  apb.read_ok(REG_PROF_STATUS, data);
+  if (data[PST_VALID+:2] !== 2'b00 || data[PST_BUSY])
+    fail($sformatf("PROF_STATUS reset value 0x%08h", data));
+
+  // Unlisted addresses and read-only registers
+  foreach (unlisted[i]) begin
+    logic [15:0] addr;
+    addr = unlisted[i];
+    apb.apb_read(addr, data, err);
+    if (!err) fail($sformatf("read of unlisted 0x%04h gave no pslverr", addr));
+    apb.apb_write(addr, 32'hFFFF_FFFF, err);
+    if (!err) fail($sformatf("write to unlisted 0x%04h gave no pslverr", addr));
+  end
+  if (HISTOGRAM == 0) begin
+    apb.apb_read(REG_HIST_BASE, data, err);
+    if (!err) fail("HIST read without the histogram gave no pslverr");
+  end
+  apb.apb_write(REG_ID, 32'h0, err);
+  if (!err) fail("write to ID gave no pslverr");
+  apb.apb_write(REG_STATUS, 32'h0, err);
+  if (!err) fail("write to STATUS gave no pslverr");
+  apb.read_ok(REG_ID, data);
+  if (data !== ID_VALUE) fail("ID changed by a refused write");
+
+  // Sticky ADDR bit, interrupt and W1C
+  apb.read_ok(REG_ERR, data);
+  if (!data[ERR_ADDR]) fail("ERR.ADDR not set by unlisted accesses");
+  if (irq !== 1'b0) fail("irq high with IRQ_EN zero");
+  apb.write_ok(REG_IRQ_EN, 32'(1 << ERR_ADDR));
+  wait_cycles(1);
+  if (irq !== 1'b1) fail("irq low with ERR.ADDR enabled");
+  apb.write_ok(REG_ERR, 32'(1 << ERR_ADDR));
+  apb.read_ok(REG_ERR, data);
+  if (data[ERR_ADDR]) fail("ERR.ADDR not cleared by writing 1");
+  wait_cycles(1);
+  if (irq !== 1'b0) fail("irq high after ERR cleared");
+  apb.write_ok(REG_IRQ_EN, 32'h0);
+
+  // Byte strobes on a read-write register
+  apb.write_ok(REG_IRQ_EN, 32'h0000_03FF);
+  apb.apb_write(REG_IRQ_EN, 32'h0000_0000, err, 4'b0010);
+  apb.read_ok(REG_IRQ_EN, data);
+  if (data[9:0] !== 10'h0FF) fail($sformatf("IRQ_EN after a byte 1 write is 0x%08h", data));
+  apb.write_ok(REG_IRQ_EN, 32'h0);
+
+  // Iteration range
+  apb.scw_set_iters(0, err);
+  if (!err) fail("ITERS 0 accepted");
+  if (N_PROC < 15) begin
+    apb.scw_set_iters(N_PROC + 1, err);
+    if (!err) fail("ITERS above N_PROC accepted");
+  end
+  apb.read_ok(REG_DEC, data);
+  if (data !== dec_q) fail($sformatf("DEC changed by a refused write: 0x%08h", data));
+  apb.read_ok(REG_ERR, data);
+  if (!data[ERR_ITER_RANGE]) fail("ERR.ITER_RANGE not set");
+  apb.scw_set_iters(1, err);
+  if (err) fail("ITERS 1 refused");
+  apb.scw_set_offset(3);
+  apb.read_ok(REG_DEC, data);
+  if (data[3:0] !== 4'd1 || data[9:8] !== 2'd3) fail($sformatf("DEC reads 0x%08h", data));
+
+  // Legal load, then one load of each illegal cause
+  load_slot(0, PROF_5_6);
+  begin
+    int rows_bad[4] = '{2, 5, 0, 7};
+    foreach (rows_bad[i]) begin
+      void'(scw_dpi_prof_reference(PROF_WORK, RATE_7_8, Z));
+      scw_dpi_prof_clear(PROF_WORK, rows_bad[i]);
+      check_load(1, scw_dpi_prof_cause(PROF_WORK, Z), "rows");
+    end
+  end
+  // Column 0 with two entries
+  void'(scw_dpi_prof_reference(PROF_WORK, RATE_7_8, Z));
+  for (int m = 0, removed = 0; m < NUM_MATS; m++) begin
+    for (int j = 0; j < MAX_ROWS; j++) begin
+      int nz, shift;
+      scw_dpi_prof_get(PROF_WORK, m, j, 0, nz, shift);
+      if (nz != 0 && removed < 2) begin
+        scw_dpi_prof_set(PROF_WORK, m, j, 0, 0, 0);
+        removed++;
+      end
+    end
+  end
+  check_load(1, scw_dpi_prof_cause(PROF_WORK, Z), "degree");
+  // Extra B0 entry in a parity column
+  void'(scw_dpi_prof_reference(PROF_WORK, RATE_7_8, Z));
+  begin
+    int rows = scw_dpi_prof_rows(PROF_WORK);
+    scw_dpi_prof_set(PROF_WORK, 0, 0, 23, 1, 1);
+    check_load(1, scw_dpi_prof_cause(PROF_WORK, Z), "parity");
+    if (rows == 0) fail("no rows");
+  end
+  // Shift of Z
+  void'(scw_dpi_prof_reference(PROF_WORK, RATE_7_8, Z));
+  for (int c = 0; c < NUM_COLS; c++) begin
+    int nz, shift;
+    scw_dpi_prof_get(PROF_WORK, 0, 0, c, nz, shift);
+    if (nz != 0) begin
+      scw_dpi_prof_set(PROF_WORK, 0, 0, c, 1, Z);
+      break;
+    end
+  end
+  check_load(1, scw_dpi_prof_cause(PROF_WORK, Z), "shift");
+  apb.read_ok(REG_ERR, data);
+  if (!data[ERR_PROF_ILLEGAL]) fail("ERR.PROF_ILLEGAL not set");
+
+  // A write to a slot clears its valid bit
+  apb.read_ok(REG_PROF_STATUS, data);
+  if (!data[PST_VALID]) fail("slot 0 not valid after its load");
+  apb.write_ok(apb.entry_addr(0, 0, 0, 0), 32'(tb_prof_entry(PROF_5_6, 0, 0, 0)));
+  apb.read_ok(REG_PROF_STATUS, data);
+  if (data[PST_VALID]) fail("slot 0 still valid after a slot write");
+
+  // Slot write refused while the TX path runs under it
+  if (TX_PATH != 0) begin
+    load_slot(0, PROF_5_6);
+    apb.ctrl_write(1, 0, 0, 0, 0);
+    wait_cycles(200);
+    apb.read_ok(REG_STATUS, data);
+    if (!data[ST_TX_RUN]) fail("TX_RUN low with the TX path enabled under a valid slot");
+    apb.write_ok(REG_ERR, 32'h3FF);
+    apb.apb_write(apb.entry_addr(0, 0, 0, 0), 32'h0, err);
+    if (!err) fail("write to the slot in TX use accepted");
+    apb.apb_write(REG_PROF_CMD, 32'((1 << PCMD_LOAD) | 0), err);
+    if (!err) fail("load of the slot in TX use accepted");
+    apb.read_ok(REG_ERR, data);
+    if (!data[ERR_SLOT_IN_USE]) fail("ERR.SLOT_IN_USE not set");
+    apb.read_ok(REG_PROF_STATUS, data);
+    if (!data[PST_VALID]) fail("refused write changed the valid bit");
+
+    // Arm refusals for an invalid slot and for the active slot
+    apb.scw_prof_arm(1, 8, err);
+    if (!err) fail("arm to an invalid slot accepted");
+    apb.scw_prof_arm(0, 8, err);
+    if (!err) fail("arm to the active slot accepted");
+
+    // Lead below 7, then a chain that would end before its 20th frame
+    load_slot(1, PROF_7_8);
+    apb.scw_prof_arm(1, MIN_LEAD - 1, err);
+    if (!err) fail("arm with a lead below 7 accepted");
+    apb.read_ok(REG_STATUS, data);
+    if (int'(data[ST_CHAIN_FRAMES+:8]) + 8 < MIN_CHAIN_FRAMES) begin
+      apb.scw_prof_arm(1, 8, err);
+      if (!err) fail("arm ending the chain before its 20th frame accepted");
+    end
+    apb.read_ok(REG_ERR, data);
+    if (!data[ERR_ARM_REFUSED]) fail("ERR.ARM_REFUSED not set");
+
+    // Command with partial strobes is ignored without error
+    apb.apb_write(REG_PROF_CMD, 32'((1 << PCMD_LOAD) | 1), err, 4'b0001);
+    if (err) fail("PROF_CMD with partial strobes gave pslverr");
+    apb.read_ok(REG_PROF_STATUS, data);
+    if (data[PST_BUSY]) fail("PROF_CMD with partial strobes started a load");
+    apb.ctrl_write(0, 0, 0, 1, 0);
+  end
+
+  // Snapshot words read without error
+  apb.scw_status();
+  if (HISTOGRAM != 0) begin
+    for (int bin = 0; bin <= N_PROC; bin++) begin
+      apb.read_ok(REG_HIST_BASE + 16'(4 * bin), data);
+    end
+  end
+  check_scoreboard(arg_prof);
+endtask
+
+task automatic check_load(int slot, int expected, string what);
+  int cause;
+  apb.scw_prof_load(slot, PROF_WORK, cause);
+  if (cause != expected)
+    fail($sformatf("illegal profile (%s) load cause %0d, model %0d", what, cause, expected));
+endtask
+
+// ============================================================================
+// tx_single_profile
+// ============================================================================
+task automatic test_tx_single_profile();
+  bring_up(arg_prof, -1.0, N_PROC);
+  source_load(arg_load, arg_prof);
+  source.enable = 1;
+  apb.ctrl_write(1, 0, 0, 0, 0);
+  wait_frames(arg_frames + 1);
+  source.enable = 0;
+  check_tx_figures();
+  check_tx_ran(arg_frames);
+  check_scoreboard(arg_prof);
+endtask
+
+// ============================================================================
+// e2e_awgn
+// ============================================================================
+task automatic test_e2e_awgn();
+  stats_check = 1;
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+  wait_frames(arg_frames);
+  drain();
+  check_tx_figures();
+  check_rx_figures(arg_frames * slots_of(arg_prof) / 2);
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+endtask
+
+// ============================================================================
+// align_offsets
+// ============================================================================
+// A model-made line stream is injected. For each offset the RX path is held
+// in reset while the stream moves by the new number of bits.
+task automatic test_align_offsets();
+  int first = 0;
+  int last = WORD_BITS - 1;
+  int stride = 1;
+  int locked = 0;
+  void'($value$plusargs("first=%d", first));
+  void'($value$plusargs("last=%d", last));
+  void'($value$plusargs("stride=%d", stride));
+
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  line.gen = scw_dpi_tx_new(Z);
+  scw_dpi_tx_set_slot(line.gen, 0, arg_prof, 1);
+  scw_dpi_tx_set_slot(line.gen, 1, other_prof(arg_prof), 1);
+  scw_dpi_tx_start(line.gen, 0, 0);
+  line.set_generator_load(arg_load, slots_of(arg_prof));
+  line.mode = MODE_INJECT;
+  apb.ctrl_write(0, 1, 0, 0, 1);
+
+  for (int offset = first; offset <= last; offset += stride) begin
+    longint gain_before;
+    apb.ctrl_write(0, 1, 0, 0, 1);
+    line.bit_offset = offset;
+    wait_cycles(4);
+    sb.allow_gap();
+    apb.ctrl_write(0, 1, 0, 0, 0);
+    wait_status(ST_RX_LOCK, 1, 6);
+    if (apb.status[ST_RX_LOCK]) locked++;
+    else $display("align: offset %0d never locked", offset);
+    wait_frames(6);
+  end
+  // The model hands out a frame's blocks once the whole frame is judged, so
+  // the stream is drained before the two are compared.
+  line.gen_clients = 0;
+  wait_frames(12);
+  $display("align: %0d of %0d offsets locked", locked, (last - first) / stride + 1);
+  if (locked != (last - first) / stride + 1) fail("align: some offsets never locked");
+  check_rx_figures((last - first) / stride + 1);
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+endtask
+
+// ============================================================================
+// relock
+// ============================================================================
+task automatic test_relock();
+  longint unsigned slip_cycle;
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_delivering(8);
+
+  // One line bit slips
+  slip_cycle = cycle;
+  sb.allow_gap();
+  line.bit_offset = 1;
+  wait_status(ST_RX_LOCK, 0, 8);
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_frames(6);
+  drain();
+  check_tx_figures();
+  check_rx_figures(4 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  if (apb.counters[CNT_LOCK_LOSS] != 1 || apb.counters[CNT_LOCK_GAIN] != 2)
+    fail($sformatf(
+         "relock: %0d lock losses and %0d gains, expected 1 and 2",
+         apb.counters[CNT_LOCK_LOSS],
+         apb.counters[CNT_LOCK_GAIN]
+         ));
+  check_all_delivered();
+  $display("relock: slip at cycle %0d", slip_cycle);
+endtask
+
+// ============================================================================
+// zero_burst
+// ============================================================================
+// The burst starts with word first_word of frame frame of the TX run.
+task automatic test_zero_burst();
+  int first_word = 0;
+  int words = 6;
+  int frame = 6;
+  int min_marked = 0;
+  longint uncorr_before;
+  void'($value$plusargs("first_word=%d", first_word));
+  void'($value$plusargs("words=%d", words));
+  void'($value$plusargs("frame=%d", frame));
+  void'($value$plusargs("min_marked=%d", min_marked));
+
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+  wait (tx_running);
+  line.burst_tag   = longint'(tx_first_word) + longint'(frame) * WORDS_PER_FRAME + first_word;
+  line.burst_kind  = BURST_ZERO;
+  line.burst_words = words;
+  wait_status(ST_RX_LOCK, 1, 8);
+  apb.scw_status();
+  uncorr_before = longint'(apb.counters[CNT_UNCORR_POS]);
+
+  // A frame whose overhead is untrusted delivers only what its decoded map
+  // selects, so the blocks that the map loses may go missing, once.
+  sb.allow_gap();
+  wait_frames(frame + 8);
+  drain();
+  check_tx_figures();
+  check_rx_figures(4 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  if (!line.burst_done) fail("zero burst never sent");
+  if (cycle < line.burst_tag) fail("zero burst came after the end of the test");
+  if (longint'(apb.counters[CNT_UNCORR_POS]) <= uncorr_before) fail("UNCORR_POS did not move");
+  if (sink.marked < min_marked)
+    fail($sformatf("%0d blocks marked after the burst, %0d wanted", sink.marked, min_marked));
+  $display("burst: UNCORR_POS %0d to %0d, %0d blocks marked, %0d lost by the decoded map",
+           uncorr_before, apb.counters[CNT_UNCORR_POS], sink.marked,
+           sb.lost_allowed - sb.startup_lost);
+  check_all_delivered();
+endtask
+
+// ============================================================================
+// client_rates
+// ============================================================================
+task automatic test_client_rates();
+  int unsigned capacity;
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  if (arg_mode == "burst") begin
+    source.burst_on  = 3 * WORDS_PER_FRAME;
+    source.burst_off = 2 * WORDS_PER_FRAME;
+  end
+  start_loopback(arg_prof, arg_mode == "full" ? 0 : arg_load);
+  if (arg_mode == "full") source.rate_num = 0;
+  wait_frames(arg_frames);
+  capacity = longint'(tb_synd_count(0)) * slots_of(arg_prof);
+  drain();
+  check_tx_figures();
+  check_rx_figures(arg_frames * slots_of(arg_prof) / 4);
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+  $display("client: %0d taken, backlog peak %0d, %0d cycles held off", source.taken,
+           source.backlog_peak, source.held_cycles);
+  if (arg_mode == "rate" && source.backlog_peak > 2)
+    fail($sformatf("client: source fell %0d blocks behind its rate", source.backlog_peak));
+  if (arg_mode == "full" && source.taken + 2 * slots_of(arg_prof) < capacity)
+    fail($sformatf("client: full rate took %0d blocks in %0d slots", source.taken, capacity));
+endtask
+
+// ============================================================================
+// resets
+// ============================================================================
+task automatic test_resets();
+  logic [31:0] data;
+  bit err;
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_delivering(8);
+
+  if (arg_mode == "rst") begin
+    // Whole block, then an access in the first cycle after rst_n rises
+    sb.allow_gap();
+    rst_n <= 1'b0;
+    source.enable = 0;
+    wait_cycles(5);
+    rst_n <= 1'b1;
+    ctrl_q = '0;
+    dec_q  = 32'((1 << DEC_OFFSET_LSB) | N_PROC);
+    apb.apb_read(REG_ID, data, err);
+    if (err || data !== ID_VALUE) fail($sformatf("ID read after reset gave 0x%08h", data));
+    apb.read_ok(REG_PROF_STATUS, data);
+    if (data[PST_VALID+:2] != 2'b00) fail("slots still valid after rst_n");
+
+    // Fresh models for the block after reset
+    tx_running = 0;
+    tx_model   = TX_PATH ? scw_dpi_tx_new(Z) : -1;
+    rx_model   = scw_dpi_rx_new(Z, N_PROC);
+    model_q.delete();
+    dut_q.delete();
+    tb_synd_init(Z);
+    load_slot(0, arg_prof);
+    load_slot(1, other_prof(arg_prof));
+    if (arg_iters != N_PROC) apb.scw_set_iters(arg_iters, err);
+    source.enable = 1;
+    apb.ctrl_write(1, 1, 0, 0, 0);
+  end else if (arg_mode == "tx") begin
+    longint unsigned release_cycle;
+    int unsigned taken_before;
+    sb.allow_gap();
+    apb.ctrl_write(1, 1, 0, 1, 0);
+    wait_cycles(100);
+    apb.ctrl_write(1, 1, 0, 0, 0);
+    release_cycle = cycle;
+    taken_before  = source.taken;
+    wait_cycles(2);
+    if (!(release_cycle + 1 inside {source.take_cycle}))
+      fail($sformatf(
+           "tx: block offered in the first cycle after the TX reset (cycle %0d) not taken, first take at %0d",
+           release_cycle + 1,
+           first_take_after(
+               release_cycle
+           )
+           ));
+  end else begin
+    longint unsigned release_cycle;
+    sb.allow_gap();
+    apb.ctrl_write(1, 1, 0, 0, 1);
+    wait_cycles(150);
+    apb.ctrl_write(1, 1, 0, 0, 0);
+    release_cycle = cycle;
+  end
+
+  wait_status(ST_RX_LOCK, 1, 10);
+  wait_frames(8);
+  drain();
+  check_tx_figures();
+  check_rx_figures(4 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+endtask
+
+function automatic longint first_take_after(longint unsigned after);
+  foreach (source.take_cycle[i])
+  if (source.take_cycle[i] > after) return longint'(source.take_cycle[i]);
+  return -1;
+endfunction
+
+// ============================================================================
+// switch, switch_min and switch_lost_lock
+// ============================================================================
+// Arms a switch to the other slot once the chain is long enough for lead
+task automatic arm_when_allowed(int lead, output int target);
+  bit err;
+  do begin
+    apb.read_ok(REG_STATUS, apb.status);
+  end while (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead < MIN_CHAIN_FRAMES ||
+             apb.status[ST_TX_PENDING]);
+  target = apb.status[ST_TX_SLOT] ? 0 : 1;
+  apb.scw_prof_arm(target, lead, err);
+  if (err) fail($sformatf("arm to slot %0d lead %0d refused at cycle %0d", target, lead, cycle));
+endtask
+
+task automatic wait_tx_slot(int slot, int limit_frames);
+  longint unsigned deadline;
+  deadline = cycle + longint'(limit_frames) * WORDS_PER_FRAME;
+  do begin
+    apb.read_ok(REG_STATUS, apb.status);
+    if (cycle > deadline) begin
+      fail($sformatf("TX slot not %0d after %0d frames", slot, limit_frames));
+      return;
+    end
+  end while (apb.status[ST_TX_SLOT] != slot[0]);
+endtask
+
+task automatic test_switch();
+  int target;
+  int switches = 1;
+  int lead = 8;
+  void'($value$plusargs("switches=%d", switches));
+  void'($value$plusargs("lead=%d", lead));
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+  wait_status(ST_RX_LOCK, 1, 8);
+
+  for (int n = 0; n < switches; n++) begin
+    bit err;
+    // One frame too early must be refused, then the arm at the limit
+    if (arg_mode == "min") begin
+      do
+      apb.read_ok(REG_STATUS, apb.status);
+      while (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead < MIN_CHAIN_FRAMES - 1 ||
+             apb.status[ST_TX_PENDING]);
+      if (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead == MIN_CHAIN_FRAMES - 1) begin
+        apb.scw_prof_arm(apb.status[ST_TX_SLOT] ? 0 : 1, lead, err);
+        if (!err) fail("arm before the 20th frame accepted");
+      end
+    end
+    arm_when_allowed(lead, target);
+    wait_tx_slot(target, lead + 2);
+  end
+  wait_frames(2 * N_PROC / 3 + 8);
+  drain();
+  check_tx_figures();
+  check_rx_figures(arg_frames * slots_of(arg_prof) / 2);
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+  check_error_free();
+  if (apb.counters[CNT_RX_SWITCHES] != switches)
+    fail($sformatf("%0d receive switches counted, %0d made", apb.counters[CNT_RX_SWITCHES], switches
+         ));
+  if (apb.counters[CNT_UNANNOUNCED] != 0) fail("switch counted as unannounced");
+  if (arg_mode == "min")
+    $display("client: backlog peak %0d over %0d switches", source.backlog_peak, switches);
+  if (arg_mode == "min" && source.backlog_peak > 2 * slots_of(arg_prof))
+    fail($sformatf("client: source fell %0d blocks behind", source.backlog_peak));
+endtask
+
+// Lock is lost by an input gap during the countdown and found again
+task automatic test_switch_lost_lock();
+  int target;
+  int gap_frames = 5;
+  int gap_after = 2;
+  void'($value$plusargs("gap_frames=%d", gap_frames));
+  void'($value$plusargs("gap_after=%d", gap_after));
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+  wait_status(ST_RX_LOCK, 1, 8);
+  arm_when_allowed(8, target);
+  wait_frames(gap_after);
+  sb.allow_gap();
+  line.burst_tag   = longint'(cycle) + 2;
+  line.burst_kind  = BURST_GAP;
+  line.burst_words = gap_frames * WORDS_PER_FRAME;
+  wait_status(ST_RX_LOCK, 0, gap_frames + 2);
+  wait_tx_slot(target, 12);
+  wait_status(ST_RX_LOCK, 1, gap_frames + 10);
+  wait_frames(2 * N_PROC / 3 + 8);
+  drain();
+  check_tx_figures();
+  check_rx_figures(2 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+  apb.read_ok(REG_STATUS, apb.status);
+  if (apb.status[ST_RX_SLOT] != target[0]) fail("receive path not on the new slot");
+endtask
+
+// ============================================================================
+// iter_change
+// ============================================================================
+task automatic test_iter_change();
+  bit err;
+  int low = 4;
+  void'($value$plusargs("low=%d", low));
+  bring_up(arg_prof, arg_ebn0, N_PROC);
+  start_loopback(arg_prof, arg_load);
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_frames(5);
+  apb.scw_set_iters(low, err);
+  if (err) fail("lower iteration count refused");
+  wait_frames(4);
+  apb.scw_set_iters(N_PROC, err);
+  if (err) fail("iteration count raise refused");
+  wait_frames(4);
+  drain();
+  check_tx_figures();
+  check_rx_figures(8 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+  check_error_free();
+endtask
+
+// ============================================================================
+// smoke_full and perf_full
+// ============================================================================
+task automatic test_perf();
+  longint dec_start, dec_end;
+  longint unsigned cycle_start, cycle_end;
+  int unsigned blocks_start, blocks_end;
+  real positions_per_slot, slots;
+  int worst;
+
+  bring_up(arg_prof, arg_ebn0, N_PROC);
+  start_loopback(arg_prof, arg_load);
+  if (arg_load == 0) source.rate_num = 0;
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_frames(5);
+
+  // Throughput from delivered blocks of full frames, with the decoded-bit
+  // counter shown beside it. The counter's own value is judged against the
+  // model in the end-to-end test.
+  apb.scw_status();
+  dec_start    = longint'(apb.counter48(CNT_DEC_LO));
+  blocks_start = sink.count;
+  cycle_start  = cycle;
+  wait_frames(arg_frames);
+  apb.scw_status();
+  dec_end = longint'(apb.counter48(CNT_DEC_LO));
+  blocks_end = sink.count;
+  cycle_end = cycle;
+  slots = real'(cycle_end - cycle_start) / real'(NUM_PHASES);
+  positions_per_slot =
+      real'(blocks_end - blocks_start) * real'(POS_PER_FRAME) / real'(slots_of(arg_prof)) / slots;
+  $display("perf: %0.4f positions per 6 cycles at %0d iterations from delivered blocks",
+           positions_per_slot, N_PROC);
+  $display("perf: %0.4f positions per 6 cycles from the decoded-bit counter",
+           real'(dec_end - dec_start) / real'(POS_BITS) / slots);
+  if (positions_per_slot < 0.98) fail("perf: below one position per slot");
+
+  drain();
+  worst = latency_worst(arg_prof);
+  $display("perf: latency %0d cycles, limit 360", worst);
+  if (worst < 0) fail("perf: no latency measured");
+  if (worst > 360) fail("perf: latency above 360 cycles");
+  check_tx_figures();
+  check_rx_figures(arg_frames * slots_of(arg_prof) / 2);
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+endtask
+
+// Worst time from a position's last LLR at rx_llr to the cycle of the block
+// holding its last payload bit, over positions of frames carried whole.
+function automatic int latency_worst(int prof);
+  int              k;
+  int              slots;
+  int              worst = -1;
+  longint unsigned rx_cycle_of[longint];
+  int unsigned     seq = 0;
+  int              frames;
+
+  k = NUM_COLS - rows_of(prof);
+  slots = slots_of(prof);
+  foreach (rx_word_tag[i]) if (rx_word_tag[i] >= 0) rx_cycle_of[rx_word_tag[i]] = rx_word_cycle[i];
+  frames = int'(tb_synd_count(0));
+
+  for (int frame = 0; frame < frames; frame++) begin
+    longint unsigned start;
+    int              ready = 0;
+    int              blocks;
+    start = tx_first_word + longint'(frame) * WORDS_PER_FRAME - TX_MAP_LEAD;
+    while (seq + ready < source.take_cycle.size() && source.take_cycle[seq+ready] < start) ready++;
+    blocks = ready < slots ? ready : slots;
+    for (int pos = 0; pos < POS_PER_FRAME && blocks == slots; pos++) begin
+      longint first_bit = longint'(pos) * k * Z;
+      longint last_bit = longint'(pos + 1) * k * Z - 1;
+      longint payload_end = OH_BITS + longint'(CLIENT_W) * blocks - 1;
+      int     block;
+      longint word_tag;
+      if (last_bit > payload_end) last_bit = payload_end;
+      if (last_bit < OH_BITS || last_bit < first_bit) continue;
+      block = int'((last_bit - OH_BITS) / CLIENT_W);
+      word_tag = longint'(tx_first_word) + longint'(frame) * WORDS_PER_FRAME + 6 * pos + 5;
+      if (!rx_cycle_of.exists(word_tag) || !sb.out_cycle.exists(seq + block)) continue;
+      if (int'(sb.out_cycle[seq+block] - rx_cycle_of[word_tag]) > worst)
+        worst = int'(sb.out_cycle[seq+block] - rx_cycle_of[word_tag]);
+    end
+    seq += blocks;
+  end
+  return worst;
+endfunction
+
+// ============================================================================
+// Dispatch
+// ============================================================================
+task automatic run_test(string name);
+  read_args();
+  case (name)
+    "regs_basic":        test_regs_basic();
+    "tx_single_profile": test_tx_single_profile();
+    "e2e_awgn":          test_e2e_awgn();
+    "align_offsets":     test_align_offsets();
+    "relock":            test_relock();
+    "zero_burst":        test_zero_burst();
+    "client_rates":      test_client_rates();
+    "resets":            test_resets();
+    "switch":            test_switch();
+    "switch_lost_lock":  test_switch_lost_lock();
+    "iter_change":       test_iter_change();
+    "perf":              test_perf();
+    default:             fail($sformatf("no test named %s", name));
+  endcase
+endtask

@@ -1,0 +1,599 @@
+// ============================================================================
+// tb_top.sv : top-level testbench of the FEC lane
+// ============================================================================
+
+`ifndef TB_TX_PATH
+`define TB_TX_PATH 1
+`endif
+`ifndef TB_HISTOGRAM
+`define TB_HISTOGRAM 1
+`endif
+
+module tb_top;
+
+  import scw_pkg::*;
+  import scw_regmap_pkg::*;
+  import tb_pkg::*;
+
+  localparam int TX_PATH = `TB_TX_PATH;
+  localparam int HISTOGRAM = `TB_HISTOGRAM;
+  localparam int HALF_CYCLE = 1302;
+  localparam int RATE_5_6 = 0;
+  localparam int RATE_7_8 = 1;
+
+  // ==========================================================================
+  // Clock, reset and cycle count
+  // ==========================================================================
+  logic            clk = 1'b0;
+  logic            rst_n;
+  longint unsigned cycle = 0;
+  longint unsigned watchdog = 200_000;
+
+  always #HALF_CYCLE clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle >= watchdog) $fatal(1, "watchdog: test still running at cycle %0d", cycle);
+  end
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  logic                 irq;
+  logic [ CLIENT_W-1:0] s_axis_tdata;
+  logic                 s_axis_tvalid;
+  logic                 s_axis_tready;
+  logic [WORD_BITS-1:0] tx_data;
+  logic                 tx_valid;
+  logic [ LLR_BITS-1:0] rx_llr;
+  logic                 rx_valid;
+  logic [ CLIENT_W-1:0] m_axis_tdata;
+  logic                 m_axis_tvalid;
+  logic                 m_axis_tuser;
+
+  tb_apb_bfm apb (.clk(clk));
+
+  scw_top #(
+      .TX_PATH  (TX_PATH),
+      .HISTOGRAM(HISTOGRAM)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .paddr        (apb.paddr),
+      .psel         (apb.psel),
+      .penable      (apb.penable),
+      .pwrite       (apb.pwrite),
+      .pwdata       (apb.pwdata),
+      .pstrb        (apb.pstrb),
+      .pprot        (apb.pprot),
+      .prdata       (apb.prdata),
+      .pready       (apb.pready),
+      .pslverr      (apb.pslverr),
+      .irq          (irq),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .tx_data      (tx_data),
+      .tx_valid     (tx_valid),
+      .rx_llr       (rx_llr),
+      .rx_valid     (rx_valid),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tuser (m_axis_tuser)
+  );
+
+  tb_client_src source (
+      .clk   (clk),
+      .cycle (cycle),
+      .tready(s_axis_tready),
+      .tvalid(s_axis_tvalid),
+      .tdata (s_axis_tdata)
+  );
+
+  tb_client_sink sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .cycle (cycle),
+      .tvalid(m_axis_tvalid),
+      .tdata (m_axis_tdata),
+      .tuser (m_axis_tuser)
+  );
+
+  tb_line line (
+      .clk     (clk),
+      .cycle   (cycle),
+      .tx_data (tx_data),
+      .tx_valid(tx_valid),
+      .rx_llr  (rx_llr),
+      .rx_valid(rx_valid)
+  );
+
+  // ==========================================================================
+  // Test state
+  // ==========================================================================
+  string           test_name;
+  int unsigned     seed = 1;
+  int              errors = 0;
+  block_scoreboard sb;
+
+  // Model handles and profile ids
+  int              tx_model = -1;
+  int              rx_model = -1;
+  int              chan = -1;
+  localparam int PROF_5_6 = 0;
+  localparam int PROF_7_8 = 1;
+  localparam int PROF_WORK = 2;
+
+  // Register shadows from accepted APB writes
+  logic [31:0] ctrl_q = '0;
+  logic [31:0] dec_q;
+  bit          rst_q = 1'b1;
+
+  task automatic fail(string message);
+    errors++;
+    $error("%s", message);
+  endtask
+
+  // ==========================================================================
+  // Port rules in every test
+  // ==========================================================================
+  int unsigned rule_errors = 0;
+  bit          reset_seen = 0;
+
+  // Registered outputs are judged from the second edge of a reset, because a
+  // synchronous reset needs one edge to reach them.
+  always @(posedge clk) begin
+    bit in_reset;
+    in_reset   = !rst_n && reset_seen;
+    reset_seen = !rst_n;
+    if (!rst_n && apb.pready !== 1'b0) begin
+      rule_errors++;
+      if (rule_errors <= 8) $error("rules: pready high at cycle %0d with rst_n low", cycle);
+    end
+    if ((in_reset || (rst_n && (TX_PATH == 0 || ctrl_q[CTRL_TX_SRST] || !ctrl_q[CTRL_TX_EN]))) &&
+        s_axis_tready !== 1'b0) begin
+      rule_errors++;
+      if (rule_errors <= 8)
+        $error("rules: s_axis_tready high at cycle %0d with the TX path in reset or off", cycle);
+    end
+    if ((in_reset || (rst_n && (TX_PATH == 0 || ctrl_q[CTRL_TX_SRST] || !ctrl_q[CTRL_TX_EN]))) &&
+        tx_valid !== 1'b0) begin
+      rule_errors++;
+      if (rule_errors <= 8)
+        $error("rules: tx_valid high at cycle %0d with the TX path in reset or off", cycle);
+    end
+    if ((in_reset || (rst_n && ctrl_q[CTRL_RX_SRST])) && m_axis_tvalid !== 1'b0) begin
+      rule_errors++;
+      if (rule_errors <= 8)
+        $error("rules: m_axis_tvalid high at cycle %0d with the RX path in reset", cycle);
+    end
+    if (TX_PATH == 0 && rst_n && tx_data !== '0) begin
+      rule_errors++;
+      if (rule_errors <= 8) $error("rules: tx_data nonzero in a receive-only build");
+    end
+  end
+
+  // ==========================================================================
+  // TX path against the model
+  // ==========================================================================
+  bit              tx_running = 0;
+  int unsigned     tx_words = 0;
+  int unsigned     tx_mismatch = 0;
+  int unsigned     tx_taken = 0;
+  longint unsigned tx_first_word = 0;
+  bit              tx_check = 1;
+
+  // Tags of rx words pushed into the receive model, for latency
+  longint          rx_word_tag       [$];
+  longint unsigned rx_word_cycle     [$];
+  longint unsigned rx_words = 0;
+
+  // Matching of delivered blocks against the model
+  typedef struct {
+    block_t data;
+    bit     marked;
+    bit     at_risk;
+    longint frame_number;
+    int     block;
+  } model_block_t;
+
+  typedef struct {
+    block_t          data;
+    bit              tuser;
+    longint unsigned cycle;
+  } dut_block_t;
+
+  model_block_t model_q             [            $];
+  dut_block_t   dut_q               [            $];
+  int unsigned  rx_matched = 0;
+  int unsigned  rx_mismatch = 0;
+  int unsigned  rx_risk_skipped = 0;
+  int unsigned  rx_risk_matched = 0;
+  bit           rx_compare = 1;
+  longint       snap_model          [NUM_CNT_WORDS];
+
+  always @(posedge clk) begin
+    bit                 apb_done;
+    bit [WORD_BITS-1:0] expected;
+    int                 expected_valid;
+
+    apb_done = rst_n && apb.psel && apb.penable && apb.pready === 1'b1;
+    if (!rst_n) begin
+      tx_running = 0;
+      tx_taken   = 0;
+    end
+
+    // A handshake or line word that the port rules refuse is reported there
+    // and kept away from the model, so one fault does not shift every later
+    // comparison.
+    if (rst_n && tx_model >= 0 && ctrl_q[CTRL_TX_EN] && !ctrl_q[CTRL_TX_SRST]) begin
+      // Client handshake
+      if (s_axis_tvalid && s_axis_tready) begin
+        scw_dpi_tx_block(tx_model, longint'(cycle), s_axis_tdata);
+        tx_taken++;
+      end
+
+      // Line word
+      if (tx_valid && !tx_running) begin
+        tx_running = 1;
+        tx_first_word = cycle;
+        scw_dpi_tx_start(tx_model, longint'(cycle), int'(ctrl_q[CTRL_TX_SLOT]));
+        tb_synd_restart();
+      end
+      if (tx_running && tx_check) begin
+        expected_valid = scw_dpi_tx_word(tx_model, longint'(cycle), expected);
+        if ((expected_valid != 0) != (tx_valid == 1'b1) || (tx_valid && expected != tx_data)) begin
+          tx_mismatch++;
+          if (tx_mismatch <= 4)
+            $error(
+                "tx: cycle %0d word %0d differs from the model (valid %0d, expected %0d)",
+                cycle,
+                cycle - tx_first_word,
+                tx_valid,
+                expected_valid
+            );
+        end
+      end
+      if (tx_running && tx_valid) begin
+        tb_synd_word(tx_data);
+        tx_words++;
+      end
+    end
+
+    // Receive input
+    if (rst_n && rx_model >= 0 && ctrl_q[CTRL_RX_EN] && !ctrl_q[CTRL_RX_SRST]) begin
+      scw_dpi_rx_push(rx_model, rx_llr, int'(rx_valid));
+      rx_word_tag.push_back(line.rx_tag);
+      rx_word_cycle.push_back(cycle);
+      rx_words++;
+    end
+
+    // Deliveries
+    if (rst_n && m_axis_tvalid === 1'b1) begin
+      dut_block_t entry;
+      entry.data  = m_axis_tdata;
+      entry.tuser = m_axis_tuser;
+      entry.cycle = cycle;
+      dut_q.push_back(entry);
+    end
+    if (rx_model >= 0) begin
+      model_block_t entry;
+      bit [CLIENT_W-1:0] data;
+      int marked, at_risk, block;
+      longint frame_number;
+      while (scw_dpi_rx_pop(
+          rx_model, data, marked, at_risk, frame_number, block
+      ) != 0) begin
+        entry.data = data;
+        entry.marked = marked != 0;
+        entry.at_risk = at_risk != 0;
+        entry.frame_number = frame_number;
+        entry.block = block;
+        model_q.push_back(entry);
+      end
+    end
+    if (rx_compare) match_blocks();
+
+    // Register shadows and model events at accepted writes
+    if (apb_done && apb.pwrite && !apb.pslverr) begin
+      case (apb.paddr)
+        REG_CTRL: begin
+          logic [31:0] next;
+          next = ctrl_q;
+          for (int b = 0; b < 4; b++) if (apb.pstrb[b]) next[8*b+:8] = apb.pwdata[8*b+:8];
+          if (next[CTRL_TX_SRST] && !ctrl_q[CTRL_TX_SRST] && tx_model >= 0) begin
+            scw_dpi_tx_reset(tx_model);
+            tx_running = 0;
+          end
+          if (!next[CTRL_TX_EN] && tx_model >= 0 && tx_running) begin
+            scw_dpi_tx_reset(tx_model);
+            tx_running = 0;
+          end
+          if (next[CTRL_RX_SRST] && !ctrl_q[CTRL_RX_SRST] && rx_model >= 0)
+            scw_dpi_rx_reset(rx_model);
+          ctrl_q = next;
+        end
+        REG_DEC: begin
+          logic [31:0] next;
+          next = dec_q;
+          for (int b = 0; b < 4; b++) if (apb.pstrb[b]) next[8*b+:8] = apb.pwdata[8*b+:8];
+          dec_q = next;
+          if (rx_model >= 0)
+            scw_dpi_rx_set_dec(rx_model, longint'(rx_words) - ENTRY_DELAY, int'(dec_q[3:0]),
+                               int'(dec_q[9:8]));
+        end
+        REG_SNAP: begin
+          if (apb.pwdata[SNAP_TAKE] && apb.pstrb[1:0] == 2'b11 && rx_model >= 0) begin
+            for (int word = 0; word < NUM_CNT_WORDS - 1; word++)
+            snap_model[word] = scw_dpi_rx_counter(rx_model, word);
+            snap_model[CNT_TX_BLOCKS] = longint'(tx_taken);
+          end
+        end
+        default: ;
+      endcase
+    end
+    if (apb_done && apb.pwrite && apb.paddr == REG_ARM && apb.pstrb[1:0] == 2'b11 &&
+        tx_model >= 0) begin
+      int accepted;
+      accepted =
+          scw_dpi_tx_arm(tx_model, longint'(cycle), int'(apb.pwdata[0]), int'(apb.pwdata[11:8]));
+      if ((accepted != 0) == apb.pslverr) begin
+        fail($sformatf(
+             "arm: cycle %0d slot %0d lead %0d, model %s, design %s",
+             cycle,
+             apb.pwdata[0],
+             apb.pwdata[11:8],
+             accepted ? "accepts" : "refuses",
+             apb.pslverr ? "refuses" : "accepts"
+             ));
+      end
+    end
+  end
+
+  // A block that the model marks at risk may be missing from the design, and
+  // its marker is free.
+  function automatic void match_blocks();
+    while (dut_q.size() > 0 && model_q.size() > 0) begin
+      model_block_t expected;
+      dut_block_t   seen;
+      expected = model_q[0];
+      seen = dut_q[0];
+      if (expected.at_risk) begin
+        void'(model_q.pop_front());
+        if (seen.data == expected.data) begin
+          void'(dut_q.pop_front());
+          rx_risk_matched++;
+        end else begin
+          rx_risk_skipped++;
+        end
+        continue;
+      end
+      void'(model_q.pop_front());
+      void'(dut_q.pop_front());
+      if (seen.data == expected.data && seen.tuser == expected.marked) begin
+        rx_matched++;
+      end else begin
+        rx_mismatch++;
+        if (rx_mismatch <= 4)
+          $error(
+              "rx: cycle %0d block of frame %0d slot %0d: data %s, tuser %0d expected %0d",
+              seen.cycle,
+              expected.frame_number,
+              expected.block,
+              seen.data == expected.data ? "equal" : "differs",
+              seen.tuser,
+              expected.marked
+          );
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Setup helpers
+  // ==========================================================================
+  task automatic wait_cycles(longint unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_block(int unsigned cycles = 8);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    ctrl_q = '0;
+    dec_q  = 32'((1 << DEC_OFFSET_LSB) | N_PROC);
+    @(posedge clk);
+  endtask
+
+  // Models, channel and profiles
+  task automatic setup_models(real ebn0, int rate);
+    void'(scw_dpi_prof_reference(PROF_5_6, RATE_5_6, Z));
+    void'(scw_dpi_prof_reference(PROF_7_8, RATE_7_8, Z));
+    tx_model = TX_PATH ? scw_dpi_tx_new(Z) : -1;
+    rx_model = scw_dpi_rx_new(Z, N_PROC);
+    // A negative Eb/N0 asks for a clean line, which the channel gives at
+    // 30 dB because every LLR then saturates.
+    chan = scw_dpi_chan_new(Z, rate == RATE_5_6 ? 5.0 / 6.0 : 7.0 / 8.0, ebn0 < 0.0 ? 30.0 : ebn0,
+                            longint'(seed));
+    line.chan = chan;
+    line.noiseless = 0;
+    tb_synd_init(Z);
+    sb = new();
+    source.sb = sb;
+    sink.sb = sb;
+    line.sb = sb;
+    source.seed_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+  endtask
+
+  // Loads a profile into a slot of the design and of both models
+  task automatic load_slot(int slot, int id);
+    apb.load_legal(slot, id);
+    if (tx_model >= 0) scw_dpi_tx_set_slot(tx_model, slot, id, 1);
+    scw_dpi_rx_set_slot(rx_model, slot, id, 1);
+    if (line.gen >= 0) scw_dpi_tx_set_slot(line.gen, slot, id, 1);
+    tb_synd_set_slot(slot, id);
+  endtask
+
+  function automatic int rows_of(int id);
+    return scw_dpi_prof_rows(id);
+  endfunction
+
+  function automatic int slots_of(int id);
+    return tb_frame_slots(rows_of(id), Z);
+  endfunction
+
+  // Client load in parts per million of the frame's block slots
+  task automatic source_load(int unsigned ppm, int id);
+    source.rate_num = ppm * slots_of(id);
+    source.rate_den = 72_000_000;
+  endtask
+
+  // ==========================================================================
+  // End-of-test checks
+  // ==========================================================================
+  task automatic check_tx_figures();
+    longint checked, bad, fails, aw;
+    checked = tb_synd_count(1);
+    bad = tb_synd_count(3);
+    fails = tb_synd_count(2);
+    aw = tb_synd_count(4);
+    $display("tx: %0d words, %0d blocks taken, %0d frames, %0d positions checked", tx_words,
+             tx_taken, tb_synd_count(0), checked);
+    $display("tx: %0d positions fail %0d checks, %0d AW errors, %0d words differ from the model",
+             bad, fails, aw, tx_mismatch);
+    if (tx_mismatch != 0) fail("tx: line words differ from the model");
+    if (bad != 0) fail("tx: transmitted positions fail their checks");
+    if (aw != 0) fail("tx: alignment word does not match the frame slot");
+  endtask
+
+  task automatic check_tx_ran(longint min_frames);
+    if (tb_synd_count(0) < min_frames)
+      fail($sformatf("tx: only %0d frames sent, %0d wanted", tb_synd_count(0), min_frames));
+  endtask
+
+  task automatic check_rx_figures(int unsigned min_delivered);
+    match_blocks();
+    $display("rx: %0d blocks matched, %0d differ, at risk %0d matched and %0d dropped", rx_matched,
+             rx_mismatch, rx_risk_matched, rx_risk_skipped);
+    $display("rx: %0d design blocks and %0d model blocks left unmatched", dut_q.size(),
+             model_q.size());
+    if (rx_mismatch != 0) fail("rx: delivered blocks differ from the model");
+    if (dut_q.size() != 0) fail("rx: design delivered blocks that the model did not");
+    foreach (model_q[i]) begin
+      if (!model_q[i].at_risk) begin
+        fail("rx: model delivered blocks that the design did not");
+        break;
+      end
+    end
+    if (rx_matched < min_delivered)
+      fail($sformatf("rx: only %0d blocks delivered, %0d wanted", rx_matched, min_delivered));
+  endtask
+
+  // Before the first delivery only the frames up to the priming frame of the
+  // first lock may be lost.
+  task automatic check_scoreboard(int prof = 0);
+    sb.report();
+    if (sb.startup_lost > (LOCK_HITS + 1) * tb_frame_slots(scw_dpi_prof_rows(prof), Z))
+      fail($sformatf("sb: %0d blocks lost before the first delivery", sb.startup_lost));
+    if (sb.errors != 0) fail("sb: ordering, loss or corruption");
+    if (sink.x_errors != 0) fail("sink: unknown values with a delivered block");
+    if (rule_errors != 0) fail("rules: port rules broken in reset or while off");
+  endtask
+
+  // Counters through a snapshot against the model. Decoded and corrected
+  // bits are judged in the end-to-end test alone, so that a fault in them
+  // does not hide the outcome of the other tests.
+  bit stats_check = 0;
+
+  task automatic check_counters();
+    longint dut_value, model_value;
+    int names[$] = '{
+        CNT_UNCORR_POS,
+        CNT_LOCK_GAIN,
+        CNT_LOCK_LOSS,
+        CNT_AW_MISS,
+        CNT_GAP_WORDS,
+        CNT_RX_SWITCHES,
+        CNT_UNANNOUNCED,
+        CNT_RX_BLOCKS,
+        CNT_RX_MARKED,
+        CNT_TX_BLOCKS
+    };
+    apb.scw_status();
+    foreach (names[i]) begin
+      dut_value   = longint'(apb.counters[names[i]]);
+      model_value = snap_model[names[i]];
+      if (names[i] == CNT_TX_BLOCKS && TX_PATH == 0) model_value = 0;
+      // Where lock was lost or the RX path reset with frames in flight, the
+      // cut through the window follows the design's own latency.
+      if ((names[i] == CNT_RX_BLOCKS || names[i] == CNT_RX_MARKED) &&
+          (rx_risk_matched + rx_risk_skipped) != 0)
+        continue;
+      if (names[i] == CNT_UNCORR_POS && (rx_risk_matched + rx_risk_skipped) != 0) begin
+        $display("cnt: word %0d design %0d model %0d, held to 4 positions", names[i], dut_value,
+                 model_value);
+        if (dut_value > model_value + 4 || dut_value + 4 < model_value)
+          fail($sformatf("cnt: word %0d is %0d, model %0d", names[i], dut_value, model_value));
+        continue;
+      end
+      $display("cnt: word %0d design %0d model %0d", names[i], dut_value, model_value);
+      if (dut_value != model_value)
+        fail($sformatf("cnt: word %0d is %0d, model %0d", names[i], dut_value, model_value));
+    end
+
+    // Decoded and corrected bits depend on where the snapshot cuts the
+    // stream, which the design's aligner latency sets, so they are held to
+    // four positions.
+    begin
+      longint dut_dec, model_dec, dut_corr, model_corr, slack;
+      dut_dec = longint'(apb.counter48(CNT_DEC_LO));
+      model_dec = snap_model[CNT_DEC_LO];
+      dut_corr = longint'(apb.counter48(CNT_CORR_LO));
+      model_corr = snap_model[CNT_CORR_LO];
+      slack = 4 * longint'(POS_BITS);
+      if (stats_check && dut_dec % longint'(POS_BITS) != 0)
+        fail($sformatf("cnt: decoded bits %0d not a whole number of positions", dut_dec));
+      $display("cnt: decoded bits design %0d model %0d, corrected bits design %0d model %0d",
+               dut_dec, model_dec, dut_corr, model_corr);
+      if (stats_check && (dut_dec > model_dec + slack || dut_dec + slack < model_dec))
+        fail("cnt: decoded bits differ from the model");
+      if (stats_check && model_dec >= longint'(POS_BITS)) begin
+        longint corr_slack;
+        corr_slack = 4 * model_corr * longint'(POS_BITS) / model_dec + 16;
+        if (dut_corr > model_corr + corr_slack || dut_corr + corr_slack < model_corr)
+          fail("cnt: corrected bits differ from the model");
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+  `include "tb_tests.svh"
+
+  initial begin
+    longint unsigned limit;
+    rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "regs_basic";
+    void'($value$plusargs("seed=%d", seed));
+    if ($value$plusargs("watchdog=%d", limit)) watchdog = limit;
+    $display("test %s seed %0d Z %0d N_PROC %0d TX_PATH %0d HISTOGRAM %0d", test_name, seed, Z,
+             N_PROC, TX_PATH, HISTOGRAM);
+    @(posedge clk);
+    run_test(test_name);
+
+    // Monitor findings count in every test
+    if (tx_mismatch != 0 && errors == 0) fail("tx: line words differ from the model");
+    if (rx_mismatch != 0 && errors == 0) fail("rx: delivered blocks differ from the model");
+    if (rule_errors != 0 && errors == 0) fail("rules: port rules broken");
+    if (sb != null && sb.errors != 0 && errors == 0) fail("sb: ordering, loss or corruption");
+    if (errors == 0) $display("PASS %s at cycle %0d", test_name, cycle);
+    else $display("FAIL %s with %0d errors at cycle %0d", test_name, errors, cycle);
+    $finish;
+  end
+
+  final begin
+    if (errors != 0) $display("test %s ended with %0d errors", test_name, errors);
+  end
+
+endmodule

@@ -1,0 +1,51 @@
+# ==============================================================================
+# tests.mk : top-level testbench build and test list
+# ==============================================================================
+
+# The build is named by BUILD_NAME, or by BUILD when this file runs alone
+TESTS     ?=
+VERILATOR ?= verilator
+TB_BUILD_JOBS ?= 2
+TB_NAME   := $(or $(BUILD_NAME),$(filter z40p12 z160p12 z40p3,$(BUILD)),z40p12)
+
+TB_DIR       := dv/tb
+TB_OUT       := build/tb/$(TB_NAME)
+TB_LIST      := dv/tests/cases/testlist.txt
+TB_BIN       := $(TB_OUT)/obj/Vtb_top
+
+TB_FILES_z40p12  := rtl/scw_z40p12.f
+TB_FILES_z160p12 := rtl/scw_full.f
+TB_FILES_z40p3   := rtl/scw_reduced.f
+TB_FILES         := $(TB_FILES_$(TB_NAME))
+
+TB_SV := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_apb_bfm.sv $(TB_DIR)/tb_client_src.sv \
+         $(TB_DIR)/tb_client_sink.sv $(TB_DIR)/tb_line.sv $(TB_DIR)/tb_top.sv
+TB_MODEL_C := scw_chan.c scw_dpi.c scw_frame.c scw_ref.c scw_rx.c scw_tx.c scw_win.c
+TB_C       := $(TB_DIR)/tb_glue.c $(addprefix dv/model/,$(TB_MODEL_C))
+
+# Random initial state comes from --x-initial unique and the run-time
+# options that the runner passes. Never -march=native, which some hosts
+# miscompile. Warnings in the design belong to the lint target, so they do
+# not stop this build, but a warning in a testbench file does.
+TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
+             --x-assign unique --x-initial unique \
+             --build-jobs $(TB_BUILD_JOBS) -O2 --timescale 1ps/1ps \
+             -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
+             +incdir+$(TB_DIR) $(TB_DIR)/tb_waivers.vlt
+
+.PHONY: tb-build tb-test
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_SV) $(TB_DIR)/tb_tests.svh $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt
+	@test -n "$(TB_FILES)" || { echo "tb: unknown build $(TB_NAME)"; exit 1; }
+	@test -f "$(TB_FILES)" || { echo "tb: file list $(TB_FILES) missing"; exit 1; }
+	mkdir -p $(TB_OUT)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OUT)/obj -o Vtb_top \
+	  -f $(TB_FILES) $(TB_SV) $(abspath $(TB_C)) > $(TB_OUT)/build.log 2>&1 || \
+	  { grep -A3 "%Error" $(TB_OUT)/build.log | head -n 40; exit 1; }
+	@! grep -E "^%Warning.*dv/tb/" $(TB_OUT)/build.log || \
+	  { echo "tb: testbench warnings, see $(TB_OUT)/build.log"; rm -f $@; exit 1; }
+
+tb-test: $(TB_BIN)
+	$(TB_DIR)/run_tests.sh $(TB_BIN) $(TB_LIST) $(TB_NAME) $(TB_OUT) "$(TESTS)"
