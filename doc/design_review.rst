@@ -55,7 +55,7 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - data corruption
      - With an untrusted overhead the decoded map is used and every block it
        selects is marked (specification 5.4).
-     - ``zero_burst``
+     - ``zero_burst_pos0``, which allows the gap of Known Issues item 8
    * - 4
      - In a receive-only build firmware reloads slot 0 while the line is down.
        The line returns, the decoder starts under slot 0 and the rest of the
@@ -65,7 +65,8 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        positions invalid and flags the fault. A claim and a slot write in one
        cycle are resolved in favour of the claim (Interface Specification
        2.5).
-     - ``regs`` unit bench (collision), top-level case not yet written
+     - ``regs`` unit bench (claim against slot write), top-level case not
+       yet written
    * - 5
      - Termination read as satisfying row blocks N and N+1 too.
      - rejected
@@ -82,14 +83,15 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        bank could hold only two words. The posteriors stay in registers. The
        layout takes the reduced build unit by unit with the window memory
        sliced per processor. The channel LLRs stay in SRAM macros.
-     - ``make synth`` cell counts, not yet run
+     - ``make synth-reduced``: 2.4 million cells, far past the estimate
+       (Known Issues)
    * - 7
      - Check-state storage undercounted. Processor i+1 needs a row block's
        state again at write-back, two slots after reading it.
      - area budget
      - About five states are live on each link. The processor keeps its own
        copies for the write-back.
-     - ``make synth`` cell counts, not yet run
+     - ``make synth-units-full`` cell counts of one processor
    * - 8
      - At a 7-frame switch spacing a rate 5/6 chain loses 7 slots per frame
        and a 200 Gb/s client falls behind within about nine switches.
@@ -111,7 +113,8 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - A position with any information bit leaving the window with posterior
        0 is uncorrectable, and a frame whose position 0 is uncorrectable has
        its overhead untrusted (specification 5.4).
-     - ``zero_burst``
+     - ``zero_burst_pos3to9``, ``zero_burst_pos0``. An erased position 0
+       still loses the frame's blocks (Known Issues)
    * - 11
      - The last parity column of the last position has a single B0 edge, so a
        strongly wrong channel value cannot be corrected, row block N-1 fails
@@ -119,7 +122,7 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - false error marking at a switch
      - A CRC-32 over positions 8 and 9 of a chain's last frame judges those
        positions instead of row blocks 10 and 11 (specification 3.4 and 5.4).
-     - ``switch``
+     - ``switch``, ``switch_min`` at the reconfiguration noise level
    * - 12
      - The line carries slot 0 frames before firmware loads slot 0. The aligner
        locks, the slot is invalid, and no later event restarts the decoder.
@@ -127,8 +130,8 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - A frame enters as a priming frame whenever the frame before it did not
        enter valid, so the first frame after the slot becomes valid primes
        the window (specification 5.2, rule 3).
-     - ``wmem`` unit bench (invalid then valid slot), top-level case not yet
-       written
+     - ``wmem`` unit bench (invalid then valid slot), top-level case not
+       yet written
    * - 13
      - A relock during an announced switch leaves the termination positions
        unknown, and an arm made before the slip can force zeros onto live

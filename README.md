@@ -1,0 +1,75 @@
+# Scawtite-SCLDPC
+
+One lane of a soft-decision spatially coupled LDPC FEC subsystem in
+SystemVerilog: framer, encoder, aligner, a window decoder of twelve pipelined
+check processors, deframer, APB4 registers and statistics, with profile and
+iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
+384 MHz clock.
+
+```
+ s_axis 1024b --> scw_txfrm (FIFO, framer, gearbox) --> scw_enc
+                                                           |
+ tx_data 640b <-- scw_txfrm (PRBS31 line stage) <----------+
+
+ rx_llr 640x6b --> scw_rxalign --> scw_dec: scw_wctl + scw_wmem
+                                     12 x scw_proc (scw_perm + scw_cnp)
+                                           |
+ m_axis 1024b <-- scw_ohp (syndromes, vote, blocks) <-+
+
+ APB4 <--> scw_regs <--> every unit       scw_stat <-- event counters
+```
+
+## Features
+
+- Coupled code with circulant size 160 and coupling memory 2, two run-time
+  profiles (rate 5/6 and 7/8) loaded by firmware into two shadowed slots,
+  with legality checks and lane tables derived at load.
+- Encoder with a bidiagonal parity solve closing one position per slot, and
+  chain termination.
+- Line frame of 12 positions with alignment word, announcements, valid map,
+  last-frame CRC and PRBS31 scrambling.
+- Aligner that hunts at every bit offset, locks after three hits and drops
+  after four misses.
+- Window decoder: a 39-stage posterior conveyor and N_PROC offset min-sum
+  processors with the fixed update schedule of the specification, one
+  position every 6 cycles at any iteration count.
+- Deframer with syndrome check, trust and marker rules, a three-vote
+  announcement arm, and client delivery without TREADY.
+- Profile switch announced in overhead, terminated at a frame boundary and
+  committed by the alignment word's polarity. Iteration count and offset
+  tagged per position.
+- Counters with atomic snapshot and an optional iteration histogram.
+- Build options: `SCW_Z`, `SCW_N_PROC` (file list defines), `TX_PATH`,
+  `HISTOGRAM` (top parameters). Shipped builds are listed in the Makefile.
+
+## Build and test
+
+The CI entry point is `.ci/run`, which runs
+
+```
+make lint test elab mutants-ci
+```
+
+| Target | What it runs |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on every shipped build |
+| `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors |
+| `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
+| `make mutants-ci` | the mutant table rows of units whose benches pass |
+| `make mutants` | every row of the mutant table |
+| `make model` | Murphi models of the profile switch protocol (needs the Debian package rumur) |
+| `make tb-test BUILD_NAME=z160p12` | top-level smoke, throughput and latency at full size |
+
+The tools that run each step are named in `tools/README.rst`. The register
+header is `sw/scw_regs.h` and the reference profiles are in
+`sw/scw_profiles.h`. The datasheet starts at `doc/index.rst`.
+
+## Measured results
+
+| Figure | Target | Result | Measured by |
+| --- | --- | --- | --- |
+| Fixed against floating point at BER 1e-5, rate 5/6 | at most 0.15 dB | 0.025 dB | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 7/8 | at most 0.15 dB | 0.014 dB | `make -C dv/model test` |
+
+The Known Issues document (`doc/known_issues.rst`) lists every missed target,
+failing test and missing part.
