@@ -77,9 +77,12 @@ marked as accepted.
        checked for such a hit.
    * - 12
      - The C model has no cycle timing on the receive side.
-     - Decoded and corrected bits and ``UNCORR_POS`` are compared within four
-       positions at a snapshot, and the histogram is not compared at the top
-       level. The receive-path slot use is not modelled.
+     - Decoded and corrected bits are compared within four positions at a
+       snapshot, and the histogram is not compared at the top level. The
+       tests ``e2e_awgn_56_i6`` and ``e2e_awgn_56_i1`` fail for this reason:
+       every block and marker matches the model, but ``UNCORR_POS`` differs
+       by two where the snapshot cuts the stream. The receive-path slot use
+       is not modelled.
    * - 13
      - Top-level gaps.
      - Not run at the top level: a receive-only build, the slot claim against
