@@ -7,9 +7,9 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
-build=$root/build/eqy
+build=${EQY_BUILD:-$root/build/eqy}
 jobs=$(nproc)
-ids=${*:-M17 M18 M19 M20 control}
+ids=${*:-M17 M18 M19 M20 M9 M12 M30 M31 control}
 
 # Copy FILE to DEST with the row's fault, or with OLD -> NEW when given
 apply_fault() {
@@ -28,19 +28,32 @@ open(dest, 'w').write('\n'.join(text))
 PY
 }
 
+# Further files read around the faulted unit, interfaces and port wrappers
+extra_files() {
+  case $1 in
+    M9) echo "rtl/scw_cfg_if.sv rtl/scw_rxword_if.sv rtl/scw_rxctl_if.sv rtl/scw_event_if.sv" \
+      "rtl/scw_rxalign_prbs.sv rtl/scw_rxalign_search.sv dv/mutants/eqy/rxalign_top.sv" ;;
+    M30) echo "rtl/scw_entry_if.sv rtl/scw_exit_if.sv rtl/scw_event_if.sv rtl/scw_ram_1r1w.sv" \
+      "rtl/scw_wmem_seg.sv dv/mutants/eqy/wmem_top.sv" ;;
+    M31) echo "rtl/scw_cfg_if.sv rtl/scw_rxword_if.sv rtl/scw_arm_if.sv rtl/scw_rxctl_if.sv" \
+      "rtl/scw_event_if.sv rtl/scw_entry_if.sv rtl/scw_ram_1r1w.sv" ;;
+  esac
+}
+
 # Gold and gate folders for one unit file
 setup() {
-  local work=$1 unit=$2
+  local work=$1 unit=$2 id=$3 f
   rm -rf "$work"
   mkdir -p "$work/gold" "$work/gate"
   cp "$root/rtl/scw_pkg.sv" "$root/rtl/$unit" "$work/gold/"
+  for f in $(extra_files "$id"); do cp "$root/$f" "$work/gold/"; done
 }
 
 # EXPECT is PASS for the mutant and FAIL for a control fault
 run_eqy() {
   local name=$1 id=$2 unit=$3 expect=$4 work=$build/$1
   shift 4
-  setup "$work" "$unit"
+  setup "$work" "$unit" "$id"
   apply_fault "$id" "$work/gate/$unit" "$@" || return 1
   (cd "$work" && eqy -f -j "$jobs" -d work "$here/$id.eqy" > eqy.log 2>&1)
   local status=ERROR
@@ -51,7 +64,7 @@ run_eqy() {
     echo "$name $status as expected"
     return 0
   fi
-  echo "$name $status, expected $expect (see build/eqy/$name/eqy.log)"
+  echo "$name $status, expected $expect (see $work/eqy.log)"
   return 1
 }
 
@@ -60,7 +73,7 @@ run_eqy() {
 run_miter() {
   local name=$1 expect=$2 work=$build/$1
   shift 2
-  setup "$work" scw_cnp.sv
+  setup "$work" scw_cnp.sv M19
   apply_fault M19 "$work/gate/scw_cnp.sv" "$@" || return 1
   sed -i 's/^module scw_cnp$/module scw_cnp_mutant/' "$work/gate/scw_cnp.sv"
   grep -q '^module scw_cnp_mutant$' "$work/gate/scw_cnp.sv" || { echo "$name: rename failed"; return 1; }
@@ -72,7 +85,48 @@ run_miter() {
     echo "$name $status as expected"
     return 0
   fi
-  echo "$name ${status:-ERROR}, expected $expect (see build/eqy/$name/sby.log)"
+  echo "$name ${status:-ERROR}, expected $expect (see $work/sby.log)"
+  return 1
+}
+
+# Miter of the original and faulted syndrome unit under whole exit positions.
+# EXPECT is PASS for the mutant and FAIL for the control fault.
+run_m12() {
+  local name=$1 expect=$2 work=$build/$1
+  shift 2
+  setup "$work" scw_ohp_syn.sv M12
+  apply_fault M12 "$work/gate/scw_ohp_syn.sv" "$@" || return 1
+  sed -i 's/^module scw_ohp_syn$/module scw_ohp_syn_mutant/' "$work/gate/scw_ohp_syn.sv"
+  grep -q '^module scw_ohp_syn_mutant$' "$work/gate/scw_ohp_syn.sv" || { echo "$name: rename failed"; return 1; }
+  cp "$here/M12.sby" "$here/m12_miter.sv" "$work/"
+  (cd "$work" && sby -f M12.sby > sby.log 2>&1)
+  local status
+  status=$(awk '{print $1}' "$work/M12/status" 2>/dev/null)
+  if [ "$status" = "$expect" ]; then
+    echo "$name $status as expected"
+    return 0
+  fi
+  echo "$name ${status:-ERROR}, expected $expect (see $work/sby.log)"
+  return 1
+}
+
+# Bounded search for a difference of the original and faulted window control.
+# M31 is not equivalent, so the search must end in FAIL with a trace.
+run_m31() {
+  local name=M31 expect=FAIL work=$build/M31
+  setup "$work" scw_wctl.sv M31
+  apply_fault M31 "$work/gate/scw_wctl.sv" || return 1
+  sed -i 's/^module scw_wctl$/module scw_wctl_mutant/' "$work/gate/scw_wctl.sv"
+  grep -q '^module scw_wctl_mutant$' "$work/gate/scw_wctl.sv" || { echo "$name: rename failed"; return 1; }
+  cp "$here/M31.sby" "$here/m31_miter.sv" "$work/"
+  (cd "$work" && sby -f M31.sby > sby.log 2>&1)
+  local status
+  status=$(awk '{print $1}' "$work/M31/status" 2>/dev/null)
+  if [ "$status" = "$expect" ]; then
+    echo "$name not equivalent as expected, trace in $work/M31/engine_0/trace.vcd"
+    return 0
+  fi
+  echo "$name ${status:-ERROR}, expected $expect (see $work/sby.log)"
   return 1
 }
 
@@ -84,6 +138,14 @@ for id in $ids; do
   case $id in
     M17 | M18) run_eqy "$id" "$id" scw_perm.sv PASS || failed=$((failed + 1)) ;;
     M20) run_eqy M20 M20 scw_cnp.sv PASS || failed=$((failed + 1)) ;;
+    M9) run_eqy M9 M9 scw_rxalign.sv PASS || failed=$((failed + 1)) ;;
+    M30) run_eqy M30 M30 scw_wmem.sv PASS || failed=$((failed + 1)) ;;
+    M12)
+      run_m12 M12 PASS || failed=$((failed + 1))
+      # The same miter must catch a B1 sum that starts inverted
+      run_m12 M12_control FAIL "? '0 : acc_b1" "? '1 : acc_b1" || failed=$((failed + 1))
+      ;;
+    M31) run_m31 || failed=$((failed + 1)) ;;
     control)
       # The eqy flow must catch a shifter that loses its last stage
       run_eqy M17_control M17 scw_perm.sv FAIL " < HALF_SHIFT_W" " < HALF_SHIFT_W - 1" ||
