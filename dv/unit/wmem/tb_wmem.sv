@@ -129,6 +129,18 @@ module tb_wmem;
     end
   endfunction
 
+  // Frame whose word gap_word is lost, with the word valid low in its place
+  function automatic void add_gap_frame(bit hit, bit pol, int gap_word);
+    build_frame = (build_frame + 1) % 16;
+    for (int w = 0; w < WORDS_PER_FRAME; w++) begin
+      s_valid[build_cycle] = (w != gap_word);
+      s_word[build_cycle]  = w;
+      s_hit[build_cycle]   = hit;
+      s_pol[build_cycle]   = pol;
+      build_cycle++;
+    end
+  endfunction
+
   function automatic void add_arm(int at, bit slot, int frame);
     s_arm[at]       = 1'b1;
     s_arm_slot[at]  = slot;
@@ -264,6 +276,11 @@ module tb_wmem;
     s_slot_valid[f+ENTRY_DELAY] = 2'b10;
     add_frame(1, 0, 0);
 
+    // A one-word drop in frame 11 flushes the window with the lock kept. The
+    // words resume in phase without a lock start, so frame 12 primes.
+    add_frame(1, 0, 0);
+    add_gap_frame(1, 0, 6 * NUM_PHASES - 1);
+
     // Keep the lock while the last checked positions leave
     for (int extra = 0; extra < (EXIT_SLOTS + POS_PER_FRAME - 1) / POS_PER_FRAME + 1; extra++) begin
       add_frame(1, 0, 0);
@@ -301,6 +318,7 @@ module tb_wmem;
   bit             fr_priming;
   bit             fr_chain;
   bit             fr_term;
+  bit             fr_flushed;
   bit             run_ref;
   bit             rx_slot_ref;
 
@@ -318,6 +336,7 @@ module tb_wmem;
   int             cnt_updates;
   int             cnt_saturated;
   int             cnt_late_arms;
+  int             cnt_resumed;
 
   int             pos_corr;
   int             exp_corr           [      $];
@@ -403,7 +422,8 @@ module tb_wmem;
         for (int m = 0; m < NUM_MATS; m++) begin
           int q;
           q = r - m;
-          if (q >= 0) begin
+          // Words of a flushed position are left undefined in the window
+          if (tracked(q)) begin
             bit ok;
             ok = 1'b1;
             for (int b = 0; b < WORD_BITS; b++) begin
@@ -601,6 +621,10 @@ module tb_wmem;
         epoch_base = cycle;
         top_pos    = -1;
         for (int q = 0; q < MAX_POS; q++) pos_dead[q] = 1'b0;
+      end else if (!in_epoch) begin
+        // Words that resume after a flush without a lock start keep the old
+        // slot numbering, because the timer stays in phase with them.
+        in_epoch = 1'b1;
       end
       p = (cycle - epoch_base) / NUM_PHASES;
       check((cycle - epoch_base) % NUM_PHASES == k, "entry phase of the schedule");
@@ -621,12 +645,14 @@ module tb_wmem;
         if (valid && fr_priming) cnt_priming++;
         if (fr_chain) cnt_switch++;
         if (fr_chain && !(arm_hit && seen.slot == slot)) cnt_unannounced++;
+        if (valid && fr_priming && fr_flushed && !s_lock_start[d]) cnt_resumed++;
         if (valid) claim[slot] = 1'b1;
         if (arm_hit) seen.valid = 1'b0;
         fr_idx      = idx;
         fr_slot     = slot;
         fr_valid    = valid;
         fr_term     = 1'b0;
+        fr_flushed  = 1'b0;
         run_ref     = valid;
         rx_slot_ref = slot;
       end
@@ -642,6 +668,7 @@ module tb_wmem;
       term_now = fr_term && pos >= POS_PER_FRAME - 2;
 
       if (k == 0) begin
+        for (int q = top_pos + 1; q < p; q++) pos_dead[q] = 1'b1;
         top_pos = p;
         pos_entry[p] = cycle;
         pos_exit[p] = epoch_base + NUM_PHASES * (p + EXIT_SLOTS);
@@ -678,6 +705,8 @@ module tb_wmem;
     if (flush_at(cycle)) begin
       seen.valid = 1'b0;
       fr_valid   = 1'b0;
+      fr_term    = 1'b0;
+      fr_flushed = 1'b1;
       if (in_epoch) begin
         for (int q = 0; q <= top_pos; q++) begin
           if (pos_exit[q] + NUM_PHASES - 1 > cycle) pos_dead[q] = 1'b1;
@@ -786,12 +815,14 @@ module tb_wmem;
     errors        = 0;
     checks        = 0;
     cnt_late_arms = 0;
+    cnt_resumed   = 0;
     in_epoch      = 1'b0;
     top_pos       = -1;
     arm_ref       = '{valid: 1'b0, slot: 1'b0, frame: 0};
     fr_idx        = 0;
     fr_slot       = 1'b0;
     fr_valid      = 1'b0;
+    fr_flushed    = 1'b0;
     run_ref       = 1'b0;
     rx_slot_ref   = 1'b0;
     for (int j = 0; j < 4; j++) busy_hist[j] = '0;
@@ -826,12 +857,14 @@ module tb_wmem;
     check(cnt_term >= 4, "coverage: terminated frames");
     check(cnt_saturated > 0, "coverage: saturated write-backs");
     check(cnt_late_arms >= 2, "coverage: late arms");
+    check(cnt_resumed >= 1, "coverage: priming after a flush without lock start");
 
     $display(
         "frames valid %0d, priming %0d, invalid %0d, chain starts %0d, unannounced %0d, terminated %0d",
         cnt_frames_valid, cnt_priming, cnt_invalid, cnt_switch, cnt_unannounced, cnt_term);
-    $display("exit words %0d, updates %0d, saturations %0d, late arms %0d, checks %0d",
-             cnt_exit_words, cnt_updates, cnt_saturated, cnt_late_arms, checks);
+    $display(
+        "exit words %0d, updates %0d, saturations %0d, late arms %0d, resumed %0d, checks %0d",
+        cnt_exit_words, cnt_updates, cnt_saturated, cnt_late_arms, cnt_resumed, checks);
     if (errors == 0) $display("PASS tb_wmem N_PROC=%0d Z=%0d", N_PROC, Z);
     else $display("FAIL tb_wmem N_PROC=%0d Z=%0d: %0d errors", N_PROC, Z, errors);
     $finish;
