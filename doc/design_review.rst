@@ -150,4 +150,4 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - The pending switch lives only in the framer, which a TX reset clears.
        The TX path restarts under ``CTRL.TX_SLOT`` at frame count zero
        (Interface Specification 4).
-     - ``resets``
+     - ``resets_tx_srst``
