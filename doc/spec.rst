@@ -376,3 +376,16 @@ termination bits, whose channel LLR is the received one. The histogram counts
 every valid, unskipped row block as it leaves. The uncorrectable-position
 counter and ``ERR.UNCORR`` count only positions of frames that are delivered,
 so a priming frame never moves them.
+
+6 Decoder Storage
+=================
+
+The decoder keeps posteriors, check states and channel signs in the forms
+described below. Each form follows the access pattern of the schedule in
+section 5.3.
+
+6.1 Check processors
+--------------------
+
+6.2 Window memory and entry delay
+---------------------------------
