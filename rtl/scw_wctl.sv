@@ -17,7 +17,6 @@ module scw_wctl
 );
 
   localparam int DELAY = ENTRY_DELAY;
-  localparam int DELAY_ADDR_W = $clog2(DELAY);
   localparam int TERM_POS = POS_PER_FRAME - 2;
   localparam logic [WORD_IDX_W-1:0] TERM_WORD = WORD_IDX_W'(TERM_POS * NUM_PHASES);
 
@@ -104,12 +103,11 @@ module scw_wctl
   // ==========================================================================
   // Entry delay
   // ==========================================================================
-  side_t                           side_q      [DELAY];
-  logic      [   DELAY_ADDR_W-1:0] delay_waddr;
-  logic      [   DELAY_ADDR_W-1:0] delay_raddr;
-  logic      [WORD_BITS*LLR_W-1:0] delay_wdata;
-  logic      [WORD_BITS*LLR_W-1:0] delay_rdata;
-  llr_word_t                       delay_llr;
+  // Registers rather than RAM, because each macro port moves at most 64 bits
+  // and a macro would be filled to 12 of its 32 words.
+  side_t     side_q   [DELAY];
+  llr_word_t llr_q    [DELAY];
+  llr_word_t delay_llr;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -130,30 +128,11 @@ module scw_wctl
   end
 
   always_ff @(posedge clk) begin
-    if (rst) begin
-      delay_waddr <= '0;
-      delay_raddr <= DELAY_ADDR_W'(1);
-    end else begin
-      delay_waddr <= (int'(delay_waddr) == DELAY - 1) ? '0 : delay_waddr + 1'b1;
-      delay_raddr <= (int'(delay_raddr) == DELAY - 1) ? '0 : delay_raddr + 1'b1;
-    end
+    llr_q[0] <= rx.llr;
+    for (int d = 1; d < DELAY; d++) llr_q[d] <= llr_q[d-1];
   end
 
-  scw_ram_1r1w #(
-      .DEPTH(DELAY),
-      .WIDTH(WORD_BITS * LLR_W)
-  ) u_delay_ram (
-      .clk  (clk),
-      .we   (1'b1),
-      .waddr(delay_waddr),
-      .wdata(delay_wdata),
-      .re   (1'b1),
-      .raddr(delay_raddr),
-      .rdata(delay_rdata)
-  );
-
-  assign delay_wdata = {rx.llr};
-  assign delay_llr   = llr_word_t'(delay_rdata);
+  assign delay_llr = llr_q[DELAY-1];
 
   // ==========================================================================
   // Entering word

@@ -48,71 +48,50 @@ module scw_wmem_seg
 
   localparam int STAGES = NUM_MATS;
   localparam int WB_PROC = SEG - 1;
+  localparam bit LAST = (SEG == N_PROC);
+  localparam int EXIT_CELL = (STAGES - 1) * NUM_PHASES + NUM_PHASES - 2;
+  localparam int CELLS = LAST ? EXIT_CELL + 1 : STAGES * NUM_PHASES;
   localparam logic [HIST_W-1:0] BIN_NONE = HIST_W'(N_PROC);
 
   // ==========================================================================
   // Local timer copy
   // ==========================================================================
-  logic [NUM_PHASES-1:0] phase_hot;
-  logic [NUM_PHASES-1:0] exit_hot;
-  logic                  rec_move;
+  logic rec_move;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      phase     <= '0;
-      phase_hot <= NUM_PHASES'(1);
+      phase    <= '0;
+      rec_move <= 1'b0;
     end else begin
-      phase <= phase_lead;
-      for (int k = 0; k < NUM_PHASES; k++) phase_hot[k] <= (int'(phase_lead) == k);
+      phase    <= phase_lead;
+      rec_move <= (int'(phase_lead) == NUM_PHASES - 1);
     end
   end
 
-  // Word k+1 is final one cycle before it leaves the last stage
-  assign exit_hot = {phase_hot[NUM_PHASES-2:0], phase_hot[NUM_PHASES-1]};
-  assign rec_move = phase_hot[NUM_PHASES-1];
-
   // ==========================================================================
-  // Posterior stages
+  // Posterior conveyor
   // ==========================================================================
-  post_word_t                  stage_q[STAGES] [NUM_PHASES];
-  post_word_t                  leave  [STAGES];
-  logic       [NUM_PHASES-1:0] wb_hot;
-  post_word_t                  wb_sum [STAGES];
-
-  // Word leaving each stage at the current phase
-  always_comb begin
-    for (int m = 0; m < STAGES; m++) begin
-      leave[m] = '0;
-      for (int k = 0; k < NUM_PHASES; k++) begin
-        if (phase_hot[k]) leave[m] = leave[m] | stage_q[m][k];
-      end
-    end
-  end
+  // Every cell moves every cycle. Stage m is cells 6m to 6m+5, so reads and
+  // write-backs fall on fixed cells and need no select.
+  post_word_t cell_q [CELLS];
+  post_word_t cell_d [CELLS];
+  post_word_t wb_sum [STAGES];
 
   if (SEG == 0) begin : g_no_wb
-    assign wb_hot = '0;
     always_comb begin
-      for (int m = 0; m < STAGES; m++) wb_sum[m] = '0;
+      for (int m = 0; m < STAGES; m++) wb_sum[m] = cell_q[m*NUM_PHASES+WB_LAG-1];
     end
   end else begin : g_wb
-    post_word_t wb_word[STAGES];
-
-    always_comb begin
-      for (int k = 0; k < NUM_PHASES; k++) wb_hot[k] = wb_valid && (int'(wb_phase) == k);
-    end
-
     // Saturating add of the write-back
     always_comb begin
       for (int m = 0; m < STAGES; m++) begin
-        wb_word[m] = '0;
-        for (int k = 0; k < NUM_PHASES; k++) begin
-          if (wb_hot[k]) wb_word[m] = wb_word[m] | stage_q[m][k];
-        end
         for (int b = 0; b < WORD_BITS; b++) begin
           logic signed [POST_W:0] sum;
-          sum = $signed({wb_word[m][b][POST_W-1], wb_word[m][b]}) +
-              $signed({wb_delta[m][b][DELTA_W-1], wb_delta[m][b]});
-          if (sum > (POST_W + 1)'(POST_MAX)) wb_sum[m][b] = post_t'(POST_MAX);
+          post_t                  word;
+          word = cell_q[m*NUM_PHASES+WB_LAG-1][b];
+          sum  = $signed({word[POST_W-1], word}) + $signed({wb_delta[m][b][DELTA_W-1], wb_delta[m][b]});
+          if (!wb_valid) wb_sum[m][b] = word;
+          else if (sum > (POST_W + 1)'(POST_MAX)) wb_sum[m][b] = post_t'(POST_MAX);
           else if (sum < -(POST_W + 1)'(POST_MAX)) wb_sum[m][b] = post_t'(-POST_MAX);
           else wb_sum[m][b] = post_t'(sum);
         end
@@ -120,28 +99,18 @@ module scw_wmem_seg
     end
   end
 
-  // Move at the word's own phase, write-back four cycles after arrival
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_PHASES; k++) begin
-      if (phase_hot[k]) stage_q[0][k] <= in_word;
-      else if (wb_hot[k]) stage_q[0][k] <= wb_sum[0];
-    end
-    for (int m = 1; m < STAGES; m++) begin
-      for (int k = 0; k < NUM_PHASES; k++) begin
-        if (phase_hot[k]) stage_q[m][k] <= stage_q[m-1][k];
-        else if (wb_hot[k]) stage_q[m][k] <= wb_sum[m];
-      end
-    end
-  end
-
-  assign out_word = leave[STAGES-1];
-
   always_comb begin
-    exit_word = '0;
-    for (int k = 0; k < NUM_PHASES; k++) begin
-      if (exit_hot[k]) exit_word = exit_word | stage_q[STAGES-1][k];
-    end
+    cell_d[0] = in_word;
+    for (int c = 1; c < CELLS; c++) cell_d[c] = cell_q[c-1];
+    for (int m = 0; m < STAGES; m++) cell_d[m*NUM_PHASES+WB_LAG] = wb_sum[m];
   end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CELLS; c++) cell_q[c] <= cell_d[c];
+  end
+
+  assign out_word  = cell_q[CELLS-1];
+  assign exit_word = cell_q[EXIT_CELL];
 
   // ==========================================================================
   // Tags, descriptors and histogram bins
@@ -205,8 +174,13 @@ module scw_wmem_seg
   assign rd_phase = phase;
   assign rd_desc  = desc_q[0];
 
-  always_comb begin
-    for (int m = 0; m < STAGES; m++) rd_post[m] = leave[m];
+  // The last segment has no reader and ends at its exit cell
+  for (genvar m = 0; m < STAGES; m++) begin : g_read
+    if (m * NUM_PHASES + NUM_PHASES - 1 < CELLS) begin : g_cell
+      assign rd_post[m] = cell_q[m*NUM_PHASES+NUM_PHASES-1];
+    end else begin : g_none
+      assign rd_post[m] = '0;
+    end
   end
 
   // State of processor SEG-1 sampled at the start of the next slot

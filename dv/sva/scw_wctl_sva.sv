@@ -10,6 +10,7 @@ module scw_wctl_sva
     input logic     [    PHASE_W-1:0] phase_q,
     input logic     [    PHASE_W-1:0] phase_lead_q,
     input logic                       resync,
+    input logic                       rx_valid_q,
     input logic                       flush,
     input logic                       enter_valid,
     input logic     [    PHASE_W-1:0] enter_word,
@@ -56,6 +57,11 @@ module scw_wctl_sva
   a_phase_lead :
   assert property (1'b1 |=> phase_q == $past(phase_lead_q));
 
+  // The timer changes its step only after a cycle without a word, which
+  // flushed the window, so no valid record crosses a change of phase
+  a_resync_gap :
+  assert property (resync && rx_valid_q |=> phase_lead_q == next_phase($past(phase_lead_q)));
+
   // The timer only moves while no valid word or record is entering
   a_resync_idle :
   assert property (resync |-> !enter_valid && !tag_q.valid);
@@ -94,6 +100,7 @@ bind scw_wctl scw_wctl_sva u_wctl_sva (
     .phase_q      (phase_q),
     .phase_lead_q (phase_lead_q),
     .resync       (resync),
+    .rx_valid_q   (rx_valid_q),
     .flush        (flush),
     .enter_valid  (enter_valid),
     .enter_word   (enter_word),

@@ -9,25 +9,28 @@ module scw_wmem_seg_sva
 #(
     parameter int SEG = 0
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic                       flush,
-    input logic      [   PHASE_W-1:0] phase,
-    input logic      [NUM_PHASES-1:0] phase_hot,
-    input logic      [NUM_PHASES-1:0] wb_hot,
+    input logic                     clk,
+    input logic                     rst,
+    input logic                     flush,
+    input logic      [ PHASE_W-1:0] phase,
+    input logic                     rec_move,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                       wb_valid,
-    input logic      [   PHASE_W-1:0] wb_phase,
+    input logic                     wb_valid,
+    input logic      [ PHASE_W-1:0] wb_phase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pos_tag_t                   tag_q    [NUM_MATS],
-    input rb_desc_t                   desc_q   [NUM_MATS],
+    input pos_tag_t                 tag_q    [NUM_MATS],
+    input rb_desc_t                 desc_q   [NUM_MATS],
     /* verilator lint_off UNUSEDSIGNAL */
-    input rb_desc_t                   in_desc,
-    input rb_state_t                  st_out,
-    input logic                       sat,
+    input rb_desc_t                 in_desc,
+    input rb_state_t                st_out,
+    input logic                     sat,
     /* verilator lint_on UNUSEDSIGNAL */
-    input rb_state_t                  st_in
+    input rb_state_t                st_in
 );
+
+  function automatic logic [PHASE_W-1:0] next_phase(logic [PHASE_W-1:0] value);
+    return (int'(value) == NUM_PHASES - 1) ? '0 : value + 1'b1;
+  endfunction
 
   default clocking cb @(posedge clk);
   endclocking
@@ -42,38 +45,30 @@ module scw_wmem_seg_sva
   default disable iff (rst || !reset_seen);
 
   // Local timer
-  a_phase_hot :
-  assert property ($onehot(phase_hot) && phase_hot[phase]);
+  a_phase_range :
+  assert property (int'(phase) < NUM_PHASES);
+  a_rec_move :
+  assert property (rec_move == (int'(phase) == NUM_PHASES - 1));
 
-  // Write-back of phase k arrives four cycles after word k moved in
+  // The write-back taps sit WB_LAG cycles after arrival, so the phase that
+  // comes with a write-back must match the word under the tap
   if (SEG > 0) begin : g_wb
     // State and satisfied flag of the previous processor hold over the slot
     a_proc_state_stable :
-    assert property (in_desc.valid && !phase_hot[0] |-> $stable(st_out) && $stable(sat));
+    assert property (in_desc.valid && phase != '0 |-> $stable(st_out) && $stable(sat));
 
     a_wb_phase :
     assert property (wb_valid |-> int'(wb_phase) == (int'(phase) + NUM_PHASES - WB_LAG) % NUM_PHASES);
   end
 
-  // Each word moves once per slot, at its own phase
+  // Words move every cycle and records once per slot, so they stay together
+  // only while the timer steps by one
   logic carrying;
 
   assign carrying = tag_q[0].valid || tag_q[1].valid || tag_q[2].valid;
 
-  a_move_once :
-  assert property (carrying && $past(
-      carrying
-  ) && !$past(
-      rst
-  ) |-> phase_hot == {$past(
-      phase_hot[NUM_PHASES-2:0]
-  ), $past(
-      phase_hot[NUM_PHASES-1]
-  )});
-  a_wb_apart :
-  assert property ((wb_hot & phase_hot) == '0);
-  a_wb_one :
-  assert property ($onehot0(wb_hot));
+  a_step_while_carrying :
+  assert property (carrying && $past(carrying) && !$past(rst) |-> phase == next_phase($past(phase)));
 
   // Records clear at once on loss of lock and move only at slot ends
   for (genvar m = 0; m < NUM_MATS; m++) begin : g_rec
@@ -86,10 +81,10 @@ module scw_wmem_seg_sva
   assign rd_desc = desc_q[0];
 
   a_desc_stable :
-  assert property (!phase_hot[0] && !$past(flush) && $past(rd_desc.valid) |-> $stable(rd_desc))
+  assert property (phase != '0 && !$past(flush) && $past(rd_desc.valid) |-> $stable(rd_desc))
   else $error("descriptor %h became %h in phase %0d", $past(rd_desc), rd_desc, phase);
   a_state_stable :
-  assert property (!phase_hot[0] |-> $stable(st_in));
+  assert property (phase != '0 |-> $stable(st_in));
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -137,8 +132,7 @@ bind scw_wmem_seg scw_wmem_seg_sva #(
     .rst      (rst),
     .flush    (flush),
     .phase    (phase),
-    .phase_hot(phase_hot),
-    .wb_hot   (wb_hot),
+    .rec_move (rec_move),
     .wb_valid (wb_valid),
     .wb_phase (wb_phase),
     .tag_q    (tag_q),
