@@ -39,39 +39,67 @@ SYNTH_ARGS = -sdc $(SYNTH_SDC) \
              $(foreach cell,$(ASAP7_DONT_USE),-dont_use '$(cell)')
 
 # ----------------------------------------------------------------------------
-# Builds and units
+# Builds and layout partition
 # ----------------------------------------------------------------------------
 SYNTH_LIST_full      ?= rtl/scw_full.f
 SYNTH_LIST_reduced   ?= rtl/scw_reduced.f
-SYNTH_LIST_rxonly    ?= rtl/scw_rxonly.f
 SYNTH_PARAM_full     ?= TX_PATH=1 HISTOGRAM=1
 SYNTH_PARAM_reduced  ?= TX_PATH=1 HISTOGRAM=1
-SYNTH_PARAM_rxonly   ?= TX_PATH=0 HISTOGRAM=1
 
-# At full size scw_dec whole is tens of millions of cells, more than one
-# run can hold in memory, so its units are taken apart. Processor 1 and
-# window segment 1 stand for the eleven and twelve copies that are alike.
-SYNTH_UNITS_reduced      := scw_regs scw_rxalign scw_dec scw_ohp scw_stat scw_txfrm scw_enc
-SYNTH_UNITS_full         := scw_regs scw_rxalign scw_wctl scw_wmem_seg scw_proc scw_ohp \
-                            scw_stat scw_txfrm scw_enc
-SYNTH_PARAM_scw_proc     ?= PROC_INDEX=1
-SYNTH_PARAM_scw_wmem_seg ?= SEG=1
+# Units of each build, each synthesized and laid out alone. A unit MODULE.N
+# is MODULE with its index parameter set to N, and scw_top is the top level
+# with every other unit left as an instance. Repeated units that are alike
+# are built once and counted by SYNTH_COUNT.
+SYNTH_PARTITION_reduced := scw_top scw_regs scw_rxalign scw_wctl scw_wmem \
+                           scw_proc.0 scw_proc.1 scw_ohp scw_stat scw_txfrm scw_enc
+SYNTH_PARTITION_full    := scw_top scw_regs scw_rxalign scw_wctl scw_wmem \
+                           scw_wmem_seg.0 scw_wmem_seg.1 scw_wmem_seg.12 \
+                           scw_proc.0 scw_proc.1 scw_ohp scw_stat scw_txfrm scw_enc
 
-.PHONY: synth synth-full synth-reduced synth-rxonly synth-units synth-units-full
+SYNTH_INDEX_scw_proc              := PROC_INDEX
+SYNTH_INDEX_scw_wmem_seg          := SEG
+SYNTH_COUNT_reduced_scw_proc.1    := 2
+SYNTH_COUNT_full_scw_proc.1       := 11
+SYNTH_COUNT_full_scw_wmem_seg.1   := 11
 
-synth: synth-full
+SYNTH_BOX_scw_top                 := scw_regs scw_rxalign scw_wctl scw_wmem scw_proc \
+                                     scw_ohp scw_stat scw_txfrm scw_enc
+SYNTH_BOX_full_scw_wmem           := scw_wmem_seg
 
-synth-full: synth-build-full
+# Budgets of the reduced build, in cells
+SYNTH_UNIT_MAX_CELLS  := 400000
+SYNTH_BUILD_MAX_CELLS := 1200000
+SYNTH_SUM             := python3 syn/sum_units.py
 
-synth-reduced: synth-build-reduced
+synth-part-top    = $(basename $(1))
+synth-part-params = $(if $(suffix $(1)),$(SYNTH_INDEX_$(basename $(1)))=$(patsubst .%,%,$(suffix $(1))))
+synth-part-boxes  = $(SYNTH_BOX_$(2)) $(SYNTH_BOX_$(1)_$(2))
+synth-part-count  = $(or $(SYNTH_COUNT_$(1)_$(2)),1)
 
-synth-rxonly: synth-build-rxonly
+.PHONY: synth synth-reduced synth-units synth-parts-full synth-partition-%
 
-synth-units: $(addprefix synth-unit-reduced-,$(SYNTH_UNITS_reduced))
+synth: synth-parts-full
+	$(SYNTH_SUM) --out $(SYNTH_DIR)/full/summary.txt \
+	  $(foreach part,$(SYNTH_PARTITION_full),$(call synth-part-count,full,$(part))x$(SYNTH_DIR)/full-$(part))
 
-synth-units-full: $(addprefix synth-unit-full-,$(SYNTH_UNITS_full))
+synth-reduced:
+	$(call synth-run,scw_top,$(SYNTH_LIST_reduced),$(SYNTH_PARAM_reduced),$(SYNTH_DIR)/reduced,)
+	$(SYNTH_SUM) --out $(SYNTH_DIR)/reduced/check.txt --max-total $(SYNTH_BUILD_MAX_CELLS) \
+	  --min-slack 0 1x$(SYNTH_DIR)/reduced
 
-# One run: top, file list, parameters, output folder
+synth-units: $(addprefix synth-part-reduced-,$(SYNTH_PARTITION_reduced))
+	$(SYNTH_SUM) --out $(SYNTH_DIR)/reduced-units.txt --max-unit $(SYNTH_UNIT_MAX_CELLS) \
+	  $(foreach part,$(SYNTH_PARTITION_reduced),$(call synth-part-count,reduced,$(part))x$(SYNTH_DIR)/reduced-$(part))
+
+# Full-size units are run one after another, because each takes gigabytes
+synth-parts-full:
+	$(foreach part,$(SYNTH_PARTITION_full),$(MAKE) --no-print-directory synth-part-full-$(part) &&) true
+
+# Partition of a build, for the layout scripts
+synth-partition-%:
+	@echo $(SYNTH_PARTITION_$*)
+
+# One run: top, file list, parameters, output folder, black boxes
 define synth-run
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
 	@mkdir -p $(4)
@@ -80,18 +108,16 @@ define synth-run
 	$(SYNTH) --run-record $(4)/run.json $(SYNTH_SCRIPT) \
 	  -top $(1) -list $(2) -out $(4) \
 	  $(foreach param,$(3),-param $(param)) \
+	  $(foreach box,$(5),-blackbox $(box)) \
 	  $(SYNTH_ARGS) > $(4)/synth.log 2>&1 \
 	  || { tail -n 20 $(4)/synth.log; exit 1; }
 	@cat $(4)/summary.txt
 endef
 
-synth-build-%:
-	$(call synth-run,scw_top,$(SYNTH_LIST_$*),$(SYNTH_PARAM_$*),$(SYNTH_DIR)/$*)
-
-define synth-unit-rule
-synth-unit-$(1)-$(2):
-	$$(call synth-run,$(2),$$(SYNTH_LIST_$(1)),$$(SYNTH_PARAM_$(2)),$$(SYNTH_DIR)/$(1)-$(2))
+define synth-part-rule
+synth-part-$(1)-$(2):
+	$$(call synth-run,$(call synth-part-top,$(2)),$$(SYNTH_LIST_$(1)),$$(SYNTH_PARAM_$(1)) $(call synth-part-params,$(2)),$$(SYNTH_DIR)/$(1)-$(2),$(call synth-part-boxes,$(1),$(call synth-part-top,$(2))))
 endef
 
-$(foreach build,reduced full,$(foreach unit,$(SYNTH_UNITS_$(build)),\
-  $(eval $(call synth-unit-rule,$(build),$(unit)))))
+$(foreach build,reduced full,$(foreach part,$(SYNTH_PARTITION_$(build)),\
+  $(eval $(call synth-part-rule,$(build),$(part)))))

@@ -14,6 +14,7 @@ set skipped  {}
 set params   {}
 set libs     {}
 set dont_use {}
+set boxes    {}
 
 foreach {option value} $argv {
   switch -- $option {
@@ -26,6 +27,7 @@ foreach {option value} $argv {
     -param    { lappend params $value }
     -lib      { lappend libs $value }
     -dont_use { lappend dont_use $value }
+    -blackbox { lappend boxes $value }
     default   { error "synth.tcl: unknown option $option" }
   }
 }
@@ -94,6 +96,10 @@ foreach define $defines {
 }
 foreach param $params {
   lappend read_options -parameter $param
+}
+# Units that are synthesized in runs of their own stay instances here
+foreach box $boxes {
+  lappend read_options -blackbox $box
 }
 read_rtl {*}$read_options $sources
 
@@ -167,6 +173,7 @@ set channel [open $out_dir/summary.txt w]
 puts $channel [format "%-22s %s" top $top]
 puts $channel [format "%-22s %s" list $top_list]
 puts $channel [format "%-22s %s" parameters [expr {[llength $params] ? [join $params " "] : "default"}]]
+puts $channel [format "%-22s %s" black_boxes [expr {[llength $boxes] ? [join $boxes " "] : "none"}]]
 puts $channel [format "%-22s %s" period_ps $period]
 puts $channel [format "%-22s %s" cells $cell_count]
 puts $channel [format "%-22s %s" registers $register_count]
