@@ -76,9 +76,9 @@ synth-part-params = $(if $(suffix $(1)),$(SYNTH_INDEX_$(basename $(1)))=$(patsub
 synth-part-boxes  = $(SYNTH_BOX_$(2)) $(SYNTH_BOX_$(1)_$(2))
 synth-part-count  = $(or $(SYNTH_COUNT_$(1)_$(2)),1)
 
-.PHONY: synth synth-reduced synth-units synth-parts-full synth-partition-%
+.PHONY: synth synth-reduced synth-units synth-units-full synth-partition-%
 
-synth: synth-parts-full
+synth: synth-units-full
 	$(SYNTH_SUM) --out $(SYNTH_DIR)/full/summary.txt \
 	  $(foreach part,$(SYNTH_PARTITION_full),$(call synth-part-count,full,$(part))x$(SYNTH_DIR)/full-$(part))
 
@@ -92,7 +92,7 @@ synth-units: $(addprefix synth-part-reduced-,$(SYNTH_PARTITION_reduced))
 	  $(foreach part,$(SYNTH_PARTITION_reduced),$(call synth-part-count,reduced,$(part))x$(SYNTH_DIR)/reduced-$(part))
 
 # Full-size units are run one after another, because each takes gigabytes
-synth-parts-full:
+synth-units-full:
 	$(foreach part,$(SYNTH_PARTITION_full),$(MAKE) --no-print-directory synth-part-full-$(part) &&) true
 
 # Partition of a build, for the layout scripts
