@@ -51,7 +51,7 @@ SYNTH_PARAM_rxonly   ?= TX_PATH=0 HISTOGRAM=1
 # At full size scw_dec whole is tens of millions of cells, more than one
 # run can hold in memory, so its units are taken apart. Processor 1 and
 # window segment 1 stand for the eleven and twelve copies that are alike.
-SYNTH_UNITS_reduced      := scw_regs scw_rxalign scw_dec scw_ohp scw_stat scw_txfrm scw_enc
+SYNTH_UNITS_reduced      := scw_regs scw_rxalign scw_dec scw_proc scw_ohp scw_stat scw_txfrm scw_enc
 SYNTH_UNITS_full         := scw_regs scw_rxalign scw_wctl scw_wmem_seg scw_proc scw_ohp \
                             scw_stat scw_txfrm scw_enc
 SYNTH_PARAM_scw_proc     ?= PROC_INDEX=1
