@@ -401,9 +401,10 @@ part holds min1, min2, idx and parity of the four rows, 64 bits per check. The
 sign part holds the 96 sign bits of one check, one per place, and travels as
 16 bits per check and phase. Times below are in cycles from phase 0 of slot u,
 in which processor i reads row block r. The messages of its write-back of
-word k are formed in cycle k + 11 and the write-back leaves in cycle k + 16.
-Processor i+1 reads the same row block in slot u+3 (cycles 18 to 23) and forms
-the messages of its write-back in cycles k + 29.
+word k are formed in cycle k + 12 and the write-back leaves in cycle k + 16.
+Processor i+1 reads the same row block in slot u+3 (cycles 18 to 23), forms
+the old messages of that read three cycles after each read and forms the
+messages of its write-back in cycles k + 30.
 
 The row part is formed phase by phase in the accumulator and copied along the
 registers below. Each copy is loaded once per slot and holds one row block.
@@ -411,16 +412,17 @@ Four row blocks are live at the same time (the own write-back, the next read,
 one waiting between them and the next write-back), besides the one being
 accumulated.
 
-============  =========  ==========================  ========  ====================================
+============  =========  ==========================  ========  ======================================
 Register      Processor  Contents                    Cycles    Read by
-============  =========  ==========================  ========  ====================================
-Accumulator   i          rows being updated          6 to 11   own write-back of word 0 (cycle 11)
-Outgoing      i          new rows, or received rows  12 to 17  own write-back of words 1 to 5
+============  =========  ==========================  ========  ======================================
+Accumulator   i          rows being updated          6 to 11   outgoing register
+Outgoing      i          new rows, or received rows  12 to 17  own write-back of words 0 to 5
                          when the update is skipped
-Link          i          copy of the outgoing rows   18 to 23  read of processor i+1
-Held          i+1        copy of the link            24 to 29  old register
-Old           i+1        copy of the held rows       29 to 34  write-back of processor i+1
-============  =========  ==========================  ========  ====================================
+Link          i          copy of the outgoing rows   18 to 23  old messages of phases 0 to 2 at i+1
+Held          i+1        copy of the link            24 to 29  old messages of phases 3 to 5 at i+1,
+                                                               outgoing register of i+1
+Old           i+1        copy of the held rows       30 to 35  write-back of processor i+1
+============  =========  ==========================  ========  ======================================
 
 The signs of phase k are formed in cycle k + 4, as the sign bits of Q of the
 16 lanes, or as the received signs of the same phase when the processor does
@@ -428,17 +430,19 @@ not update. They then pass along a delay line that shifts every cycle, so
 that the sign of lane l of phase k always sits at the same bit and no lane
 selects among places. The delay line has the taps listed below.
 
-======================  =========  ===============================================
-Cycle                   Processor  Use
-======================  =========  ===============================================
-k + 4                   i          signs formed, new or passed on
-k + 11                  i          new messages of the own write-back
-k + 18 (k at i+1)       i+1        old messages of the read, signs passed on
-k + 29 (k + 11 at i+1)  i+1        old messages of the write-back of processor i+1
-======================  =========  ===============================================
+=======  ============  =========  ===============================================
+Cycle    Cycle at i+1  Processor  Use
+=======  ============  =========  ===============================================
+k + 4                  i          signs formed, new or passed on
+k + 12                 i          new messages of the own write-back
+k + 18   k             i+1        link to processor i+1
+k + 21   k + 3         i+1        old messages of the read
+k + 22   k + 4         i+1        signs passed on when i+1 does not update
+k + 30   k + 12        i+1        old messages of the write-back of i+1
+=======  ============  =========  ===============================================
 
 Processor i holds the line from cycle k + 5 to k + 18, 14 stages of 16Z bits,
-and processor i+1 keeps the received signs for 11 more stages. Empty lanes
+and processor i+1 keeps the received signs for 12 more stages. Empty lanes
 and masked edges carry the sign 0.
 
 Each processor passes the row part and the signs directly to the next one
@@ -458,7 +462,7 @@ Check states stay in registers although the requirements place the
 compressed check messages in SRAM macros, because their access pattern does
 not suit a macro with one read and one write port. A sign section moves 16Z
 bits every cycle through its one read port, so it would take 16Z/46 macros of
-32 words (14 at Z = 40, 56 at Z = 160), each filled to its delay of 11 or 14
+32 words (14 at Z = 40, 56 at Z = 160), each filled to its delay of 12 or 14
 words. The row part is read whole, 64Z bits, by every lane in every phase, so
 each copy would take Z macros of 64 bits, each holding one word. The
 posteriors and channel LLRs keep the macros of section 6.2.

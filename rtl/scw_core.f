@@ -9,6 +9,7 @@ rtl/scw_axis_if.sv
 rtl/scw_rxword_if.sv
 rtl/scw_arm_if.sv
 rtl/scw_proc_if.sv
+rtl/scw_link_if.sv
 rtl/scw_exit_if.sv
 rtl/scw_event_if.sv
 rtl/scw_statrd_if.sv
@@ -20,6 +21,7 @@ rtl/scw_rxalign_prbs.sv
 rtl/scw_rxalign_search.sv
 rtl/scw_rxalign.sv
 rtl/scw_perm.sv
+rtl/scw_cnp_msg.sv
 rtl/scw_cnp.sv
 rtl/scw_proc.sv
 rtl/scw_wmem_seg.sv

@@ -19,6 +19,7 @@ module scw_dec
 
   scw_entry_if entry ();
   scw_proc_if proc_if[N_PROC] ();
+  scw_link_if link[N_PROC+1] ();
 
   // ==========================================================================
   // Window control
@@ -41,11 +42,9 @@ module scw_dec
   logic        [ PHASE_W-1:0] rd_phase[N_PROC];
   post_word_t  [NUM_MATS-1:0] rd_post [N_PROC];
   rb_desc_t                   rd_desc [N_PROC];
-  rb_state_t                  st_in   [N_PROC];
   logic                       wb_valid[N_PROC];
   logic        [ PHASE_W-1:0] wb_phase[N_PROC];
   delta_word_t [NUM_MATS-1:0] wb_delta[N_PROC];
-  rb_state_t                  st_out  [N_PROC];
   logic                       sat     [N_PROC];
 
   scw_wmem u_wmem (
@@ -56,11 +55,9 @@ module scw_dec
       .rd_phase(rd_phase),
       .rd_post (rd_post),
       .rd_desc (rd_desc),
-      .st_in   (st_in),
       .wb_valid(wb_valid),
       .wb_phase(wb_phase),
       .wb_delta(wb_delta),
-      .st_out  (st_out),
       .sat     (sat),
       .exitp   (exitp),
       .ev_exit (ev_exit)
@@ -69,16 +66,26 @@ module scw_dec
   // ==========================================================================
   // Check processors
   // ==========================================================================
+  // Processor 0 starts from the zero state and never reads its link.
+  assign link[0].signs = '0;
+
+  always_comb begin
+    for (int z = 0; z < Z; z++) begin
+      link[0].rows[z].parity = '0;
+      for (int j = 0; j < MAX_ROWS; j++) begin
+        link[0].rows[z].rows[j] = '{min1: '0, min2: '0, idx: PLACE_NONE};
+      end
+    end
+  end
+
   for (genvar i = 0; i < N_PROC; i++) begin : g_proc
     assign proc_if[i].rd_valid = rd_valid[i];
     assign proc_if[i].rd_phase = rd_phase[i];
     assign proc_if[i].rd_post  = rd_post[i];
     assign proc_if[i].rd_desc  = rd_desc[i];
-    assign proc_if[i].st_in    = st_in[i];
     assign wb_valid[i]         = proc_if[i].wb_valid;
     assign wb_phase[i]         = proc_if[i].wb_phase;
     assign wb_delta[i]         = proc_if[i].wb_delta;
-    assign st_out[i]           = proc_if[i].st_out;
     assign sat[i]              = proc_if[i].sat;
 
     scw_proc #(
@@ -87,7 +94,9 @@ module scw_dec
         .clk (clk),
         .rst (rst),
         .cfg (cfg),
-        .port(proc_if[i])
+        .port(proc_if[i]),
+        .prev(link[i]),
+        .next(link[i+1])
     );
   end
 

@@ -36,6 +36,7 @@ package scw_pkg;
   localparam int POS_BITS         = NUM_COLS * Z;
   localparam int FRAME_BITS       = WORDS_PER_FRAME * WORD_BITS;
   localparam int SHIFT_W          = 8;
+  localparam int ROT_W            = $clog2(Z);
   localparam int EDGE_W           = 7;
   localparam int ROW_W            = 2;
   localparam int MAT_W            = 2;
@@ -44,7 +45,9 @@ package scw_pkg;
   localparam int POS_W            = 4;
   localparam int WORD_IDX_W       = 7;
   localparam int FRAME_IDX_W      = 4;
+  localparam int PLACE_W          = 7;
   localparam logic [EDGE_W-1:0] EDGE_NONE = '1;
+  localparam logic [PLACE_W-1:0] PLACE_NONE = '1;
 
   // --------------------------------------------------------------------------
   // Number formats
@@ -127,6 +130,16 @@ package scw_pkg;
   typedef lane_t [LANES-1:0]                group_lanes_t;
   typedef group_lanes_t [NUM_PHASES-1:0]    lane_table_t;
 
+  // Lane as the check processors use it
+  typedef struct packed {
+    logic               valid;
+    logic [MAT_W-1:0]   mat;
+    logic [ROW_W-1:0]   row;
+    logic [ROT_W-1:0]   shift;
+  } proc_lane_t;
+
+  typedef proc_lane_t [LANES-1:0]           proc_lanes_t;
+
   typedef struct packed {
     logic [2:0]         rows;
     logic [EDGE_W-1:0]  num_edges;
@@ -144,19 +157,22 @@ package scw_pkg;
   typedef post_t  [WORD_BITS-1:0]    post_word_t;
   typedef delta_t [WORD_BITS-1:0]    delta_word_t;
 
+  // Row part of a check state, idx is the place 16k + l of the minimum
   typedef struct packed {
     logic [MAG_W-1:0]   min1;
     logic [MAG_W-1:0]   min2;
-    logic [EDGE_W-1:0]  idx;
+    logic [PLACE_W-1:0] idx;
   } row_state_t;
 
   typedef struct packed {
     row_state_t [MAX_ROWS-1:0] rows;
     logic [MAX_ROWS-1:0]       parity;
-    logic [MAX_EDGES-1:0]      signs;
-  } check_state_t;
+  } check_rows_t;
 
-  typedef check_state_t [Z-1:0] rb_state_t;
+  typedef check_rows_t [Z-1:0]       rb_rows_t;
+
+  // Signs of one phase, lane l of check z
+  typedef logic [Z-1:0][LANES-1:0]   phase_signs_t;
 
   // Row-block descriptor, made as the row block's own position enters
   typedef struct packed {

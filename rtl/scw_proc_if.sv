@@ -6,34 +6,28 @@ interface scw_proc_if;
   import scw_pkg::*;
 
   // Read side, phase k of slot s: word k of positions r, r-1 and r-2
-  logic                      rd_valid;
-  logic [PHASE_W-1:0]        rd_phase;
-  post_word_t [NUM_MATS-1:0] rd_post;
+  logic                       rd_valid;
+  logic        [ PHASE_W-1:0] rd_phase;
+  post_word_t  [NUM_MATS-1:0] rd_post;
   // Row block r, held over the whole slot
-  rb_desc_t                  rd_desc;
-  rb_state_t                 st_in;
+  rb_desc_t                   rd_desc;
 
   // Write-back, phase k of the update made in slot s, at cycle 6(s+2)+k+WB_LAG
   logic                       wb_valid;
-  logic [PHASE_W-1:0]         wb_phase;
+  logic        [ PHASE_W-1:0] wb_phase;
   delta_word_t [NUM_MATS-1:0] wb_delta;
 
-  // Check state of the row block updated in slot s, held over slot s+2
-  rb_state_t                 st_out;
-
   // Row block satisfied by the signs read, valid over slot s+2
-  logic                      sat;
+  logic                       sat;
 
   modport mem(
       output rd_valid,
       output rd_phase,
       output rd_post,
       output rd_desc,
-      output st_in,
       input wb_valid,
       input wb_phase,
       input wb_delta,
-      input st_out,
       input sat
   );
 
@@ -42,11 +36,9 @@ interface scw_proc_if;
       input rd_phase,
       input rd_post,
       input rd_desc,
-      input st_in,
       output wb_valid,
       output wb_phase,
       output wb_delta,
-      output st_out,
       output sat
   );
 endinterface

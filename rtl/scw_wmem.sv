@@ -15,13 +15,11 @@ module scw_wmem
     output logic       [ PHASE_W-1:0] rd_phase[N_PROC],
     output post_word_t [NUM_MATS-1:0] rd_post [N_PROC],
     output rb_desc_t                  rd_desc [N_PROC],
-    output rb_state_t                 st_in   [N_PROC],
 
     // Processor write-back side
     input logic                       wb_valid[N_PROC],
     input logic        [ PHASE_W-1:0] wb_phase[N_PROC],
     input delta_word_t [NUM_MATS-1:0] wb_delta[N_PROC],
-    input rb_state_t                  st_out  [N_PROC],
     input logic                       sat     [N_PROC],
 
     scw_exit_if.mem    exitp,
@@ -55,13 +53,11 @@ module scw_wmem
   logic        [ PHASE_W-1:0] seg_rd_phase[SEGS];
   post_word_t  [NUM_MATS-1:0] seg_rd_post [SEGS];
   rb_desc_t                   seg_rd_desc [SEGS];
-  rb_state_t                  seg_st_in   [SEGS];
 
   // Write-back ports per segment, segment j takes processor j-1
   logic                       seg_wb_valid[SEGS];
   logic        [ PHASE_W-1:0] seg_wb_phase[SEGS];
   delta_word_t [NUM_MATS-1:0] seg_wb_delta[SEGS];
-  rb_state_t                  seg_st_out  [SEGS];
   logic                       seg_sat     [SEGS];
 
   // Segment 0 takes no write-back, the wide ties are zero fills
@@ -69,7 +65,6 @@ module scw_wmem
   assign seg_wb_valid[0] = 1'b0;
   assign seg_wb_phase[0] = '0;
   assign seg_wb_delta[0] = '0;
-  assign seg_st_out[0]   = '0;
   assign seg_sat[0]      = 1'b0;
   /* verilator lint_on WIDTHCONCAT */
 
@@ -78,11 +73,9 @@ module scw_wmem
     assign rd_phase[i]       = seg_rd_phase[i];
     assign rd_post[i]        = seg_rd_post[i];
     assign rd_desc[i]        = seg_rd_desc[i];
-    assign st_in[i]          = seg_st_in[i];
     assign seg_wb_valid[i+1] = wb_valid[i];
     assign seg_wb_phase[i+1] = wb_phase[i];
     assign seg_wb_delta[i+1] = wb_delta[i];
-    assign seg_st_out[i+1]   = st_out[i];
     assign seg_sat[i+1]      = sat[i];
   end
 
@@ -126,11 +119,9 @@ module scw_wmem
         .rd_phase  (seg_rd_phase[j]),
         .rd_post   (seg_rd_post[j]),
         .rd_desc   (seg_rd_desc[j]),
-        .st_in     (seg_st_in[j]),
         .wb_valid  (seg_wb_valid[j]),
         .wb_phase  (seg_wb_phase[j]),
         .wb_delta  (seg_wb_delta[j]),
-        .st_out    (seg_st_out[j]),
         .sat       (seg_sat[j])
     );
   end

@@ -34,14 +34,12 @@ module scw_wmem_seg
     output logic       [ PHASE_W-1:0] rd_phase,
     output post_word_t [NUM_MATS-1:0] rd_post,
     output rb_desc_t                  rd_desc,
-    output rb_state_t                 st_in,
 
     // Write-back side of processor SEG-1, unused in segment 0
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                       wb_valid,
     input logic        [ PHASE_W-1:0] wb_phase,
     input delta_word_t [NUM_MATS-1:0] wb_delta,
-    input rb_state_t                  st_out,
     input logic                       sat
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -207,22 +205,6 @@ module scw_wmem_seg
 
   always_comb begin
     for (int m = 0; m < STAGES; m++) rd_post[m] = leave[m];
-  end
-
-  // State of processor SEG-1 sampled at the start of the next slot
-  if (SEG == 0) begin : g_zero_state
-    // Zero fill of the wide state, not a replication
-    /* verilator lint_off WIDTHCONCAT */
-    assign st_in = '0;
-    /* verilator lint_on WIDTHCONCAT */
-  end else begin : g_link
-    rb_state_t link_q;
-
-    always_ff @(posedge clk) begin
-      if (rec_move) link_q <= st_out;
-    end
-
-    assign st_in = link_q;
   end
 
 endmodule

@@ -1,5 +1,5 @@
 // ============================================================================
-// scw_proc_sva.sv : processor schedule and write-back assertions
+// scw_proc_sva.sv : processor schedule, write-back and link assertions
 // ============================================================================
 
 module scw_proc_sva
@@ -7,35 +7,38 @@ module scw_proc_sva
 #(
     parameter int PROC_INDEX = 0
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic                       rd_valid,
-    input logic        [ PHASE_W-1:0] rd_phase,
-    input rb_desc_t                   rd_desc,
-    input rb_state_t                  st_in,
-    input logic                       wb_valid,
-    input logic        [ PHASE_W-1:0] wb_phase,
-    input delta_word_t [NUM_MATS-1:0] wb_delta,
-    input rb_state_t                  st_out,
-    input logic                       sat
+    input logic                        clk,
+    input logic                        rst,
+    input logic                        rd_valid,
+    input logic         [ PHASE_W-1:0] rd_phase,
+    input rb_desc_t                    rd_desc,
+    input logic                        wb_valid,
+    input logic         [ PHASE_W-1:0] wb_phase,
+    input delta_word_t  [NUM_MATS-1:0] wb_delta,
+    input logic                        sat,
+    input rb_rows_t                    prev_rows,
+    input phase_signs_t                prev_signs,
+    input rb_rows_t                    next_rows,
+    input phase_signs_t                next_signs
 );
 
   localparam int LAST_PHASE = NUM_PHASES - 1;
   localparam int WB_STAGE = 2 * NUM_PHASES + WB_LAG;
   localparam int OUT_STAGE = 2 * NUM_PHASES;
+  localparam int LINK_STAGE = 3 * NUM_PHASES;
 
   function automatic logic update(input logic valid, input logic skip,
                                   input logic [ITER_W-1:0] iters);
     return valid && !skip && (iters > ITER_W'(PROC_INDEX));
   endfunction
 
-  function automatic rb_state_t zero_state();
-    rb_state_t state;
+  function automatic rb_rows_t zero_rows();
+    rb_rows_t rows;
     for (int z = 0; z < Z; z++) begin
-      state[z] = '0;
-      for (int j = 0; j < MAX_ROWS; j++) state[z].rows[j].idx = EDGE_NONE;
+      rows[z] = '0;
+      for (int j = 0; j < MAX_ROWS; j++) rows[z].rows[j].idx = PLACE_NONE;
     end
-    return state;
+    return rows;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -46,7 +49,7 @@ module scw_proc_sva
   always_ff @(posedge clk) begin
     if (rst) begin
       settled <= 0;
-    end else if (settled < WB_STAGE) begin
+    end else if (settled < LINK_STAGE) begin
       settled <= settled + 1;
     end
   end
@@ -54,26 +57,39 @@ module scw_proc_sva
   // --------------------------------------------------------------------------
   // Read history
   // --------------------------------------------------------------------------
-  logic      [WB_STAGE:1]              valid_line;
-  logic      [WB_STAGE:1]              update_line;
-  logic      [WB_STAGE:1][PHASE_W-1:0] phase_line;
-  rb_state_t                           state_line  [OUT_STAGE];
+  logic [LINK_STAGE:1]              valid_line;
+  logic [LINK_STAGE:1]              update_line;
+  logic [LINK_STAGE:1][PHASE_W-1:0] phase_line;
 
   always_ff @(posedge clk) begin
-    valid_line <= {valid_line[WB_STAGE-1:1], rd_valid};
-    update_line <= {update_line[WB_STAGE-1:1], update(rd_desc.valid, rd_desc.skip, rd_desc.iters)};
-    phase_line <= {phase_line[WB_STAGE-1:1], rd_phase};
-    state_line[0] <= st_in;
-    for (int s = 1; s < OUT_STAGE; s++) state_line[s] <= state_line[s-1];
+    valid_line <= {valid_line[LINK_STAGE-1:1], rd_valid};
+    update_line <= {
+      update_line[LINK_STAGE-1:1], update(rd_desc.valid, rd_desc.skip, rd_desc.iters)
+    };
+    phase_line <= {phase_line[LINK_STAGE-1:1], rd_phase};
+  end
+
+  rb_rows_t     rows_line [LINK_STAGE];
+  phase_signs_t signs_line[LINK_STAGE];
+
+  always_ff @(posedge clk) begin
+    rows_line[0]  <= prev_rows;
+    signs_line[0] <= prev_signs;
+    for (int s = 1; s < LINK_STAGE; s++) begin
+      rows_line[s]  <= rows_line[s-1];
+      signs_line[s] <= signs_line[s-1];
+    end
   end
 
   logic wb_expected;
   logic out_load;
+  logic link_load;
   logic passthrough;
 
   assign wb_expected = valid_line[WB_STAGE] && update_line[WB_STAGE];
   assign out_load    = valid_line[OUT_STAGE] && (phase_line[OUT_STAGE] == '0);
-  assign passthrough = out_load && !update_line[OUT_STAGE];
+  assign link_load   = valid_line[LINK_STAGE] && (phase_line[LINK_STAGE] == '0);
+  assign passthrough = rd_valid && !update(rd_desc.valid, rd_desc.skip, rd_desc.iters);
 
   // --------------------------------------------------------------------------
   // Read schedule
@@ -97,9 +113,15 @@ module scw_proc_sva
   a_slot_inputs_held :
   assert property (@(posedge clk) disable iff (rst) rd_valid && rd_phase != '0 |-> $stable(
       rd_desc
-  ) && $stable(
-      st_in
   ));
+
+  // The received rows stand for the whole read slot.
+  if (PROC_INDEX != 0) begin : g_received
+    a_link_rows_held :
+    assert property (@(posedge clk) disable iff (rst) rd_valid && rd_phase != '0 |-> $stable(
+        prev_rows
+    ));
+  end
 
   // --------------------------------------------------------------------------
   // Write-back timing
@@ -119,17 +141,27 @@ module scw_proc_sva
   // --------------------------------------------------------------------------
   // Outgoing state
   // --------------------------------------------------------------------------
-  a_state_held :
+  a_sat_held :
   assert property (@(posedge clk) disable iff (rst) settled >= OUT_STAGE && !out_load |-> $stable(
-      st_out
-  ) && $stable(
       sat
   ));
 
-  a_state_passthrough :
+  a_link_rows_stable :
   assert property (@(posedge clk) disable iff (rst)
-      settled >= OUT_STAGE && passthrough |->
-      st_out == ((PROC_INDEX == 0) ? zero_state() : state_line[OUT_STAGE-1]));
+      settled >= LINK_STAGE && valid_line[LINK_STAGE] && !link_load |-> $stable(
+      next_rows
+  ));
+
+  // A processor that does not update passes on what it received, three slots later.
+  a_rows_passthrough :
+  assert property (@(posedge clk) disable iff (rst)
+      passthrough |-> ##LINK_STAGE
+      next_rows == ((PROC_INDEX == 0) ? zero_rows() : rows_line[LINK_STAGE-1]));
+
+  a_signs_passthrough :
+  assert property (@(posedge clk) disable iff (rst)
+      passthrough |-> ##LINK_STAGE
+      next_signs == ((PROC_INDEX == 0) ? '0 : signs_line[LINK_STAGE-1]));
 
   // --------------------------------------------------------------------------
   // Coverage
@@ -137,7 +169,7 @@ module scw_proc_sva
   c_update :
   cover property (@(posedge clk) disable iff (rst) wb_valid && wb_phase == '0);
   c_passthrough :
-  cover property (@(posedge clk) disable iff (rst) settled >= OUT_STAGE && passthrough);
+  cover property (@(posedge clk) disable iff (rst) passthrough && rd_phase == '0);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (rst) wb_valid && wb_phase == PHASE_W'(LAST_PHASE) ##1 wb_valid);
 
@@ -146,15 +178,17 @@ endmodule
 bind scw_proc scw_proc_sva #(
     .PROC_INDEX(PROC_INDEX)
 ) u_proc_sva (
-    .clk     (clk),
-    .rst     (rst),
-    .rd_valid(port.rd_valid),
-    .rd_phase(port.rd_phase),
-    .rd_desc (port.rd_desc),
-    .st_in   (port.st_in),
-    .wb_valid(port.wb_valid),
-    .wb_phase(port.wb_phase),
-    .wb_delta(port.wb_delta),
-    .st_out  (port.st_out),
-    .sat     (port.sat)
+    .clk       (clk),
+    .rst       (rst),
+    .rd_valid  (port.rd_valid),
+    .rd_phase  (port.rd_phase),
+    .rd_desc   (port.rd_desc),
+    .wb_valid  (port.wb_valid),
+    .wb_phase  (port.wb_phase),
+    .wb_delta  (port.wb_delta),
+    .sat       (port.sat),
+    .prev_rows (prev.rows),
+    .prev_signs(prev.signs),
+    .next_rows (next.rows),
+    .next_signs(next.signs)
 );

@@ -9,24 +9,22 @@ module scw_wmem_seg_sva
 #(
     parameter int SEG = 0
 ) (
-    input logic                       clk,
-    input logic                       rst,
-    input logic                       flush,
-    input logic      [   PHASE_W-1:0] phase,
-    input logic      [NUM_PHASES-1:0] phase_hot,
-    input logic      [NUM_PHASES-1:0] wb_hot,
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      flush,
+    input logic     [   PHASE_W-1:0] phase,
+    input logic     [NUM_PHASES-1:0] phase_hot,
+    input logic     [NUM_PHASES-1:0] wb_hot,
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                       wb_valid,
-    input logic      [   PHASE_W-1:0] wb_phase,
+    input logic                      wb_valid,
+    input logic     [   PHASE_W-1:0] wb_phase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pos_tag_t                   tag_q    [NUM_MATS],
-    input rb_desc_t                   desc_q   [NUM_MATS],
+    input pos_tag_t                  tag_q    [NUM_MATS],
+    input rb_desc_t                  desc_q   [NUM_MATS],
     /* verilator lint_off UNUSEDSIGNAL */
-    input rb_desc_t                   in_desc,
-    input rb_state_t                  st_out,
-    input logic                       sat,
+    input rb_desc_t                  in_desc,
+    input logic                      sat
     /* verilator lint_on UNUSEDSIGNAL */
-    input rb_state_t                  st_in
 );
 
   default clocking cb @(posedge clk);
@@ -47,9 +45,9 @@ module scw_wmem_seg_sva
 
   // Write-back of phase k arrives four cycles after word k moved in
   if (SEG > 0) begin : g_wb
-    // State and satisfied flag of the previous processor hold over the slot
+    // Satisfied flag of the previous processor holds over the slot
     a_proc_state_stable :
-    assert property (in_desc.valid && !phase_hot[0] |-> $stable(st_out) && $stable(sat));
+    assert property (in_desc.valid && !phase_hot[0] |-> $stable(sat));
 
     a_wb_phase :
     assert property (wb_valid |-> int'(wb_phase) == (int'(phase) + NUM_PHASES - WB_LAG) % NUM_PHASES);
@@ -88,8 +86,6 @@ module scw_wmem_seg_sva
   a_desc_stable :
   assert property (!phase_hot[0] && !$past(flush) && $past(rd_desc.valid) |-> $stable(rd_desc))
   else $error("descriptor %h became %h in phase %0d", $past(rd_desc), rd_desc, phase);
-  a_state_stable :
-  assert property (!phase_hot[0] |-> $stable(st_in));
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -143,9 +139,7 @@ bind scw_wmem_seg scw_wmem_seg_sva #(
     .wb_phase (wb_phase),
     .tag_q    (tag_q),
     .desc_q   (desc_q),
-    .st_in    (st_in),
     .in_desc  (in_desc),
-    .st_out   (st_out),
     .sat      (sat)
 );
 

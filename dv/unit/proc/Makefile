@@ -9,7 +9,9 @@ SEED   ?= 1
 RTL := $(ROOT)/rtl/scw_pkg.sv \
        $(ROOT)/rtl/scw_cfg_if.sv \
        $(ROOT)/rtl/scw_proc_if.sv \
+       $(ROOT)/rtl/scw_link_if.sv \
        $(ROOT)/rtl/scw_perm.sv \
+       $(ROOT)/rtl/scw_cnp_msg.sv \
        $(ROOT)/rtl/scw_cnp.sv \
        $(ROOT)/rtl/scw_proc.sv
 

@@ -17,6 +17,7 @@ extern "C" {
 #define DUTS      2
 #define MAX_Z     160
 #define SLOTS     2
+#define PLACES    (SCW_GROUPS * SCW_LANES)
 
 /* -------------------------------------------------------------------------- */
 /* State                                                                      */
@@ -38,6 +39,8 @@ static unsigned long long rng_state;
 static scw_prof_t prof[SLOTS];
 static scw_lane_t lanes[SLOTS][SCW_GROUPS][SCW_LANES];
 static int edge_count[SLOTS];
+static int place_edge[SLOTS][PLACES];
+static int edge_place[SLOTS][SCW_IDX_NONE + 1];
 static slot_t ring[RING];
 
 /* Stimulus seen: offsets, masks (none, B2, B1 and B2, B1 alone), invalid,
@@ -85,6 +88,16 @@ int glue_init(int seed, int z, int second_proc)
         if (scw_ref_prof_reference(s, z, &prof[s])) return 1;
         if (scw_ref_load(&prof[s], z, lanes[s]) != SCW_CAUSE_LEGAL) return 1;
         edge_count[s] = scw_ref_edge_count(&prof[s]);
+        for (int e = 0; e <= SCW_IDX_NONE; e++) edge_place[s][e] = SCW_IDX_NONE;
+        for (int k = 0; k < SCW_GROUPS; k++)
+            for (int l = 0; l < SCW_LANES; l++) {
+                int place = SCW_LANES * k + l;
+                place_edge[s][place] = -1;
+                if (lanes[s][k][l].valid) {
+                    place_edge[s][place] = lanes[s][k][l].edge;
+                    edge_place[s][lanes[s][k][l].edge] = place;
+                }
+            }
     }
     return 0;
 }
@@ -254,20 +267,26 @@ int glue_post(int u, int m, int col, int bit)
     return ring[u & (RING - 1)].post[(m * SCW_COLS + col) * z_size + bit];
 }
 
-static int state_field(const scw_cstate_t *s, int field, int index)
+/* Check state in the processor's place order: idx names a place, and sign
+   index is a place whose empty lanes read 0. An idx that names no edge of
+   the profile becomes 127, as no lane can match it either way. */
+static int state_field(const scw_cstate_t *s, int slot, int field, int index)
 {
     switch (field) {
     case 0: return s->min1[index];
     case 1: return s->min2[index];
-    case 2: return s->idx[index];
+    case 2: return edge_place[slot][s->idx[index] & SCW_IDX_NONE];
     case 3: return s->parity[index];
-    default: return s->sign[index];
+    default:
+        if (place_edge[slot][index] < 0) return 0;
+        return s->sign[place_edge[slot][index]];
     }
 }
 
 int glue_st_in(int u, int z, int field, int index)
 {
-    return state_field(&ring[u & (RING - 1)].st_in[z], field, index);
+    const slot_t *t = &ring[u & (RING - 1)];
+    return state_field(&t->st_in[z], t->slot, field, index);
 }
 
 /* Prints the stimulus counts and returns the number of classes never seen */
@@ -308,7 +327,8 @@ int glue_exp_delta(int u, int dut, int m, int col, int bit)
 
 int glue_exp_st(int u, int dut, int z, int field, int index)
 {
-    return state_field(&ring[u & (RING - 1)].st_out[dut][z], field, index);
+    const slot_t *t = &ring[u & (RING - 1)];
+    return state_field(&t->st_out[dut][z], t->slot, field, index);
 }
 
 #ifdef __cplusplus

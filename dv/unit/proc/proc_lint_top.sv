@@ -7,23 +7,27 @@ module proc_lint_top
 #(
     parameter int PROC_INDEX = 0
 ) (
-    input  logic                       clk,
-    input  logic                       rst,
-    input  profile_t    [         1:0] prof,
-    input  logic                       rd_valid,
-    input  logic        [ PHASE_W-1:0] rd_phase,
-    input  post_word_t  [NUM_MATS-1:0] rd_post,
-    input  rb_desc_t                   rd_desc,
-    input  rb_state_t                  st_in,
-    output logic                       wb_valid,
-    output logic        [ PHASE_W-1:0] wb_phase,
-    output delta_word_t [NUM_MATS-1:0] wb_delta,
-    output rb_state_t                  st_out,
-    output logic                       sat
+    input  logic                        clk,
+    input  logic                        rst,
+    input  profile_t     [         1:0] prof,
+    input  logic                        rd_valid,
+    input  logic         [ PHASE_W-1:0] rd_phase,
+    input  post_word_t   [NUM_MATS-1:0] rd_post,
+    input  rb_desc_t                    rd_desc,
+    input  rb_rows_t                    prev_rows,
+    input  phase_signs_t                prev_signs,
+    output logic                        wb_valid,
+    output logic         [ PHASE_W-1:0] wb_phase,
+    output delta_word_t  [NUM_MATS-1:0] wb_delta,
+    output logic                        sat,
+    output rb_rows_t                    next_rows,
+    output phase_signs_t                next_signs
 );
 
   scw_cfg_if cfg ();
   scw_proc_if port ();
+  scw_link_if prev ();
+  scw_link_if next ();
 
   // Settings
   assign cfg.prof          = prof;
@@ -41,12 +45,16 @@ module proc_lint_top
   assign port.rd_phase     = rd_phase;
   assign port.rd_post      = rd_post;
   assign port.rd_desc      = rd_desc;
-  assign port.st_in        = st_in;
   assign wb_valid          = port.wb_valid;
   assign wb_phase          = port.wb_phase;
   assign wb_delta          = port.wb_delta;
-  assign st_out            = port.st_out;
   assign sat               = port.sat;
+
+  // Links
+  assign prev.rows         = prev_rows;
+  assign prev.signs        = prev_signs;
+  assign next_rows         = next.rows;
+  assign next_signs        = next.signs;
 
   scw_proc #(
       .PROC_INDEX(PROC_INDEX)
@@ -54,7 +62,9 @@ module proc_lint_top
       .clk (clk),
       .rst (rst),
       .cfg (cfg.unit),
-      .port(port.proc)
+      .port(port.proc),
+      .prev(prev.dst),
+      .next(next.src)
   );
 
 endmodule

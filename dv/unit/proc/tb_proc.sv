@@ -14,7 +14,8 @@ module tb_proc;
   localparam int DUTS = 2;
   localparam int WB_STAGE = 2 * NUM_PHASES + WB_LAG;
   localparam int OUT_START = 2 * NUM_PHASES;
-  localparam int RUN_CYCLES = NUM_PHASES * NUM_SLOTS + WB_STAGE + NUM_PHASES;
+  localparam int LINK_START = 3 * NUM_PHASES;
+  localparam int RUN_CYCLES = NUM_PHASES * NUM_SLOTS + LINK_START + NUM_PHASES;
   localparam int MAX_REPORTS = 10;
 
   // One slot is left unread, and a reset pulse in its middle flushes the
@@ -92,14 +93,20 @@ module tb_proc;
   scw_cfg_if cfg ();
   scw_proc_if port_first ();
   scw_proc_if port_second ();
+  scw_link_if prev_link ();
+  scw_link_if next_first ();
+  scw_link_if next_second ();
 
+  // Both processors read the same link; processor 0 must ignore it.
   scw_proc #(
       .PROC_INDEX(0)
   ) u_first (
       .clk (clk),
       .rst (rst),
       .cfg (cfg.unit),
-      .port(port_first.proc)
+      .port(port_first.proc),
+      .prev(prev_link.dst),
+      .next(next_first.src)
   );
 
   scw_proc #(
@@ -108,7 +115,9 @@ module tb_proc;
       .clk (clk),
       .rst (rst),
       .cfg (cfg.unit),
-      .port(port_second.proc)
+      .port(port_second.proc),
+      .prev(prev_link.dst),
+      .next(next_second.src)
   );
 
   // --------------------------------------------------------------------------
@@ -169,7 +178,8 @@ module tb_proc;
   // --------------------------------------------------------------------------
   rb_desc_t desc_now;
   post_word_t [NUM_MATS-1:0] post_now;
-  rb_state_t state_now;
+  rb_rows_t rows_now;
+  phase_signs_t signs_now;
 
   task automatic drive(input int n);
     int u;
@@ -195,13 +205,16 @@ module tb_proc;
       desc_now.offset  = OFFSET_W'(glue_desc(u, 6));
       for (int z = 0; z < Z; z++) begin
         for (int j = 0; j < MAX_ROWS; j++) begin
-          state_now[z].rows[j].min1 = MAG_W'(glue_st_in(u, z, 0, j));
-          state_now[z].rows[j].min2 = MAG_W'(glue_st_in(u, z, 1, j));
-          state_now[z].rows[j].idx  = EDGE_W'(glue_st_in(u, z, 2, j));
-          state_now[z].parity[j]    = glue_st_in(u, z, 3, j) != 0;
+          rows_now[z].rows[j].min1 = MAG_W'(glue_st_in(u, z, 0, j));
+          rows_now[z].rows[j].min2 = MAG_W'(glue_st_in(u, z, 1, j));
+          rows_now[z].rows[j].idx  = PLACE_W'(glue_st_in(u, z, 2, j));
+          rows_now[z].parity[j]    = glue_st_in(u, z, 3, j) != 0;
         end
-        for (int e = 0; e < MAX_EDGES; e++) state_now[z].signs[e] = glue_st_in(u, z, 4, e) != 0;
       end
+    end
+
+    for (int z = 0; z < Z; z++) begin
+      for (int l = 0; l < LANES; l++) signs_now[z][l] = glue_st_in(u, z, 4, LANES * k + l) != 0;
     end
 
     for (int m = 0; m < NUM_MATS; m++) begin
@@ -216,19 +229,17 @@ module tb_proc;
     port_first.rd_phase  <= PHASE_W'(k);
     port_first.rd_post   <= post_now;
     port_first.rd_desc   <= desc_now;
-    port_first.st_in     <= state_now;
     port_second.rd_valid <= 1'b1;
     port_second.rd_phase <= PHASE_W'(k);
     port_second.rd_post  <= post_now;
     port_second.rd_desc  <= desc_now;
-    port_second.st_in    <= state_now;
+    prev_link.rows       <= rows_now;
+    prev_link.signs      <= signs_now;
   endtask
 
   // --------------------------------------------------------------------------
   // Checks of one cycle
   // --------------------------------------------------------------------------
-  rb_state_t held_state[DUTS];
-
   task automatic check_write_back(input int d, input int n, input logic wb_valid,
                                   input logic [PHASE_W-1:0] wb_phase,
                                   input delta_word_t [NUM_MATS-1:0] wb_delta);
@@ -294,38 +305,55 @@ module tb_proc;
     else failed++;
   endtask
 
-  task automatic check_state(input int d, input int n, input rb_state_t st_out, input logic sat);
+  task automatic check_sat(input int d, input int n, input logic sat);
     int u;
     int k;
-    int errors;
     u = n / NUM_PHASES - 2;
     k = n % NUM_PHASES;
     if (n < OUT_START || u >= NUM_SLOTS || !slot_read(u)) return;
     if (flushed(NUM_PHASES * u, NUM_PHASES + WB_STAGE)) return;
 
-    errors = 0;
     if (int'(sat) != glue_exp_sat(u, d)) begin
-      errors++;
+      failed++;
       report($sformatf(
              "proc %0d slot %0d phase %0d: sat %b, expected %0d", d, u, k, sat, glue_exp_sat(u, d)
              ));
+    end else begin
+      passed++;
     end
-
     if (k == 0) begin
       if (glue_exp_update(u, d) != 0) updates++;
       else passthroughs++;
       if (glue_exp_sat(u, d) != 0) satisfied++;
+    end
+  endtask
+
+  // The link carries the state of slot u over the read slot u+3 of the next
+  // processor: rows for the whole slot, signs of phase k in its cycle k.
+  rb_rows_t held_rows[DUTS];
+
+  task automatic check_link(input int d, input int n, input rb_rows_t rows,
+                            input phase_signs_t signs);
+    int u;
+    int k;
+    int errors;
+    u = n / NUM_PHASES - 3;
+    k = n % NUM_PHASES;
+    if (n < LINK_START || u >= NUM_SLOTS || !slot_read(u)) return;
+    if (flushed(NUM_PHASES * u, LINK_START + NUM_PHASES)) return;
+
+    errors = 0;
+    if (k == 0) begin
       for (int z = 0; z < Z; z++) begin
         for (int j = 0; j < MAX_ROWS; j++) begin
-          if (int'(st_out[z].rows[j].min1) != glue_exp_st(
-                  u, d, z, 0, j
-              ) || int'(st_out[z].rows[j].min2) != glue_exp_st(
-                  u, d, z, 1, j
-              ) || int'(st_out[z].rows[j].idx) != glue_exp_st(
-                  u, d, z, 2, j
-              ) || int'(st_out[z].parity[j]) != glue_exp_st(
-                  u, d, z, 3, j
-              )) begin
+          int seen[4];
+          int expected[4];
+          seen[0] = int'(rows[z].rows[j].min1);
+          seen[1] = int'(rows[z].rows[j].min2);
+          seen[2] = int'(rows[z].rows[j].idx);
+          seen[3] = int'(rows[z].parity[j]);
+          for (int f = 0; f < 4; f++) expected[f] = glue_exp_st(u, d, z, f, j);
+          if (seen != expected) begin
             errors++;
             report($sformatf(
                    "proc %0d slot %0d: check %0d row %0d is %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
@@ -333,37 +361,38 @@ module tb_proc;
                    u,
                    z,
                    j,
-                   st_out[z].rows[j].min1,
-                   st_out[z].rows[j].min2,
-                   st_out[z].rows[j].idx,
-                   st_out[z].parity[j],
-                   glue_exp_st(
-                       u, d, z, 0, j
-                   ),
-                   glue_exp_st(
-                       u, d, z, 1, j
-                   ),
-                   glue_exp_st(
-                       u, d, z, 2, j
-                   ),
-                   glue_exp_st(
-                       u, d, z, 3, j
-                   )
+                   seen[0],
+                   seen[1],
+                   seen[2],
+                   seen[3],
+                   expected[0],
+                   expected[1],
+                   expected[2],
+                   expected[3]
                    ));
           end
         end
-        for (int e = 0; e < MAX_EDGES; e++) begin
-          if (int'(st_out[z].signs[e]) != glue_exp_st(u, d, z, 4, e)) begin
-            errors++;
-            report($sformatf(
-                   "proc %0d slot %0d: check %0d sign %0d is %b", d, u, z, e, st_out[z].signs[e]));
-          end
+      end
+      held_rows[d] = rows;
+    end else if (rows !== held_rows[d]) begin
+      errors++;
+      report($sformatf("proc %0d slot %0d: link rows changed in phase %0d", d, u, k));
+    end
+
+    for (int z = 0; z < Z; z++) begin
+      for (int l = 0; l < LANES; l++) begin
+        if (int'(signs[z][l]) != glue_exp_st(u, d, z, 4, LANES * k + l)) begin
+          errors++;
+          report($sformatf(
+                 "proc %0d slot %0d: check %0d sign of place %0d is %b",
+                 d,
+                 u,
+                 z,
+                 LANES * k + l,
+                 signs[z][l]
+                 ));
         end
       end
-      held_state[d] = st_out;
-    end else if (st_out !== held_state[d]) begin
-      errors++;
-      report($sformatf("proc %0d slot %0d: st_out changed in phase %0d", d, u, k));
     end
 
     if (errors == 0) passed++;
@@ -401,8 +430,10 @@ module tb_proc;
                          port_first.wb_delta);
         check_write_back(1, edge_count - 1, port_second.wb_valid, port_second.wb_phase,
                          port_second.wb_delta);
-        check_state(0, edge_count - 1, port_first.st_out, port_first.sat);
-        check_state(1, edge_count - 1, port_second.st_out, port_second.sat);
+        check_sat(0, edge_count - 1, port_first.sat);
+        check_sat(1, edge_count - 1, port_second.sat);
+        check_link(0, edge_count - 1, next_first.rows, next_first.signs);
+        check_link(1, edge_count - 1, next_second.rows, next_second.signs);
       end
       drive(edge_count);
       rst <= (edge_count >= RESET_START && edge_count < RESET_END);

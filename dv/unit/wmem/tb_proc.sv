@@ -23,20 +23,17 @@ module tb_proc
     /* verilator lint_off UNUSEDSIGNAL */
     input  rb_desc_t                   rd_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  rb_state_t                  st_in,
     output logic                       wb_valid,
     output logic        [ PHASE_W-1:0] wb_phase,
     output delta_word_t [NUM_MATS-1:0] wb_delta,
-    output rb_state_t                  st_out,
     output logic                       sat
 );
 
   localparam int PIPE = 2 * NUM_PHASES + WB_LAG;
 
   typedef struct {
-    logic      update;
-    int        key;
-    rb_state_t st_in;
+    logic update;
+    int   key;
   } result_t;
 
   logic                  pipe_update [PIPE];
@@ -67,7 +64,7 @@ module tb_proc
       if (rd_phase == '0) begin
         local_slot                     <= local_slot + 1;
         key_q                          <= row_block;
-        result[2'(local_slot+1)]       <= '{update: update_now, key: row_block, st_in: st_in};
+        result[2'(local_slot+1)]       <= '{update: update_now, key: row_block};
         result_valid[2'(local_slot+1)] <= 1'b1;
       end
       pipe_update[0] <= update_now;
@@ -97,13 +94,12 @@ module tb_proc
     end
   end
 
-  // State and satisfied flag of the update two slots back
+  // Satisfied flag of the update two slots back
   always_comb begin
     result_t held;
     held = result[2'(slot_now+2)];
-    if (!result_valid[2'(slot_now+2)]) held = '{update: 1'b0, key: -1, st_in: '0};
-    st_out = held.update ? state_pattern(PROC_INDEX, held.key) : held.st_in;
-    sat    = sat_value(PROC_INDEX, held.key);
+    if (!result_valid[2'(slot_now+2)]) held = '{update: 1'b0, key: -1};
+    sat = sat_value(PROC_INDEX, held.key);
   end
 
 

@@ -34,11 +34,9 @@ module tb_wmem;
   logic        [ PHASE_W-1:0] rd_phase [N_PROC];
   post_word_t  [NUM_MATS-1:0] rd_post  [N_PROC];
   rb_desc_t                   rd_desc  [N_PROC];
-  rb_state_t                  st_in    [N_PROC];
   logic                       wb_valid [N_PROC];
   logic        [ PHASE_W-1:0] wb_phase [N_PROC];
   delta_word_t [NUM_MATS-1:0] wb_delta [N_PROC];
-  rb_state_t                  st_out   [N_PROC];
   logic                       sat      [N_PROC];
   int                         row_block[N_PROC];
 
@@ -61,11 +59,9 @@ module tb_wmem;
       .rd_phase(rd_phase),
       .rd_post (rd_post),
       .rd_desc (rd_desc),
-      .st_in   (st_in),
       .wb_valid(wb_valid),
       .wb_phase(wb_phase),
       .wb_delta(wb_delta),
-      .st_out  (st_out),
       .sat     (sat),
       .exitp   (exitp),
       .ev_exit (ev)
@@ -82,11 +78,9 @@ module tb_wmem;
         .rd_phase (rd_phase[i]),
         .rd_post  (rd_post[i]),
         .rd_desc  (rd_desc[i]),
-        .st_in    (st_in[i]),
         .wb_valid (wb_valid[i]),
         .wb_phase (wb_phase[i]),
         .wb_delta (wb_delta[i]),
-        .st_out   (st_out[i]),
         .sat      (sat[i])
     );
   end
@@ -379,13 +373,6 @@ module tb_wmem;
     return exp_desc[r].valid && !exp_desc[r].skip && (i < int'(exp_desc[r].iters));
   endfunction
 
-  function automatic rb_state_t state_expected(int i, int r);
-    for (int j = i - 1; j >= 0; j--) begin
-      if (update_expected(j, r)) return state_pattern(j, r);
-    end
-    return '0;
-  endfunction
-
   function automatic int bin_expected(int r);
     if (!tracked(r) || !exp_desc[r].valid || exp_desc[r].skip) return N_PROC;
     for (int j = 0; j < N_PROC; j++) begin
@@ -415,10 +402,6 @@ module tb_wmem;
       end
       if (tracked(r)) begin
         check(rd_desc[i] == exp_desc[r], $sformatf("proc %0d rd_desc of row block %0d", i, r));
-        if (phase_now == 0 && exp_desc[r].valid) begin
-          check(st_in[i] == state_expected(i, r), $sformatf("proc %0d st_in of row block %0d", i, r
-                ));
-        end
         for (int m = 0; m < NUM_MATS; m++) begin
           int q;
           q = r - m;
@@ -862,9 +845,8 @@ module tb_wmem;
     $display(
         "frames valid %0d, priming %0d, invalid %0d, chain starts %0d, unannounced %0d, terminated %0d",
         cnt_frames_valid, cnt_priming, cnt_invalid, cnt_switch, cnt_unannounced, cnt_term);
-    $display(
-        "exit words %0d, updates %0d, saturations %0d, late arms %0d, resumed %0d, checks %0d",
-        cnt_exit_words, cnt_updates, cnt_saturated, cnt_late_arms, cnt_resumed, checks);
+    $display("exit words %0d, updates %0d, saturations %0d, late arms %0d, resumed %0d, checks %0d",
+             cnt_exit_words, cnt_updates, cnt_saturated, cnt_late_arms, cnt_resumed, checks);
     if (errors == 0) $display("PASS tb_wmem N_PROC=%0d Z=%0d", N_PROC, Z);
     else $display("FAIL tb_wmem N_PROC=%0d Z=%0d: %0d errors", N_PROC, Z, errors);
     $finish;

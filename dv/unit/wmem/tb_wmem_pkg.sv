@@ -31,18 +31,6 @@ package tb_wmem_pkg;
     return (mix(i + 77, r + 5000, 3, 4) % 3) == 0;
   endfunction
 
-  function automatic rb_state_t state_pattern(int i, int r);
-    logic [$bits(rb_state_t)-1:0] flat;
-    for (int c = 0; c < $bits(rb_state_t); c += 32) begin
-      int unsigned x;
-      x = mix(i + 300, r + 7000, c, 11);
-      for (int b = 0; b < 32; b++) begin
-        if (c + b < $bits(rb_state_t)) flat[c+b] = x[b];
-      end
-    end
-    return rb_state_t'(flat);
-  endfunction
-
   // Channel LLR of bit b of the word delivered in a cycle
   function automatic int llr_value(int cycle, int b);
     return int'(mix(cycle, b, 55, 66) % 63) - 31;
