@@ -400,72 +400,70 @@ A check processor keeps the check state of a row block in two parts. The row
 part holds min1, min2, idx and parity of the four rows, 64 bits per check. The
 sign part holds the 96 sign bits of one check, one per place, and travels as
 16 bits per check and phase. Times below are in cycles from phase 0 of slot u,
-in which processor i reads row block r. The messages of its write-back of
-word k are formed in cycle k + 12 and the write-back leaves in cycle k + 16.
-Processor i+1 reads the same row block in slot u+3 (cycles 18 to 23), forms
-the old messages of that read three cycles after each read and forms the
-messages of its write-back in cycles k + 30.
+in which processor i reads row block r. It forms the old messages and Q of
+word k in cycle k + 1, ends the update in cycle 8 and forms the messages of
+its write-back of word k in cycle k + 13, so that the write-back leaves in
+cycle k + 16. Processor i+1 reads the same row block in slot u+3 (cycles 18 to
+23), forms its old messages in cycles k + 19 and the messages of its
+write-back in cycles k + 31.
 
 The row part is formed phase by phase in the accumulator and copied along the
-registers below. Each copy is loaded once per slot and holds one row block.
-Four row blocks are live at the same time (the own write-back, the next read,
-one waiting between them and the next write-back), besides the one being
+registers below. Each copy is loaded once per slot and holds one row block for
+six cycles. Five row blocks are live at the same time besides the one being
 accumulated.
 
 ============  =========  ==========================  ========  ======================================
 Register      Processor  Contents                    Cycles    Read by
 ============  =========  ==========================  ========  ======================================
-Accumulator   i          rows being updated          6 to 11   outgoing register
-Outgoing      i          new rows, or received rows  12 to 17  own write-back of words 0 to 5
+Accumulator   i          rows being updated          3 to 8    new register
+New           i          new rows, or received rows  9 to 14   outgoing register
                          when the update is skipped
-Link          i          copy of the outgoing rows   18 to 23  old messages of phases 0 to 2 at i+1
-Held          i+1        copy of the link            24 to 29  old messages of phases 3 to 5 at i+1,
-                                                               outgoing register of i+1
-Old           i+1        copy of the held rows       30 to 35  write-back of processor i+1
+Outgoing      i          copy of the new rows        13 to 18  own write-back of words 0 to 5
+Link          i          copy of the outgoing rows   19 to 24  old messages of the read at i+1
+Held          i+1        copy of the link            25 to 30  new register of i+1, old register
+Old           i+1        copy of the held rows       31 to 36  write-back of processor i+1
 ============  =========  ==========================  ========  ======================================
 
-The signs of phase k are formed in cycle k + 4, as the sign bits of Q of the
+The signs of phase k are formed in cycle k + 1, as the sign bits of Q of the
 16 lanes, or as the received signs of the same phase when the processor does
-not update. They then pass along a delay line that shifts every cycle, so
-that the sign of lane l of phase k always sits at the same bit and no lane
-selects among places. The delay line has the taps listed below.
+not update. They then pass along delay lines, so that the sign of lane l of
+phase k always sits at the same bit and no lane selects among places. Each
+delay line is a RAM with one read and one write port that writes one word of
+16Z bits and reads one back every cycle. The delay lines are listed below.
 
-=======  ============  =========  ===============================================
-Cycle    Cycle at i+1  Processor  Use
-=======  ============  =========  ===============================================
-k + 4                  i          signs formed, new or passed on
-k + 12                 i          new messages of the own write-back
-k + 18   k             i+1        link to processor i+1
-k + 21   k + 3         i+1        old messages of the read
-k + 22   k + 4         i+1        signs passed on when i+1 does not update
-k + 30   k + 12        i+1        old messages of the write-back of i+1
-=======  ============  =========  ===============================================
+=========  =========  ===================  =====  ===========================================
+Line       Processor  Input                Delay  Output
+=========  =========  ===================  =====  ===========================================
+New        i          signs formed         11     new messages of the own write-back, k + 13
+Link       i          signs formed         16     link to processor i+1, k + 18
+Old        i+1        signs received       12     old messages of the write-back of i+1, k + 31
+=========  =========  ===================  =====  ===========================================
 
-Processor i holds the line from cycle k + 5 to k + 18, 14 stages of 16Z bits,
-and processor i+1 keeps the received signs for 12 more stages. Empty lanes
-and masked edges carry the sign 0.
+The formed signs are registered in cycle k + 2 and the received signs in cycle
+k + 19, one cycle after the link delivers them, which is where the delays
+start. Empty lanes and masked edges carry the sign 0.
 
 Each processor passes the row part and the signs directly to the next one
-through the link signals listed below. The link of the last processor is not
-used. Processor 0 starts every update from the zero state (all minima and
-parities 0, idx 127 and all signs 0). Its old messages are all zero, so it has
-no receive side, held or old register, or old-message logic.
+through the link signals listed below. Processor 0 starts every update from
+the zero state (all minima and parities 0, idx 127 and all signs 0). Its old
+messages are all zero, so it has no held or old register, no old delay line
+and no old-message logic. The last processor has no link register or link
+delay line.
 
-=========  ======  ==============================================================
+=========  ======  ==================================================================
 Signal     Width   Meaning
-=========  ======  ==============================================================
-``rows``   64Z     Row part, held over the whole read slot of processor i+1
+=========  ======  ==================================================================
+``rows``   64Z     Row part, from the cycle after the read of phase 0 of slot u+3 to
+                   the cycle after the read of phase 5
 ``signs``  16Z     Signs of phase k, in the cycle of the read of phase k
-=========  ======  ==============================================================
+=========  ======  ==================================================================
 
-Check states stay in registers although the requirements place the
-compressed check messages in SRAM macros, because their access pattern does
-not suit a macro with one read and one write port. A sign section moves 16Z
-bits every cycle through its one read port, so it would take 16Z/46 macros of
-32 words (14 at Z = 40, 56 at Z = 160), each filled to its delay of 12 or 14
-words. The row part is read whole, 64Z bits, by every lane in every phase, so
-each copy would take Z macros of 64 bits, each holding one word. The
-posteriors and channel LLRs keep the macros of section 6.2.
+The sign lines are the compressed check messages that the requirements place
+in SRAM macros. At Z = 40 a line takes 14 macros of 32 words by 46 bits, and
+56 at Z = 160, each filled to its delay of 11 to 16 words. The row part stays
+in registers, because every lane reads it whole in every cycle. A copy in
+macros would need Z words of 64 bits read at once, one macro per check, each
+holding a single word.
 
 6.2 Window memory and entry delay
 ---------------------------------

@@ -9,22 +9,27 @@ module scw_cnp
 ) (
     input  logic                                  clk,
     input  logic                                  rst,
-    // Stage 3
-    input  post_t                                 lane_post [LANES][    Z],
-    input  logic signed  [  MSG_W-1:0]            old_msg   [    Z][LANES],
+    // Stage 1
+    input  lane_post_t                            lane_post  [LANES][    Z],
+    input  phase_signs_t                          old_neg,
+    input  logic         [  MAG_W-1:0]            old_mag    [    Z][LANES],
     input  logic         [  LANES-1:0]            lane_valid,
     input  logic         [  LANES-1:0][ROW_W-1:0] lane_row,
-    // Stage 5
+    input  logic                                  form_update,
+    input  phase_signs_t                          pass_signs,
+    // Stage 2
     input  logic                                  acc_valid,
     input  logic         [PHASE_W-1:0]            acc_phase,
-    // Stage 11
-    input  logic                                  load_out,
-    output phase_signs_t                          q_sign,
+    // Satisfied flag, taken with the final accumulator and shown later
+    input  logic                                  sat_take,
+    input  logic                                  sat_load,
+    output phase_signs_t                          form_signs,
     output rb_rows_t                              acc,
     output logic                                  sat
 );
 
   localparam int LANE_W = PLACE_W - PHASE_W;
+  localparam int Q_W = LANE_POST_W + 1;
 
   typedef logic [MAG_W-1:0] mag_t;
 
@@ -80,12 +85,13 @@ module scw_cnp
   // --------------------------------------------------------------------------
   // Variable-to-check magnitude and sign
   // --------------------------------------------------------------------------
-  // Processor 0 reads the zero state, whose messages are all zero.
+  // Processor 0 reads the zero state, whose messages are all zero. A lane
+  // that does not update passes the received sign on instead.
   mag_t                                   mag          [Z] [LANES];
   logic         [   LANES-1:0]            post_sign    [Z];
-  mag_t                                   mag_q4       [Z] [LANES];
-  logic         [   LANES-1:0]            post_sign_q4 [Z];
-  logic         [MAX_ROWS-1:0][LANES-1:0] row_lanes_q4;
+  mag_t                                   mag_q2       [Z] [LANES];
+  logic         [   LANES-1:0]            post_sign_q2 [Z];
+  logic         [MAX_ROWS-1:0][LANES-1:0] row_lanes_q2;
   phase_signs_t                           sign_now;
 
   always_comb begin
@@ -93,83 +99,54 @@ module scw_cnp
     for (int z = 0; z < Z; z++) begin
       /*verilator unroll_disable*/
       for (int l = 0; l < LANES; l++) begin
-        logic signed [POST_W:0] q;
-        logic        [POST_W:0] q_abs;
-        if (PROC_INDEX == 0) begin
-          q = (POST_W + 1)'($signed(lane_post[l][z]));
-        end else begin
-          q = (POST_W + 1)'($signed(lane_post[l][z])) - (POST_W + 1)'($signed(old_msg[z][l]));
+        logic signed [Q_W-1:0] q;
+        logic        [Q_W-1:0] q_abs;
+        logic        [Q_W-1:0] old_term;
+        q = Q_W'($signed(lane_post[l][z]));
+        if (PROC_INDEX != 0) begin
+          // L - R_old, with R_old negative when old_neg is set
+          old_term = {{(Q_W - MAG_W) {1'b0}}, old_mag[z][l]} ^ {Q_W{!old_neg[z][l]}};
+          q = q + $signed(old_term) + Q_W'(!old_neg[z][l]);
         end
-        q_abs = q[POST_W] ? -q : q;
-        mag[z][l] = (q_abs > (POST_W + 1)'(MAG_MAX)) ? mag_t'(MAG_MAX) : q_abs[MAG_W-1:0];
-        sign_now[z][l] = q[POST_W] && lane_valid[l];
-        post_sign[z][l] = lane_post[l][z][POST_W-1];
+        q_abs = q[Q_W-1] ? -q : q;
+        mag[z][l] = (q_abs > Q_W'(MAG_MAX)) ? mag_t'(MAG_MAX) : q_abs[MAG_W-1:0];
+        sign_now[z][l] = form_update ? (q[Q_W-1] && lane_valid[l]) : pass_signs[z][l];
+        post_sign[z][l] = lane_post[l][z][LANE_POST_W-1];
       end
     end
   end
 
   if (PROC_INDEX == 0) begin : g_no_old
     // verilator lint_off UNUSEDSIGNAL
-    logic signed [MSG_W-1:0] unused_old[Z][LANES];
-    assign unused_old = old_msg;
+    logic unused_old;
+    always_comb begin
+      unused_old = ^old_neg;
+      /*verilator unroll_disable*/
+      for (int z = 0; z < Z; z++) begin
+        for (int l = 0; l < LANES; l++) unused_old = unused_old ^ (^old_mag[z][l]);
+      end
+    end
     // verilator lint_on UNUSEDSIGNAL
   end
 
   always_ff @(posedge clk) begin
-    mag_q4       <= mag;
-    q_sign       <= sign_now;
-    post_sign_q4 <= post_sign;
+    mag_q2       <= mag;
+    form_signs   <= sign_now;
+    post_sign_q2 <= post_sign;
     for (int j = 0; j < MAX_ROWS; j++) begin
       for (int l = 0; l < LANES; l++) begin
-        row_lanes_q4[j][l] <= lane_valid[l] && (lane_row[l] == ROW_W'(j));
+        row_lanes_q2[j][l] <= lane_valid[l] && (lane_row[l] == ROW_W'(j));
       end
     end
   end
 
   // --------------------------------------------------------------------------
-  // Minimum tree, first three levels
+  // Minimum tree and accumulation
   // --------------------------------------------------------------------------
-  node_t                node          [Z] [MAX_ROWS][2];
-  logic  [MAX_ROWS-1:0] q_parity      [Z];
-  logic  [MAX_ROWS-1:0] post_parity   [Z];
-  node_t                node_q5       [Z] [MAX_ROWS][2];
-  logic  [MAX_ROWS-1:0] q_parity_q5   [Z];
-  logic  [MAX_ROWS-1:0] post_parity_q5[Z];
-
-  always_comb begin
-    /*verilator unroll_disable*/
-    for (int z = 0; z < Z; z++) begin
-      /*verilator unroll_disable*/
-      for (int j = 0; j < MAX_ROWS; j++) begin
-        node_t leaf  [  LANES];
-        node_t level1[LANES/2];
-        node_t level2[LANES/4];
-        for (int l = 0; l < LANES; l++) begin
-          leaf[l]     = NODE_INIT;
-          leaf[l].idx = LANE_W'(l);
-          if (row_lanes_q4[j][l]) leaf[l].min1 = mag_q4[z][l];
-        end
-        for (int n = 0; n < LANES / 2; n++) level1[n] = merge(leaf[2*n], leaf[2*n+1]);
-        for (int n = 0; n < LANES / 4; n++) level2[n] = merge(level1[2*n], level1[2*n+1]);
-        for (int n = 0; n < 2; n++) node[z][j][n] = merge(level2[2*n], level2[2*n+1]);
-        q_parity[z][j]    = ^(q_sign[z] & row_lanes_q4[j]);
-        post_parity[z][j] = ^(post_sign_q4[z] & row_lanes_q4[j]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    node_q5        <= node;
-    q_parity_q5    <= q_parity;
-    post_parity_q5 <= post_parity;
-  end
-
-  // --------------------------------------------------------------------------
-  // Last level and accumulation
-  // --------------------------------------------------------------------------
-  // The phase joins the lane index here to make the place.
+  // Leaves carry the lane and the phase joins it here to make the place.
   logic                    acc_first;
   rb_rows_t                acc_next;
+  logic     [MAX_ROWS-1:0] post_parity [Z];
   logic     [MAX_ROWS-1:0] read_parity [Z];
   logic     [       Z-1:0] unsatisfied;
 
@@ -180,16 +157,23 @@ module scw_cnp
     for (int z = 0; z < Z; z++) begin
       /*verilator unroll_disable*/
       for (int j = 0; j < MAX_ROWS; j++) begin
-        node_t      phase_min;
+        node_t      level     [LANES*2-1];
         row_state_t phase_row;
-        phase_min = merge(node_q5[z][j][0], node_q5[z][j][1]);
+        for (int l = 0; l < LANES; l++) begin
+          level[l]     = NODE_INIT;
+          level[l].idx = LANE_W'(l);
+          if (row_lanes_q2[j][l]) level[l].min1 = mag_q2[z][l];
+        end
+        for (int n = 0; n < LANES - 1; n++) level[LANES+n] = merge(level[2*n], level[2*n+1]);
         phase_row = '{
-            min1: phase_min.min1,
-            min2: phase_min.min2,
-            idx: {acc_phase, phase_min.idx}
+            min1: level[2*LANES-2].min1,
+            min2: level[2*LANES-2].min2,
+            idx: {acc_phase, level[2*LANES-2].idx}
         };
         acc_next[z].rows[j] = merge_row(acc_first ? ROW_INIT : acc[z].rows[j], phase_row);
-        acc_next[z].parity[j] = (acc_first ? 1'b0 : acc[z].parity[j]) ^ q_parity_q5[z][j];
+        acc_next[z].parity[j] = (acc_first ? 1'b0 : acc[z].parity[j])
+                                ^ (^(form_signs[z] & row_lanes_q2[j]));
+        post_parity[z][j] = ^(post_sign_q2[z] & row_lanes_q2[j]);
       end
       unsatisfied[z] = |read_parity[z];
     end
@@ -200,7 +184,7 @@ module scw_cnp
       acc <= acc_next;
       /*verilator unroll_disable*/
       for (int z = 0; z < Z; z++) begin
-        read_parity[z] <= (acc_first ? '0 : read_parity[z]) ^ post_parity_q5[z];
+        read_parity[z] <= (acc_first ? '0 : read_parity[z]) ^ post_parity[z];
       end
     end
   end
@@ -208,11 +192,15 @@ module scw_cnp
   // --------------------------------------------------------------------------
   // Satisfied flag
   // --------------------------------------------------------------------------
+  logic sat_pending;
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      sat <= 1'b0;
-    end else if (load_out) begin
-      sat <= ~|unsatisfied;
+      sat_pending <= 1'b0;
+      sat         <= 1'b0;
+    end else begin
+      if (sat_take) sat_pending <= ~|unsatisfied;
+      if (sat_load) sat <= sat_pending;
     end
   end
 

@@ -11,7 +11,8 @@ module scw_cnp_msg
     input  logic         [OFFSET_W-1:0]            offset,
     input  logic         [   LANES-1:0]            lane_valid,
     input  logic         [   LANES-1:0][ROW_W-1:0] lane_row,
-    output logic signed  [   MSG_W-1:0]            msg       [Z][LANES]
+    output phase_signs_t                           neg,
+    output logic         [   MAG_W-1:0]            mag       [Z][LANES]
 );
 
   localparam int LANE_W = PLACE_W - PHASE_W;
@@ -22,23 +23,42 @@ module scw_cnp_msg
   // the simulation model many times larger, and every processor has its own.
 
   // --------------------------------------------------------------------------
-  // Offset and minimum place per row
+  // Row of each lane
   // --------------------------------------------------------------------------
-  function automatic mag_t less_offset(input mag_t mag, input logic [OFFSET_W-1:0] amount);
-    return (mag > mag_t'(amount)) ? mag - mag_t'(amount) : '0;
+  // An empty or masked lane has no row, so its magnitude is zero.
+  logic [LANES-1:0][MAX_ROWS-1:0] row_hot;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int j = 0; j < MAX_ROWS; j++) begin
+        row_hot[l][j] = lane_valid[l] && (lane_row[l] == ROW_W'(j));
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Offset and minimum lane per row
+  // --------------------------------------------------------------------------
+  function automatic mag_t less_offset(input mag_t value, input logic [OFFSET_W-1:0] amount);
+    return (value > mag_t'(amount)) ? value - mag_t'(amount) : '0;
   endfunction
 
-  mag_t                min1_less[Z] [MAX_ROWS];
-  mag_t                min2_less[Z] [MAX_ROWS];
-  logic [MAX_ROWS-1:0] at_phase [Z];
+  mag_t                           min1_less[Z] [MAX_ROWS];
+  mag_t                           min2_less[Z] [MAX_ROWS];
+  logic [MAX_ROWS-1:0][LANES-1:0] min_lane [Z];
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int z = 0; z < Z; z++) begin
       for (int j = 0; j < MAX_ROWS; j++) begin
-        min1_less[z][j] = less_offset(rows[z].rows[j].min1, offset);
-        min2_less[z][j] = less_offset(rows[z].rows[j].min2, offset);
-        at_phase[z][j]  = rows[z].rows[j].idx[PLACE_W-1:LANE_W] == phase;
+        row_state_t row;
+        row = rows[z].rows[j];
+        min1_less[z][j] = less_offset(row.min1, offset);
+        min2_less[z][j] = less_offset(row.min2, offset);
+        for (int l = 0; l < LANES; l++) begin
+          min_lane[z][j][l] = (row.idx[PLACE_W-1:LANE_W] == phase)
+                              && (row.idx[LANE_W-1:0] == LANE_W'(l));
+        end
       end
     end
   end
@@ -51,17 +71,18 @@ module scw_cnp_msg
     for (int z = 0; z < Z; z++) begin
       /*verilator unroll_disable*/
       for (int l = 0; l < LANES; l++) begin
-        logic [LANE_W-1:0] min_lane;
-        logic              is_min;
-        logic              neg;
-        mag_t              mag;
-        min_lane = rows[z].rows[lane_row[l]].idx[LANE_W-1:0];
-        is_min   = at_phase[z][lane_row[l]] && (min_lane == LANE_W'(l));
-        mag    = is_min ? min2_less[z][lane_row[l]] : min1_less[z][lane_row[l]];
-        neg    = rows[z].parity[lane_row[l]] ^ signs[z][l];
-        if (!lane_valid[l]) msg[z][l] = '0;
-        else if (neg) msg[z][l] = -MSG_W'(mag);
-        else msg[z][l] = MSG_W'(mag);
+        mag_t value;
+        logic parity;
+        value  = '0;
+        parity = 1'b0;
+        for (int j = 0; j < MAX_ROWS; j++) begin
+          if (row_hot[l][j]) begin
+            value  = value | (min_lane[z][j][l] ? min2_less[z][j] : min1_less[z][j]);
+            parity = parity | rows[z].parity[j];
+          end
+        end
+        mag[z][l] = value;
+        neg[z][l] = parity ^ signs[z][l];
       end
     end
   end

@@ -15,6 +15,7 @@ rtl/scw_event_if.sv
 rtl/scw_statrd_if.sv
 rtl/scw_entry_if.sv
 rtl/scw_ram_1r1w.sv
+rtl/scw_delay.sv
 rtl/scw_regs_load.sv
 rtl/scw_regs.sv
 rtl/scw_rxalign_prbs.sv

@@ -10,7 +10,7 @@ module scw_perm
     input  post_word_t  [NUM_MATS-1:0]            rd_post,
     input  logic        [   LANES-1:0][MAT_W-1:0] rd_mat,
     input  logic        [   LANES-1:0][ROT_W-1:0] rd_shift,
-    output post_t                                 lane_post  [LANES][Z],
+    output lane_post_t                            lane_post  [LANES][Z],
     // Write-back side
     input  logic        [   LANES-1:0]            delta_valid,
     input  logic        [   LANES-1:0][MAT_W-1:0] delta_mat,
@@ -18,9 +18,6 @@ module scw_perm
     input  logic        [     MSG_W:0]            lane_delta [LANES][Z],
     output delta_word_t [NUM_MATS-1:0]            wb_delta
 );
-
-  localparam int LOW_W = ROT_W / 2;
-  localparam int HIGH_W = ROT_W - LOW_W;
 
   typedef logic [MSG_W:0] lane_delta_t;
 
@@ -50,55 +47,43 @@ module scw_perm
   endfunction
 
   // --------------------------------------------------------------------------
-  // Read registers
+  // Clamp, matrix select and forward shift
   // --------------------------------------------------------------------------
-  post_t                         post_q        [NUM_MATS][GROUP_COLS][Z];
-  logic  [LANES-1:0][ MAT_W-1:0] mat_q;
-  logic  [LANES-1:0][ LOW_W-1:0] shift_low_q;
-  logic  [LANES-1:0][HIGH_W-1:0] shift_high_q;
-  logic  [LANES-1:0][HIGH_W-1:0] shift_high_qq;
+  function automatic lane_post_t clamp(input post_t value);
+    if (value > post_t'(LANE_POST_MAX)) return lane_post_t'(LANE_POST_MAX);
+    if (value < -post_t'(LANE_POST_MAX)) return -lane_post_t'(LANE_POST_MAX);
+    return lane_post_t'(value);
+  endfunction
 
-  always_ff @(posedge clk) begin
+  lane_post_t clamped[NUM_MATS][GROUP_COLS][Z];
+  lane_post_t level  [   LANES][   ROT_W+1][Z];
+
+  always_comb begin
     /*verilator unroll_disable*/
     for (int m = 0; m < NUM_MATS; m++) begin
       for (int a = 0; a < GROUP_COLS; a++) begin
         /*verilator unroll_disable*/
-        for (int z = 0; z < Z; z++) post_q[m][a][z] <= rd_post[m][a*Z+z];
+        for (int z = 0; z < Z; z++) clamped[m][a][z] = clamp(rd_post[m][a*Z+z]);
       end
     end
-    /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) begin
-      mat_q[l]         <= rd_mat[l];
-      shift_low_q[l]   <= rd_shift[l][LOW_W-1:0];
-      shift_high_q[l]  <= rd_shift[l][ROT_W-1:LOW_W];
-      shift_high_qq[l] <= shift_high_q[l];
-    end
   end
-
-  // --------------------------------------------------------------------------
-  // Matrix select and forward shift
-  // --------------------------------------------------------------------------
-  post_t low_level [LANES][ LOW_W+1] [Z];
-  post_t low_q     [LANES][       Z];
-  post_t high_level[LANES][HIGH_W+1] [Z];
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int l = 0; l < LANES; l++) begin
       /*verilator unroll_disable*/
       for (int z = 0; z < Z; z++) begin
-        case (mat_q[l])
-          MAT_W'(0): low_level[l][0][z] = post_q[0][l/MAX_COL_EDGES][z];
-          MAT_W'(1): low_level[l][0][z] = post_q[1][l/MAX_COL_EDGES][z];
-          MAT_W'(2): low_level[l][0][z] = post_q[2][l/MAX_COL_EDGES][z];
-          default:   low_level[l][0][z] = '0;
+        case (rd_mat[l])
+          MAT_W'(0): level[l][0][z] = clamped[0][l/MAX_COL_EDGES][z];
+          MAT_W'(1): level[l][0][z] = clamped[1][l/MAX_COL_EDGES][z];
+          MAT_W'(2): level[l][0][z] = clamped[2][l/MAX_COL_EDGES][z];
+          default:   level[l][0][z] = '0;
         endcase
       end
-      for (int b = 0; b < LOW_W; b++) begin
+      for (int b = 0; b < ROT_W; b++) begin
         /*verilator unroll_disable*/
         for (int z = 0; z < Z; z++) begin
-          low_level[l][b+1][z] = shift_low_q[l][b] ? low_level[l][b][wrap(z+forward_step(b))] :
-              low_level[l][b][z];
+          level[l][b+1][z] = rd_shift[l][b] ? level[l][b][wrap(z+forward_step(b))] : level[l][b][z];
         end
       end
     end
@@ -106,58 +91,26 @@ module scw_perm
 
   always_ff @(posedge clk) begin
     /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) low_q[l] <= low_level[l][LOW_W];
-  end
-
-  always_comb begin
-    /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) begin
-      high_level[l][0] = low_q[l];
-      for (int b = 0; b < HIGH_W; b++) begin
-        /*verilator unroll_disable*/
-        for (int z = 0; z < Z; z++) begin
-          high_level[l][b+1][z] = shift_high_qq[l][b] ?
-              high_level[l][b][wrap(z+forward_step(b+LOW_W))] : high_level[l][b][z];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) lane_post[l] <= high_level[l][HIGH_W];
+    for (int l = 0; l < LANES; l++) lane_post[l] <= level[l][ROT_W];
   end
 
   // --------------------------------------------------------------------------
   // Inverse shift
   // --------------------------------------------------------------------------
-  logic [LANES-1:0][HIGH_W-1:0] back_shift_high_q;
-  logic [LANES-1:0]             back_valid_q;
-  logic [LANES-1:0][ MAT_W-1:0] back_mat_q;
-
-  always_ff @(posedge clk) begin
-    /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) begin
-      back_shift_high_q[l] <= delta_shift[l][ROT_W-1:LOW_W];
-      back_valid_q[l]      <= delta_valid[l];
-      back_mat_q[l]        <= delta_mat[l];
-    end
-  end
-
-  lane_delta_t back_low  [LANES][ LOW_W+1] [Z];
-  lane_delta_t back_low_q[LANES][       Z];
-  lane_delta_t back_high [LANES][HIGH_W+1] [Z];
-  lane_delta_t back_q    [LANES][       Z];
+  lane_delta_t                        back         [LANES][ROT_W+1] [Z];
+  lane_delta_t                        back_q       [LANES][      Z];
+  logic        [LANES-1:0]            back_valid_q;
+  logic        [LANES-1:0][MAT_W-1:0] back_mat_q;
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int l = 0; l < LANES; l++) begin
-      back_low[l][0] = lane_delta[l];
-      for (int b = 0; b < LOW_W; b++) begin
+      back[l][0] = lane_delta[l];
+      for (int b = 0; b < ROT_W; b++) begin
         /*verilator unroll_disable*/
         for (int z = 0; z < Z; z++) begin
-          back_low[l][b+1][z] = delta_shift[l][b] ? back_low[l][b][wrap(z+backward_step(b))] :
-              back_low[l][b][z];
+          back[l][b+1][z] = delta_shift[l][b] ? back[l][b][wrap(z+backward_step(b))] :
+              back[l][b][z];
         end
       end
     end
@@ -165,26 +118,9 @@ module scw_perm
 
   always_ff @(posedge clk) begin
     /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) back_low_q[l] <= back_low[l][LOW_W];
-  end
-
-  always_comb begin
-    /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) begin
-      back_high[l][0] = back_low_q[l];
-      for (int b = 0; b < HIGH_W; b++) begin
-        /*verilator unroll_disable*/
-        for (int z = 0; z < Z; z++) begin
-          back_high[l][b+1][z] = back_shift_high_q[l][b] ?
-              back_high[l][b][wrap(z+backward_step(b+LOW_W))] : back_high[l][b][z];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) back_q[l] <= back_high[l][HIGH_W];
+    for (int l = 0; l < LANES; l++) back_q[l] <= back[l][ROT_W];
+    back_valid_q <= delta_valid;
+    back_mat_q   <= delta_mat;
   end
 
   // --------------------------------------------------------------------------
@@ -194,8 +130,7 @@ module scw_perm
   // running sum that restarts at every change of matrix ends each run with
   // that matrix's sum.
   logic [   LANES-1:0]            joins;
-  logic [   LANES-1:0]            join_q;
-  logic [NUM_MATS-1:0][LANES-1:0] run_end_q;
+  logic [NUM_MATS-1:0][LANES-1:0] run_end;
 
   always_comb begin
     joins = '0;
@@ -206,14 +141,10 @@ module scw_perm
             && (back_mat_q[a*MAX_COL_EDGES+e] == back_mat_q[a*MAX_COL_EDGES+e-1]);
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    join_q <= joins;
     for (int a = 0; a < GROUP_COLS; a++) begin
       for (int e = 0; e < MAX_COL_EDGES; e++) begin
         for (int m = 0; m < NUM_MATS; m++) begin
-          run_end_q[m][a*MAX_COL_EDGES+e] <= back_valid_q[a*MAX_COL_EDGES+e]
+          run_end[m][a*MAX_COL_EDGES+e] = back_valid_q[a*MAX_COL_EDGES+e]
               && (back_mat_q[a*MAX_COL_EDGES+e] == MAT_W'(m))
               && !((e < MAX_COL_EDGES - 1) && joins[(a*MAX_COL_EDGES+e+1)%LANES]);
         end
@@ -232,15 +163,16 @@ module scw_perm
         run[a*MAX_COL_EDGES][z] = DELTA_W'($signed(back_q[a*MAX_COL_EDGES][z]));
         for (int e = 1; e < MAX_COL_EDGES; e++) begin
           run[a*MAX_COL_EDGES+e][z] = DELTA_W'($signed(back_q[a*MAX_COL_EDGES+e][z]));
-          if (join_q[a*MAX_COL_EDGES+e]) begin
+          if (joins[a*MAX_COL_EDGES+e]) begin
             run[a*MAX_COL_EDGES+e][z] = run[a*MAX_COL_EDGES+e][z] + run[a*MAX_COL_EDGES+e-1][z];
           end
         end
         for (int m = 0; m < NUM_MATS; m++) begin
           sum[m][a][z] = '0;
           for (int e = 0; e < MAX_COL_EDGES; e++) begin
-            if (run_end_q[m][a*MAX_COL_EDGES+e])
+            if (run_end[m][a*MAX_COL_EDGES+e]) begin
               sum[m][a][z] = sum[m][a][z] | run[a*MAX_COL_EDGES+e][z];
+            end
           end
         end
       end

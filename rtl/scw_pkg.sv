@@ -153,6 +153,12 @@ package scw_pkg;
   typedef logic signed [POST_W-1:0]  post_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
 
+  // A posterior beyond 2 MAG_MAX + 1 either way gives the same limited |Q| and
+  // sign of Q, so the check processors shift it clamped to that range.
+  localparam int LANE_POST_W      = MAG_W + 2;
+  localparam int LANE_POST_MAX    = 2 * MAG_MAX + 1;
+  typedef logic signed [LANE_POST_W-1:0] lane_post_t;
+
   typedef llr_t   [WORD_BITS-1:0]    llr_word_t;
   typedef post_t  [WORD_BITS-1:0]    post_word_t;
   typedef delta_t [WORD_BITS-1:0]    delta_word_t;

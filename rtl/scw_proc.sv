@@ -19,12 +19,15 @@ module scw_proc
   // Pipeline stages, in cycles after the read
   // --------------------------------------------------------------------------
   localparam int LAST_PHASE = NUM_PHASES - 1;
-  localparam int OLD_STAGE = 3;
-  localparam int FORM_STAGE = 4;
-  localparam int ACC_STAGE = 5;
-  localparam int HOLD_STAGE = ACC_STAGE + 1;
-  localparam int OUT_STAGE = 2 * NUM_PHASES - 1;
-  localparam int MSG_STAGE = OUT_STAGE + 1;
+  localparam int LAST_PROC = N_PROC - 1;
+  localparam int OLD_STAGE = 1;
+  localparam int ACC_STAGE = 2;
+  localparam int FORM_STAGE = ACC_STAGE;
+  localparam int NEW_STAGE = ACC_STAGE + NUM_PHASES;
+  localparam int HOLD_STAGE = NUM_PHASES;
+  localparam int SAT_STAGE = 2 * NUM_PHASES - 1;
+  localparam int MSG_STAGE = 2 * NUM_PHASES + 1;
+  localparam int LOOKUP_STAGE = MSG_STAGE - 1;
   localparam int LINK_STAGE = 3 * NUM_PHASES;
   localparam int WB_STAGE = 2 * NUM_PHASES + WB_LAG;
 
@@ -70,26 +73,35 @@ module scw_proc
     tag_desc  <= {tag_desc[WB_STAGE-1:1], port.rd_desc};
   end
 
-  logic rd_load;
-  logic hold_load;
+  // Row-part copies load once per slot, each in the cycle named below.
+  function automatic logic at_stage(input int stage, input logic [PHASE_W-1:0] phase);
+    return tag_valid[stage] && (tag_phase[stage] == phase);
+  endfunction
+
+  logic new_load;
+  logic new_update;
   logic out_load;
-  logic out_update;
   logic link_load;
+  logic hold_load;
+  logic old_load;
+  logic sat_load;
   logic form_update;
   logic msg_enable;
 
-  assign rd_load = port.rd_valid && (port.rd_phase == PHASE_W'(LAST_PHASE));
-  assign hold_load = tag_valid[HOLD_STAGE] && (tag_phase[HOLD_STAGE] == PHASE_W'(LAST_PHASE));
-  assign out_load = tag_valid[OUT_STAGE] && (tag_phase[OUT_STAGE] == '0);
-  assign out_update = update(
-      tag_desc[OUT_STAGE].valid, tag_desc[OUT_STAGE].skip, tag_desc[OUT_STAGE].iters
+  assign new_load = at_stage(NEW_STAGE, '0);
+  assign new_update = update(
+      tag_desc[NEW_STAGE].valid, tag_desc[NEW_STAGE].skip, tag_desc[NEW_STAGE].iters
   );
-  assign link_load = tag_valid[MSG_STAGE] && (tag_phase[MSG_STAGE] == PHASE_W'(LAST_PHASE));
+  assign out_load = at_stage(MSG_STAGE - 1, '0);
+  assign link_load = at_stage(MSG_STAGE, PHASE_W'(LAST_PHASE));
+  assign hold_load = at_stage(HOLD_STAGE, '0);
+  assign old_load = at_stage(2 * NUM_PHASES, '0);
+  assign sat_load = at_stage(SAT_STAGE, '0);
   assign form_update = update(
-      tag_desc[FORM_STAGE].valid, tag_desc[FORM_STAGE].skip, tag_desc[FORM_STAGE].iters
+      tag_desc[OLD_STAGE].valid, tag_desc[OLD_STAGE].skip, tag_desc[OLD_STAGE].iters
   );
-  assign msg_enable = tag_valid[MSG_STAGE-1] && update(
-      tag_desc[MSG_STAGE-1].valid, tag_desc[MSG_STAGE-1].skip, tag_desc[MSG_STAGE-1].iters
+  assign msg_enable = tag_valid[LOOKUP_STAGE] && update(
+      tag_desc[LOOKUP_STAGE].valid, tag_desc[LOOKUP_STAGE].skip, tag_desc[LOOKUP_STAGE].iters
   );
 
   // --------------------------------------------------------------------------
@@ -110,9 +122,9 @@ module scw_proc
     rd_lanes = active_lanes(padded[port.rd_desc.slot][port.rd_phase], port.rd_desc.mask_b1,
                             port.rd_desc.mask_b2);
     look_lanes = active_lanes(
-      padded[tag_desc[MSG_STAGE-1].slot][tag_phase[MSG_STAGE-1]],
-      tag_desc[MSG_STAGE-1].mask_b1,
-      tag_desc[MSG_STAGE-1].mask_b2
+      padded[tag_desc[LOOKUP_STAGE].slot][tag_phase[LOOKUP_STAGE]],
+      tag_desc[LOOKUP_STAGE].mask_b1,
+      tag_desc[LOOKUP_STAGE].mask_b2
     );
     for (int l = 0; l < LANES; l++) look_lanes[l].valid = look_lanes[l].valid && msg_enable;
   end
@@ -122,35 +134,29 @@ module scw_proc
     delta_lanes <= msg_lanes;
   end
 
-  // Read lanes per stage
-  logic [OLD_STAGE:1][LANES-1:0]            lane_valid_q;
-  logic [OLD_STAGE:1][LANES-1:0][ROW_W-1:0] lane_row_q;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      lane_valid_q[1][l] <= rd_lanes[l].valid;
-      lane_row_q[1][l]   <= rd_lanes[l].row;
-    end
-    for (int s = 2; s <= OLD_STAGE; s++) begin
-      lane_valid_q[s] <= lane_valid_q[s-1];
-      lane_row_q[s]   <= lane_row_q[s-1];
-    end
-  end
-
-  logic [LANES-1:0]            msg_valid;
-  logic [LANES-1:0][ROW_W-1:0] msg_row;
+  logic [LANES-1:0]            lane_valid_q;
+  logic [LANES-1:0][ROW_W-1:0] lane_row_q;
   logic [LANES-1:0][MAT_W-1:0] rd_mat;
   logic [LANES-1:0][ROT_W-1:0] rd_shift;
+  logic [LANES-1:0]            msg_valid;
+  logic [LANES-1:0][ROW_W-1:0] msg_row;
   logic [LANES-1:0]            delta_valid;
   logic [LANES-1:0][MAT_W-1:0] delta_mat;
   logic [LANES-1:0][ROT_W-1:0] delta_shift;
 
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      lane_valid_q[l] <= rd_lanes[l].valid;
+      lane_row_q[l]   <= rd_lanes[l].row;
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      msg_valid[l]   = msg_lanes[l].valid;
-      msg_row[l]     = msg_lanes[l].row;
       rd_mat[l]      = rd_lanes[l].mat;
       rd_shift[l]    = rd_lanes[l].shift;
+      msg_valid[l]   = msg_lanes[l].valid;
+      msg_row[l]     = msg_lanes[l].row;
       delta_valid[l] = delta_lanes[l].valid;
       delta_mat[l]   = delta_lanes[l].mat;
       delta_shift[l] = delta_lanes[l].shift;
@@ -165,7 +171,7 @@ module scw_proc
   // --------------------------------------------------------------------------
   // Permutation network
   // --------------------------------------------------------------------------
-  post_t           lane_post [LANES][Z];
+  lane_post_t      lane_post [LANES][Z];
   logic  [MSG_W:0] lane_delta[LANES][Z];
 
   scw_perm u_perm (
@@ -184,10 +190,12 @@ module scw_proc
   // --------------------------------------------------------------------------
   // Received state
   // --------------------------------------------------------------------------
-  logic signed  [MSG_W-1:0] old_msg    [Z] [LANES];
-  logic signed  [MSG_W-1:0] wb_old_msg [Z] [LANES];
+  phase_signs_t             old_neg;
+  logic         [MAG_W-1:0] old_mag    [Z][LANES];
+  phase_signs_t             wb_old_neg;
+  logic         [MAG_W-1:0] wb_old_mag [Z][LANES];
   phase_signs_t             pass_signs;
-  check_rows_t              pass_rows  [Z];
+  rb_rows_t                 pass_rows;
 
   if (PROC_INDEX == 0) begin : g_zero_state
     // Processor 0 starts from the zero state, whose messages are all zero.
@@ -196,136 +204,175 @@ module scw_proc
       for (int z = 0; z < Z; z++) begin
         pass_rows[z] = ZERO_ROWS;
         for (int l = 0; l < LANES; l++) begin
-          old_msg[z][l]    = '0;
-          wb_old_msg[z][l] = '0;
+          old_mag[z][l]    = '0;
+          wb_old_mag[z][l] = '0;
         end
       end
     end
+    assign old_neg    = '0;
+    assign wb_old_neg = '0;
     assign pass_signs = '0;
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_prev;
-    assign unused_prev = ^{prev.rows, prev.signs, rd_load, hold_load};
+    assign unused_prev = ^{prev.rows, prev.signs, hold_load, old_load};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_received
-    phase_signs_t [MSG_STAGE:0] rx_signs;
-    rb_rows_t                   held_rows;
-    rb_rows_t                   old_rows;
-    rb_rows_t                   read_rows;
+    phase_signs_t rx_signs;
+    phase_signs_t wb_old_signs;
+    rb_rows_t     held_rows;
+    rb_rows_t     old_rows;
 
-    // Received signs, one stage per cycle
-    assign rx_signs[0] = prev.signs;
-
+    // The link rows stand from the cycle after the read of phase 0 to the
+    // cycle after the read of phase 5, and are held for the write-back.
     always_ff @(posedge clk) begin
-      for (int s = 1; s <= MSG_STAGE; s++) rx_signs[s] <= rx_signs[s-1];
+      rx_signs <= prev.signs;
+      if (hold_load) held_rows <= prev.rows;
+      if (old_load) old_rows <= held_rows;
     end
 
-    // The link changes after the read of phase 5, so later phases take the
-    // held copy.
-    always_ff @(posedge clk) begin
-      if (rd_load) held_rows <= prev.rows;
-      if (hold_load) old_rows <= held_rows;
-    end
-
-    assign read_rows = (tag_phase[OLD_STAGE] < PHASE_W'(NUM_PHASES - OLD_STAGE)) ?
-        prev.rows : held_rows;
+    scw_delay #(
+        .DELAY(MSG_STAGE - OLD_STAGE),
+        .WIDTH($bits(phase_signs_t))
+    ) u_old_signs (
+        .clk(clk),
+        .rst(rst),
+        .in (rx_signs),
+        .out(wb_old_signs)
+    );
 
     scw_cnp_msg u_old_msg (
-        .rows      (read_rows),
-        .signs     (rx_signs[OLD_STAGE]),
+        .rows      (prev.rows),
+        .signs     (rx_signs),
         .phase     (tag_phase[OLD_STAGE]),
         .offset    (tag_desc[OLD_STAGE].offset),
-        .lane_valid(lane_valid_q[OLD_STAGE]),
-        .lane_row  (lane_row_q[OLD_STAGE]),
-        .msg       (old_msg)
+        .lane_valid(lane_valid_q),
+        .lane_row  (lane_row_q),
+        .neg       (old_neg),
+        .mag       (old_mag)
     );
 
     scw_cnp_msg u_wb_old_msg (
         .rows      (old_rows),
-        .signs     (rx_signs[MSG_STAGE]),
+        .signs     (wb_old_signs),
         .phase     (tag_phase[MSG_STAGE]),
         .offset    (tag_desc[MSG_STAGE].offset),
         .lane_valid(msg_valid),
         .lane_row  (msg_row),
-        .msg       (wb_old_msg)
+        .neg       (wb_old_neg),
+        .mag       (wb_old_mag)
     );
 
-    assign pass_signs = rx_signs[FORM_STAGE];
-
-    always_comb begin
-      /*verilator unroll_disable*/
-      for (int z = 0; z < Z; z++) pass_rows[z] = held_rows[z];
-    end
+    assign pass_signs = rx_signs;
+    assign pass_rows  = held_rows;
   end
 
   // --------------------------------------------------------------------------
   // Check-node update
   // --------------------------------------------------------------------------
-  phase_signs_t q_sign;
+  phase_signs_t form_signs;
   rb_rows_t     acc;
 
   scw_cnp #(
       .PROC_INDEX(PROC_INDEX)
   ) u_cnp (
-      .clk       (clk),
-      .rst       (rst),
-      .lane_post (lane_post),
-      .old_msg   (old_msg),
-      .lane_valid(lane_valid_q[OLD_STAGE]),
-      .lane_row  (lane_row_q[OLD_STAGE]),
-      .acc_valid (tag_valid[ACC_STAGE]),
-      .acc_phase (tag_phase[ACC_STAGE]),
-      .load_out  (out_load),
-      .q_sign    (q_sign),
-      .acc       (acc),
-      .sat       (port.sat)
+      .clk        (clk),
+      .rst        (rst),
+      .lane_post  (lane_post),
+      .old_neg    (old_neg),
+      .old_mag    (old_mag),
+      .lane_valid (lane_valid_q),
+      .lane_row   (lane_row_q),
+      .form_update(form_update),
+      .pass_signs (pass_signs),
+      .acc_valid  (tag_valid[ACC_STAGE]),
+      .acc_phase  (tag_phase[ACC_STAGE]),
+      .sat_take   (new_load),
+      .sat_load   (sat_load),
+      .form_signs (form_signs),
+      .acc        (acc),
+      .sat        (port.sat)
   );
-
-  // --------------------------------------------------------------------------
-  // Outgoing signs
-  // --------------------------------------------------------------------------
-  // A delay line that shifts every cycle keeps lane l of phase k at one bit.
-  phase_signs_t [LINK_STAGE:FORM_STAGE+1] tx_signs;
-
-  always_ff @(posedge clk) begin
-    tx_signs[FORM_STAGE+1] <= form_update ? q_sign : pass_signs;
-    for (int s = FORM_STAGE + 2; s <= LINK_STAGE; s++) tx_signs[s] <= tx_signs[s-1];
-  end
-
-  assign next.signs = tx_signs[LINK_STAGE];
 
   // --------------------------------------------------------------------------
   // Outgoing rows
   // --------------------------------------------------------------------------
+  // The accumulator is final for one cycle only, so the new rows go through
+  // one more copy before the write-back reads them.
+  rb_rows_t new_rows;
   rb_rows_t out_rows;
-  rb_rows_t link_rows;
 
   always_ff @(posedge clk) begin
-    if (out_load) begin
-      /*verilator unroll_disable*/
-      for (int z = 0; z < Z; z++) out_rows[z] <= out_update ? acc[z] : pass_rows[z];
-    end
-    if (link_load) link_rows <= out_rows;
+    if (new_load) new_rows <= new_update ? acc : pass_rows;
+    if (out_load) out_rows <= new_rows;
   end
 
-  assign next.rows = link_rows;
+  // --------------------------------------------------------------------------
+  // Outgoing signs
+  // --------------------------------------------------------------------------
+  phase_signs_t new_signs;
+
+  scw_delay #(
+      .DELAY(MSG_STAGE - FORM_STAGE),
+      .WIDTH($bits(phase_signs_t))
+  ) u_new_signs (
+      .clk(clk),
+      .rst(rst),
+      .in (form_signs),
+      .out(new_signs)
+  );
+
+  // The last processor has no one to pass its state to.
+  if (PROC_INDEX == LAST_PROC) begin : g_no_link
+    assign next.signs = '0;
+    assign next.rows  = '0;
+
+    // verilator lint_off UNUSEDSIGNAL
+    logic unused_link;
+    assign unused_link = link_load;
+    // verilator lint_on UNUSEDSIGNAL
+  end else begin : g_link
+    rb_rows_t link_rows;
+
+    always_ff @(posedge clk) begin
+      if (link_load) link_rows <= out_rows;
+    end
+
+    scw_delay #(
+        .DELAY(LINK_STAGE - FORM_STAGE),
+        .WIDTH($bits(phase_signs_t))
+    ) u_link_signs (
+        .clk(clk),
+        .rst(rst),
+        .in (form_signs),
+        .out(next.signs)
+    );
+
+    assign next.rows = link_rows;
+  end
 
   // --------------------------------------------------------------------------
   // Write-back delta per lane
   // --------------------------------------------------------------------------
-  typedef logic [MSG_W:0] lane_delta_t;
+  typedef logic signed [MSG_W:0] lane_delta_t;
 
-  logic signed [MSG_W-1:0] wb_new_msg[Z][LANES];
-  lane_delta_t             delta_q   [Z][LANES];
+  function automatic lane_delta_t signed_msg(input logic neg, input logic [MAG_W-1:0] mag);
+    return neg ? -lane_delta_t'({1'b0, mag}) : lane_delta_t'({1'b0, mag});
+  endfunction
+
+  phase_signs_t             wb_new_neg;
+  logic         [MAG_W-1:0] wb_new_mag [Z][LANES];
+  lane_delta_t              delta_q    [Z][LANES];
 
   scw_cnp_msg u_wb_new_msg (
       .rows      (out_rows),
-      .signs     (tx_signs[MSG_STAGE]),
+      .signs     (new_signs),
       .phase     (tag_phase[MSG_STAGE]),
       .offset    (tag_desc[MSG_STAGE].offset),
       .lane_valid(msg_valid),
       .lane_row  (msg_row),
-      .msg       (wb_new_msg)
+      .neg       (wb_new_neg),
+      .mag       (wb_new_mag)
   );
 
   always_ff @(posedge clk) begin
@@ -333,7 +380,8 @@ module scw_proc
     for (int z = 0; z < Z; z++) begin
       /*verilator unroll_disable*/
       for (int l = 0; l < LANES; l++) begin
-        delta_q[z][l] <= lane_delta_t'(wb_new_msg[z][l]) - lane_delta_t'(wb_old_msg[z][l]);
+        delta_q[z][l] <= signed_msg(wb_new_neg[z][l], wb_new_mag[z][l]) -
+            signed_msg(wb_old_neg[z][l], wb_old_mag[z][l]);
       end
     end
   end

@@ -26,6 +26,7 @@ module scw_proc_sva
   localparam int WB_STAGE = 2 * NUM_PHASES + WB_LAG;
   localparam int OUT_STAGE = 2 * NUM_PHASES;
   localparam int LINK_STAGE = 3 * NUM_PHASES;
+  localparam int LINK_LOAD_STAGE = 2 * NUM_PHASES + 1;
 
   function automatic logic update(input logic valid, input logic skip,
                                   input logic [ITER_W-1:0] iters);
@@ -87,8 +88,8 @@ module scw_proc_sva
   logic passthrough;
 
   assign wb_expected = valid_line[WB_STAGE] && update_line[WB_STAGE];
-  assign out_load    = valid_line[OUT_STAGE] && (phase_line[OUT_STAGE] == '0);
-  assign link_load   = valid_line[LINK_STAGE] && (phase_line[LINK_STAGE] == '0);
+  assign out_load = valid_line[OUT_STAGE] && (phase_line[OUT_STAGE] == '0);
+  assign link_load   = valid_line[LINK_LOAD_STAGE] && (phase_line[LINK_LOAD_STAGE] == PHASE_W'(LAST_PHASE));
   assign passthrough = rd_valid && !update(rd_desc.valid, rd_desc.skip, rd_desc.iters);
 
   // --------------------------------------------------------------------------
@@ -115,10 +116,12 @@ module scw_proc_sva
       rd_desc
   ));
 
-  // The received rows stand for the whole read slot.
+  // The received rows stand from the cycle after the read of phase 0 to the
+  // cycle after the read of phase 5.
   if (PROC_INDEX != 0) begin : g_received
     a_link_rows_held :
-    assert property (@(posedge clk) disable iff (rst) rd_valid && rd_phase != '0 |-> $stable(
+    assert property (@(posedge clk) disable iff (rst)
+        valid_line[1] && phase_line[1] != '0 |-> $stable(
         prev_rows
     ));
   end
@@ -146,22 +149,25 @@ module scw_proc_sva
       sat
   ));
 
-  a_link_rows_stable :
-  assert property (@(posedge clk) disable iff (rst)
-      settled >= LINK_STAGE && valid_line[LINK_STAGE] && !link_load |-> $stable(
-      next_rows
-  ));
+  // A processor that does not update passes on what it received, three
+  // slots later. The last processor passes nothing on.
+  if (PROC_INDEX != N_PROC - 1) begin : g_link
+    a_link_rows_stable :
+    assert property (@(posedge clk) disable iff (rst)
+        settled >= LINK_STAGE && !link_load |=> $stable(
+        next_rows
+    ));
 
-  // A processor that does not update passes on what it received, three slots later.
-  a_rows_passthrough :
-  assert property (@(posedge clk) disable iff (rst)
-      passthrough |-> ##LINK_STAGE
-      next_rows == ((PROC_INDEX == 0) ? zero_rows() : rows_line[LINK_STAGE-1]));
+    a_rows_passthrough :
+    assert property (@(posedge clk) disable iff (rst)
+        passthrough && rd_phase == '0 |-> ##(LINK_STAGE + 1)
+        next_rows == ((PROC_INDEX == 0) ? zero_rows() : rows_line[LINK_STAGE-1]));
 
-  a_signs_passthrough :
-  assert property (@(posedge clk) disable iff (rst)
-      passthrough |-> ##LINK_STAGE
-      next_signs == ((PROC_INDEX == 0) ? '0 : signs_line[LINK_STAGE-1]));
+    a_signs_passthrough :
+    assert property (@(posedge clk) disable iff (rst)
+        passthrough |-> ##LINK_STAGE
+        next_signs == ((PROC_INDEX == 0) ? '0 : signs_line[LINK_STAGE-1]));
+  end
 
   // --------------------------------------------------------------------------
   // Coverage

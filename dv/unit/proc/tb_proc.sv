@@ -15,7 +15,7 @@ module tb_proc;
   localparam int WB_STAGE = 2 * NUM_PHASES + WB_LAG;
   localparam int OUT_START = 2 * NUM_PHASES;
   localparam int LINK_START = 3 * NUM_PHASES;
-  localparam int RUN_CYCLES = NUM_PHASES * NUM_SLOTS + LINK_START + NUM_PHASES;
+  localparam int RUN_CYCLES = NUM_PHASES * NUM_SLOTS + LINK_START + NUM_PHASES + 1;
   localparam int MAX_REPORTS = 10;
 
   // One slot is left unread, and a reset pulse in its middle flushes the
@@ -187,6 +187,10 @@ module tb_proc;
     u = n / NUM_PHASES;
     k = n % NUM_PHASES;
     if (k == 0 && n >= 0 && u < NUM_SLOTS) glue_make_slot(u);
+
+    // Rows of slot u stand from the cycle after its read of phase 0
+    if (k == 1 && u < NUM_SLOTS && slot_read(u)) prev_link.rows <= rows_now;
+
     if (n < 0 || u >= NUM_SLOTS || !slot_read(u)) begin
       port_first.rd_valid  <= 1'b0;
       port_first.rd_phase  <= '0;
@@ -233,7 +237,6 @@ module tb_proc;
     port_second.rd_phase <= PHASE_W'(k);
     port_second.rd_post  <= post_now;
     port_second.rd_desc  <= desc_now;
-    prev_link.rows       <= rows_now;
     prev_link.signs      <= signs_now;
   endtask
 
@@ -328,8 +331,8 @@ module tb_proc;
     end
   endtask
 
-  // The link carries the state of slot u over the read slot u+3 of the next
-  // processor: rows for the whole slot, signs of phase k in its cycle k.
+  // The link carries the state of slot u to the read slot u+3 of the next
+  // processor: signs of phase k in its cycle k, rows from its cycle 1 to 6.
   rb_rows_t held_rows[DUTS];
 
   task automatic check_link(input int d, input int n, input rb_rows_t rows,
@@ -339,11 +342,26 @@ module tb_proc;
     int errors;
     u = n / NUM_PHASES - 3;
     k = n % NUM_PHASES;
+
+    // Rows of slot u-1 still stand in phase 0 of slot u
+    if (k == 0 && u >= 1 && u <= NUM_SLOTS && slot_read(
+            u - 1
+        ) && !flushed(
+            NUM_PHASES * (u - 1), LINK_START + NUM_PHASES + 1
+        )) begin
+      if (rows !== held_rows[d]) begin
+        failed++;
+        report($sformatf("proc %0d slot %0d: link rows changed in phase 0", d, u - 1));
+      end else begin
+        passed++;
+      end
+    end
+
     if (n < LINK_START || u >= NUM_SLOTS || !slot_read(u)) return;
-    if (flushed(NUM_PHASES * u, LINK_START + NUM_PHASES)) return;
+    if (flushed(NUM_PHASES * u, LINK_START + NUM_PHASES + 1)) return;
 
     errors = 0;
-    if (k == 0) begin
+    if (k == 1) begin
       for (int z = 0; z < Z; z++) begin
         for (int j = 0; j < MAX_ROWS; j++) begin
           int seen[4];
@@ -374,7 +392,7 @@ module tb_proc;
         end
       end
       held_rows[d] = rows;
-    end else if (rows !== held_rows[d]) begin
+    end else if (k > 1 && rows !== held_rows[d]) begin
       errors++;
       report($sformatf("proc %0d slot %0d: link rows changed in phase %0d", d, u, k));
     end
