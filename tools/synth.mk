@@ -95,3 +95,9 @@ endef
 
 $(foreach build,reduced full,$(foreach unit,$(SYNTH_UNITS_$(build)),\
   $(eval $(call synth-unit-rule,$(build),$(unit)))))
+
+# Processor 0 starts from the zero state, so it is measured apart.
+.PHONY: synth-unit-reduced-scw_proc0
+
+synth-unit-reduced-scw_proc0:
+	$(call synth-run,scw_proc,$(SYNTH_LIST_reduced),PROC_INDEX=0,$(SYNTH_DIR)/reduced-scw_proc0)
