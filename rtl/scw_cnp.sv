@@ -18,7 +18,6 @@ module scw_cnp
     input  logic                                  form_update,
     input  phase_signs_t                          pass_signs,
     // Stage 2
-    input  logic                                  acc_valid,
     input  logic         [PHASE_W-1:0]            acc_phase,
     // Satisfied flag, taken with the final accumulator and shown later
     input  logic                                  sat_take,
@@ -179,15 +178,16 @@ module scw_cnp
     end
   end
 
+  // The accumulator runs in every cycle, also between valid slots, because
+  // only the final value of a valid slot is ever taken.
   always_ff @(posedge clk) begin
-    if (acc_valid) begin
-      acc <= acc_next;
-      /*verilator unroll_disable*/
-      for (int z = 0; z < Z; z++) begin
-        read_parity[z] <= (acc_first ? '0 : read_parity[z]) ^ post_parity[z];
-      end
+    acc <= acc_next;
+    /*verilator unroll_disable*/
+    for (int z = 0; z < Z; z++) begin
+      read_parity[z] <= (acc_first ? '0 : read_parity[z]) ^ post_parity[z];
     end
   end
+
 
   // --------------------------------------------------------------------------
   // Satisfied flag

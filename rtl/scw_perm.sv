@@ -55,17 +55,23 @@ module scw_perm
     return lane_post_t'(value);
   endfunction
 
-  lane_post_t clamped[NUM_MATS][GROUP_COLS][Z];
-  lane_post_t level  [   LANES][   ROT_W+1][Z];
+  // The clamped circulants are the narrowest point of the read side, so the
+  // read register sits in front of the shifters.
+  lane_post_t                        clamped_q[NUM_MATS][GROUP_COLS][Z];
+  logic       [LANES-1:0][MAT_W-1:0] mat_q;
+  logic       [LANES-1:0][ROT_W-1:0] shift_q;
+  lane_post_t                        level    [   LANES][   ROT_W+1][Z];
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     /*verilator unroll_disable*/
     for (int m = 0; m < NUM_MATS; m++) begin
       for (int a = 0; a < GROUP_COLS; a++) begin
         /*verilator unroll_disable*/
-        for (int z = 0; z < Z; z++) clamped[m][a][z] = clamp(rd_post[m][a*Z+z]);
+        for (int z = 0; z < Z; z++) clamped_q[m][a][z] <= clamp(rd_post[m][a*Z+z]);
       end
     end
+    mat_q   <= rd_mat;
+    shift_q <= rd_shift;
   end
 
   always_comb begin
@@ -73,25 +79,25 @@ module scw_perm
     for (int l = 0; l < LANES; l++) begin
       /*verilator unroll_disable*/
       for (int z = 0; z < Z; z++) begin
-        case (rd_mat[l])
-          MAT_W'(0): level[l][0][z] = clamped[0][l/MAX_COL_EDGES][z];
-          MAT_W'(1): level[l][0][z] = clamped[1][l/MAX_COL_EDGES][z];
-          MAT_W'(2): level[l][0][z] = clamped[2][l/MAX_COL_EDGES][z];
+        case (mat_q[l])
+          MAT_W'(0): level[l][0][z] = clamped_q[0][l/MAX_COL_EDGES][z];
+          MAT_W'(1): level[l][0][z] = clamped_q[1][l/MAX_COL_EDGES][z];
+          MAT_W'(2): level[l][0][z] = clamped_q[2][l/MAX_COL_EDGES][z];
           default:   level[l][0][z] = '0;
         endcase
       end
       for (int b = 0; b < ROT_W; b++) begin
         /*verilator unroll_disable*/
         for (int z = 0; z < Z; z++) begin
-          level[l][b+1][z] = rd_shift[l][b] ? level[l][b][wrap(z+forward_step(b))] : level[l][b][z];
+          level[l][b+1][z] = shift_q[l][b] ? level[l][b][wrap(z+forward_step(b))] : level[l][b][z];
         end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     /*verilator unroll_disable*/
-    for (int l = 0; l < LANES; l++) lane_post[l] <= level[l][ROT_W];
+    for (int l = 0; l < LANES; l++) lane_post[l] = level[l][ROT_W];
   end
 
   // --------------------------------------------------------------------------

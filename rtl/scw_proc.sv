@@ -171,8 +171,8 @@ module scw_proc
   // --------------------------------------------------------------------------
   // Permutation network
   // --------------------------------------------------------------------------
-  lane_post_t      lane_post [LANES][Z];
-  logic  [MSG_W:0] lane_delta[LANES][Z];
+  lane_post_t           lane_post [LANES][Z];
+  logic       [MSG_W:0] lane_delta[LANES][Z];
 
   scw_perm u_perm (
       .clk        (clk),
@@ -285,7 +285,6 @@ module scw_proc
       .lane_row   (lane_row_q),
       .form_update(form_update),
       .pass_signs (pass_signs),
-      .acc_valid  (tag_valid[ACC_STAGE]),
       .acc_phase  (tag_phase[ACC_STAGE]),
       .sat_take   (new_load),
       .sat_load   (sat_load),
