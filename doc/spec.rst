@@ -75,10 +75,18 @@ The edges of a profile are numbered in the order of column c = 0 to 23, then
 matrix m = 0 to 2, then row j = 0 to R-1. The edge index runs from 0 to at most
 79.
 
-Column group k (k = 0 to 5) holds columns 4k to 4k+3. Lane l = 4a + e of
-group k carries the e-th edge, in edge order, of column 4k + a. A lane holds a
-valid bit, the matrix, the row, the shift and the edge index. The lane tables
-of both slots are derived when a slot is loaded.
+Column group k (k = 0 to 5) holds columns 4k to 4k+3 and is read in phase k.
+Lane l = 4a + e of group k carries the e-th edge, in edge order, of column
+4k + a, and the place of that edge is 16k + l. A lane holds a valid bit, the
+matrix, the row, the shift and the edge index. The lane tables of both slots
+are derived when a slot is loaded. The check processors use the valid bit,
+the matrix, the row and the low ceil(log2 Z) bits of the shift, which hold
+every legal shift.
+
+Places run from 0 to 95. They follow edge order, and the places of empty
+lanes hold no edge, so the lowest place among a set of edges belongs to the
+lowest edge index. Check states (section 5.3) name an edge by its place, and
+127 names none.
 
 2.3 Chains and termination
 --------------------------
@@ -298,17 +306,18 @@ shift p) and every check z:
 * |Q| is limited to 15, and the sign bit of Q is 1 when Q is negative.
 
 For each row j and check z the new state holds min1, the smallest limited
-magnitude over the unmasked edges of the row, idx, the lowest edge index that
-has it, and min2, the smallest magnitude over the other edges. Both minima
-start at 15 and idx starts at 127, so a row whose magnitudes are all 15 keeps
-idx 127. The state also holds the sign bit of every edge (0 for a masked edge)
+magnitude over the unmasked edges of the row, idx, the lowest place (section
+2.2) that has it, and min2, the smallest magnitude over the other edges. Both
+minima start at 15 and idx starts at 127, so a row whose magnitudes are all 15
+keeps idx 127. When two edges share min1, min2 equals min1. The state also
+holds the sign bit of every place (0 for a masked edge and for an empty lane)
 and the XOR of the sign bits of each row.
 
 The message of a state S to edge e of row j at check z is
 
   msg(S, e) = (-1)^(parity_j xor sign_e) x max(M - f, 0)
 
-where M is min2 when idx equals e and min1 otherwise. Messages are 5-bit,
+where M is min2 when idx equals the place of e and min1 otherwise. Messages are 5-bit,
 between -15 and 15.
 
 The write-back to bit b of column c of position r - m is the sum over the
@@ -386,6 +395,75 @@ section 5.3.
 
 6.1 Check processors
 --------------------
+
+A check processor keeps the check state of a row block in two parts. The row
+part holds min1, min2, idx and parity of the four rows, 64 bits per check. The
+sign part holds the 96 sign bits of one check, one per place, and travels as
+16 bits per check and phase. Times below are in cycles from phase 0 of slot u,
+in which processor i reads row block r. It forms the old messages and Q of
+word k in cycle k + 1, ends the update in cycle 8 and forms the messages of
+its write-back of word k in cycle k + 13, so that the write-back leaves in
+cycle k + 16. Processor i+1 reads the same row block in slot u+3 (cycles 18 to
+23), forms its old messages in cycles k + 19 and the messages of its
+write-back in cycles k + 31.
+
+The row part is formed phase by phase in the accumulator and copied along the
+registers below. Each copy is loaded once per slot and holds one row block for
+six cycles. Five row blocks are live at the same time besides the one being
+accumulated.
+
+============  =========  ==========================  ========  ======================================
+Register      Processor  Contents                    Cycles    Read by
+============  =========  ==========================  ========  ======================================
+Accumulator   i          rows being updated          3 to 8    new register
+New           i          new rows, or received rows  9 to 14   outgoing register
+                         when the update is skipped
+Outgoing      i          copy of the new rows        13 to 18  own write-back of words 0 to 5
+Link          i          copy of the outgoing rows   19 to 24  old messages of the read at i+1
+Held          i+1        copy of the link            25 to 30  new register of i+1, old register
+Old           i+1        copy of the held rows       31 to 36  write-back of processor i+1
+============  =========  ==========================  ========  ======================================
+
+The signs of phase k are formed in cycle k + 1, as the sign bits of Q of the
+16 lanes, or as the received signs of the same phase when the processor does
+not update. They then pass along delay lines, so that the sign of lane l of
+phase k always sits at the same bit and no lane selects among places. Each
+delay line is a RAM with one read and one write port that writes one word of
+16Z bits and reads one back every cycle. The delay lines are listed below.
+
+=========  =========  ===================  =====  ===========================================
+Line       Processor  Input                Delay  Output
+=========  =========  ===================  =====  ===========================================
+New        i          signs formed         11     new messages of the own write-back, k + 13
+Link       i          signs formed         16     link to processor i+1, k + 18
+Old        i+1        signs received       12     old messages of the write-back of i+1, k + 31
+=========  =========  ===================  =====  ===========================================
+
+The formed signs are registered in cycle k + 2 and the received signs in cycle
+k + 19, one cycle after the link delivers them, which is where the delays
+start. Empty lanes and masked edges carry the sign 0.
+
+Each processor passes the row part and the signs directly to the next one
+through the link signals listed below. Processor 0 starts every update from
+the zero state (all minima and parities 0, idx 127 and all signs 0). Its old
+messages are all zero, so it has no held or old register, no old delay line
+and no old-message logic. The last processor has no link register or link
+delay line.
+
+=========  ======  ==================================================================
+Signal     Width   Meaning
+=========  ======  ==================================================================
+``rows``   64Z     Row part, from the cycle after the read of phase 0 of slot u+3 to
+                   the cycle after the read of phase 5
+``signs``  16Z     Signs of phase k, in the cycle of the read of phase k
+=========  ======  ==================================================================
+
+The sign lines are the compressed check messages that the requirements place
+in SRAM macros. At Z = 40 a line takes 14 macros of 32 words by 46 bits, and
+56 at Z = 160, each filled to its delay of 11 to 16 words. The row part stays
+in registers, because every lane reads it whole in every cycle. A copy in
+macros would need Z words of 64 bits read at once, one macro per check, each
+holding a single word.
 
 6.2 Window memory and entry delay
 ---------------------------------

@@ -9,17 +9,20 @@ rtl/scw_axis_if.sv
 rtl/scw_rxword_if.sv
 rtl/scw_arm_if.sv
 rtl/scw_proc_if.sv
+rtl/scw_link_if.sv
 rtl/scw_exit_if.sv
 rtl/scw_event_if.sv
 rtl/scw_statrd_if.sv
 rtl/scw_entry_if.sv
 rtl/scw_ram_1r1w.sv
+rtl/scw_delay.sv
 rtl/scw_regs_load.sv
 rtl/scw_regs.sv
 rtl/scw_rxalign_prbs.sv
 rtl/scw_rxalign_search.sv
 rtl/scw_rxalign.sv
 rtl/scw_perm.sv
+rtl/scw_cnp_msg.sv
 rtl/scw_cnp.sv
 rtl/scw_proc.sv
 rtl/scw_wmem_seg.sv

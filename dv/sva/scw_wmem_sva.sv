@@ -22,10 +22,8 @@ module scw_wmem_seg_sva
     input rb_desc_t                 desc_q   [NUM_MATS],
     /* verilator lint_off UNUSEDSIGNAL */
     input rb_desc_t                 in_desc,
-    input rb_state_t                st_out,
-    input logic                     sat,
+    input logic                     sat
     /* verilator lint_on UNUSEDSIGNAL */
-    input rb_state_t                st_in
 );
 
   function automatic logic [PHASE_W-1:0] next_phase(logic [PHASE_W-1:0] value);
@@ -53,9 +51,9 @@ module scw_wmem_seg_sva
   // The write-back taps sit WB_LAG cycles after arrival, so the phase that
   // comes with a write-back must match the word under the tap
   if (SEG > 0) begin : g_wb
-    // State and satisfied flag of the previous processor hold over the slot
+    // Satisfied flag of the previous processor holds over the slot
     a_proc_state_stable :
-    assert property (in_desc.valid && phase != '0 |-> $stable(st_out) && $stable(sat));
+    assert property (in_desc.valid && phase != '0 |-> $stable(sat));
 
     a_wb_phase :
     assert property (wb_valid |-> int'(wb_phase) == (int'(phase) + NUM_PHASES - WB_LAG) % NUM_PHASES);
@@ -83,8 +81,6 @@ module scw_wmem_seg_sva
   a_desc_stable :
   assert property (phase != '0 && !$past(flush) && $past(rd_desc.valid) |-> $stable(rd_desc))
   else $error("descriptor %h became %h in phase %0d", $past(rd_desc), rd_desc, phase);
-  a_state_stable :
-  assert property (phase != '0 |-> $stable(st_in));
 
 endmodule
 /* verilator lint_on DECLFILENAME */
@@ -137,9 +133,7 @@ bind scw_wmem_seg scw_wmem_seg_sva #(
     .wb_phase (wb_phase),
     .tag_q    (tag_q),
     .desc_q   (desc_q),
-    .st_in    (st_in),
     .in_desc  (in_desc),
-    .st_out   (st_out),
     .sat      (sat)
 );
 
