@@ -1,0 +1,300 @@
+// ============================================================================
+// scw_window_formal.sv : window control and tag conveyor proof harness
+// ============================================================================
+
+module scw_window_formal
+  import scw_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    // Register settings
+    input logic      [         1:0][2:0] rows,
+    input lane_table_t [         1:0]    lanes,
+    input logic      [         1:0]      slot_valid,
+    input logic      [    ITER_W-1:0]    iters,
+    input logic      [  OFFSET_W-1:0]    offset,
+
+    // Aligned words
+    input logic                         rx_valid,
+    input llr_word_t                    rx_llr,
+    input logic      [WORD_IDX_W-1:0]   rx_word_idx,
+    input logic                         rx_aw_hit,
+    input logic                         rx_aw_polarity,
+    input logic                         rx_lock_start,
+
+    // Voted arm
+    input logic                         arm_arm,
+    input logic                         arm_slot,
+    input logic      [FRAME_IDX_W-1:0]  arm_frame_idx,
+
+    // Processor write-back side, left free
+    input logic        [N_PROC-1:0]                  wb_valid_in,
+    input logic        [N_PROC-1:0][PHASE_W-1:0]     wb_phase_in,
+    input delta_word_t [N_PROC-1:0][NUM_MATS-1:0]    wb_delta_in,
+    input rb_state_t   [N_PROC-1:0]                  st_out_in,
+    input logic        [N_PROC-1:0]                  sat_in
+);
+
+  localparam int WINDOW = N_STAGES;
+  localparam int LAST_PHASE = NUM_PHASES - 1;
+
+  typedef struct packed {
+    pos_tag_t tag;
+    rb_desc_t desc;
+  } record_t;
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  scw_cfg_if cfg ();
+  scw_rxword_if rx ();
+  scw_arm_if arm ();
+  scw_rxctl_if rxctl ();
+  scw_event_if ev ();
+  scw_entry_if entry ();
+  scw_exit_if exitp ();
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      cfg.prof[s].rows      = rows[s];
+      cfg.prof[s].num_edges = '0;
+      cfg.prof[s].lanes     = lanes[s];
+    end
+  end
+
+  assign cfg.slot_valid    = slot_valid;
+  assign cfg.iters         = iters;
+  assign cfg.offset        = offset;
+  assign cfg.tx_en         = 1'b0;
+  assign cfg.rx_en         = 1'b1;
+  assign cfg.tx_start_slot = 1'b0;
+  assign cfg.tx_rst        = 1'b0;
+  assign cfg.rx_rst        = 1'b0;
+
+  assign rx.valid          = rx_valid;
+  assign rx.llr            = rx_llr;
+  assign rx.word_idx       = rx_word_idx;
+  assign rx.aw_hit         = rx_aw_hit;
+  assign rx.aw_polarity    = rx_aw_polarity;
+  assign rx.lock_start     = rx_lock_start;
+
+  assign arm.arm           = arm_arm;
+  assign arm.slot          = arm_slot;
+  assign arm.frame_idx     = arm_frame_idx;
+
+  assign rxctl.lock          = 1'b0;
+  assign rxctl.uncorrectable = 1'b0;
+
+  scw_wctl u_wctl (
+      .clk  (clk),
+      .rst  (rst),
+      .cfg  (cfg),
+      .rx   (rx),
+      .arm  (arm),
+      .rxctl(rxctl),
+      .ev   (ev),
+      .entry(entry)
+  );
+
+  logic                       rd_valid[N_PROC];
+  logic        [ PHASE_W-1:0] rd_phase[N_PROC];
+  post_word_t  [NUM_MATS-1:0] rd_post [N_PROC];
+  rb_desc_t                   rd_desc [N_PROC];
+  rb_state_t                  st_in   [N_PROC];
+  logic                       wb_valid[N_PROC];
+  logic        [ PHASE_W-1:0] wb_phase[N_PROC];
+  delta_word_t [NUM_MATS-1:0] wb_delta[N_PROC];
+  rb_state_t                  st_out  [N_PROC];
+  logic                       sat     [N_PROC];
+
+  for (genvar i = 0; i < N_PROC; i++) begin : g_proc
+    assign wb_valid[i] = wb_valid_in[i];
+    assign wb_phase[i] = wb_phase_in[i];
+    assign wb_delta[i] = wb_delta_in[i];
+    assign st_out[i]   = st_out_in[i];
+    assign sat[i]      = sat_in[i];
+  end
+
+  scw_wmem u_wmem (
+      .clk     (clk),
+      .rst     (rst),
+      .entry   (entry),
+      .rd_valid(rd_valid),
+      .rd_phase(rd_phase),
+      .rd_post (rd_post),
+      .rd_desc (rd_desc),
+      .st_in   (st_in),
+      .wb_valid(wb_valid),
+      .wb_phase(wb_phase),
+      .wb_delta(wb_delta),
+      .st_out  (st_out),
+      .sat     (sat),
+      .exitp   (exitp),
+      .ev_exit (ev)
+  );
+
+  // ==========================================================================
+  // Reset and check window
+  // ==========================================================================
+  logic init_q = 1'b1;
+  logic rst_q;
+  logic rx_valid_q;
+  logic loss;
+  logic loss_q;
+  logic checking;
+
+  always @(posedge clk) begin
+    init_q     <= 1'b0;
+    rst_q      <= rst;
+    rx_valid_q <= rst ? 1'b0 : rx_valid;
+    loss_q     <= loss;
+  end
+
+  // The aligner stops delivering only on loss of lock or in RX reset
+  assign loss     = rx_valid_q && !rx_valid;
+  // The timer phase is known from the second cycle after reset
+  assign checking = !init_q && !rst && !rst_q;
+
+  // ==========================================================================
+  // Aligner delivery
+  // ==========================================================================
+  logic [WORD_IDX_W-1:0] word_idx_q;
+  logic                  aw_hit_q;
+  logic                  aw_polarity_q;
+  logic [WORD_IDX_W-1:0] word_idx_next;
+
+  always @(posedge clk) begin
+    word_idx_q    <= rx_word_idx;
+    aw_hit_q      <= rx_aw_hit;
+    aw_polarity_q <= rx_aw_polarity;
+  end
+
+  assign word_idx_next = (int'(word_idx_q) == WORDS_PER_FRAME - 1) ? '0 : word_idx_q + 1'b1;
+
+  always_comb begin
+    if (init_q) assume (rst);
+    if (rst) assume (!rx_valid);
+    if (rx_valid) assume (int'(rx_word_idx) < WORDS_PER_FRAME);
+    if (rx_valid && !rx_valid_q) assume (rx_word_idx == '0 && rx_lock_start);
+    if (rx_valid && rx_valid_q) assume (rx_word_idx == word_idx_next && !rx_lock_start);
+    if (rx_valid && rx_valid_q && rx_word_idx != '0)
+      assume (rx_aw_hit == aw_hit_q && rx_aw_polarity == aw_polarity_q);
+  end
+
+  // ==========================================================================
+  // Window schedule
+  // ==========================================================================
+  // A position enters in slot p and is in stage b during slot p + b + 1, so
+  // the record sampled in the last phase of slot p leaves from the last stage
+  // in slot p + WINDOW.
+  logic    [PHASE_W-1:0] phase_q;
+  logic                  slot_end;
+  record_t               entering;
+  record_t               window_q [WINDOW];
+  record_t               leaving;
+
+  always @(posedge clk) phase_q <= entry.phase_lead;
+
+  assign slot_end = phase_q == PHASE_W'(LAST_PHASE);
+  assign entering = '{tag: entry.tag, desc: entry.desc};
+  assign leaving  = window_q[WINDOW-1];
+
+  always @(posedge clk) begin
+    if (rst || loss) begin
+      for (int b = 0; b < WINDOW; b++) window_q[b] <= '0;
+    end else if (slot_end) begin
+      window_q[0] <= entering;
+      for (int b = 1; b < WINDOW; b++) window_q[b] <= window_q[b-1];
+    end
+  end
+
+  // ==========================================================================
+  // Exit: every entered position leaves once, in order, WINDOW slots later
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (checking) begin
+      exit_phase : assert (exitp.phase == phase_q);
+      exit_valid : assert (exitp.valid == leaving.tag.valid);
+      exit_record :
+      assert (!leaving.tag.valid || (exitp.tag == leaving.tag && exitp.desc == leaving.desc));
+    end
+  end
+
+  // ==========================================================================
+  // Entry: one record per slot, frames in order, one slot per frame
+  // ==========================================================================
+  pos_tag_t tag_q;
+  record_t  last_q;
+
+  always @(posedge clk) begin
+    tag_q <= entry.tag;
+    if (rst || loss) last_q <= '0;
+    else if (slot_end) last_q <= entering;
+  end
+
+  function automatic logic follows(pos_tag_t prev, pos_tag_t next);
+    if (int'(prev.pos) == POS_PER_FRAME - 1)
+      return next.pos == '0 && next.frame_idx == prev.frame_idx + 1'b1;
+    return next.pos == prev.pos + 1'b1 && next.frame_idx == prev.frame_idx;
+  endfunction
+
+  always @(posedge clk) begin
+    if (checking) begin
+      entry_held :
+      assert (phase_q == PHASE_W'(1) || loss_q || entry.tag == tag_q
+              || (!entry.tag.valid && !tag_q.valid));
+      entry_desc :
+      assert (entry.desc.valid == entry.tag.valid
+              && (!entry.tag.valid || entry.desc.slot == entry.tag.slot));
+      entry_pos : assert (!entry.tag.valid || int'(entry.tag.pos) < POS_PER_FRAME);
+      entry_term : assert (!entry.tag.valid || !entry.tag.term || int'(entry.tag.pos) >= POS_PER_FRAME - 2);
+    end
+    if (checking && slot_end && entering.tag.valid && last_q.tag.valid) begin
+      entry_order : assert (follows(last_q.tag, entering.tag));
+      entry_frame_slot : assert (entering.tag.pos == '0 || entering.tag.slot == last_q.tag.slot);
+    end
+  end
+
+  // ==========================================================================
+  // Slot ownership
+  // ==========================================================================
+  logic [1:0] claim_q;
+  logic [1:0] held;
+
+  always @(posedge clk) claim_q <= rst ? 2'b00 : rxctl.claim;
+
+  always_comb begin
+    held = claim_q;
+    if (entry.tag.valid) held[entry.tag.slot] = 1'b1;
+    for (int b = 0; b < WINDOW; b++) begin
+      if (window_q[b].tag.valid) held[window_q[b].tag.slot] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (checking) begin
+      claim_single : assert (rxctl.claim != 2'b11);
+      claim_valid : assert ((rxctl.claim & ~slot_valid) == 2'b00);
+      claim_record :
+      assert (claim_q == 2'b00 || (entry.tag.valid && entry.tag.pos == '0 && claim_q[entry.tag.slot]));
+      record_claimed :
+      assert (phase_q != PHASE_W'(1) || !entry.tag.valid || entry.tag.pos != '0 || loss_q
+              || claim_q[entry.tag.slot]);
+      slot_held : assert ((held & ~rxctl.in_use) == 2'b00);
+    end
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  always @(posedge clk) begin
+    if (checking) begin
+      leave : cover (exitp.valid && exitp.phase == PHASE_W'(LAST_PHASE));
+      claim_slot1 : cover (rxctl.claim[1]);
+      order_checked : cover (slot_end && entering.tag.valid && last_q.tag.valid);
+      flush_window : cover (loss && window_q[0].tag.valid);
+    end
+  end
+
+endmodule
