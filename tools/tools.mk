@@ -14,6 +14,12 @@ SYNTH             ?= gatesyn
 SIM               ?= poppy sim
 SIM_VERSION       ?= poppy --version
 
+# Simulator run of a testbench with bound assertions, compiled and run at once
+SIM_SVA_RUN       ?= poppy sim --timescale 1ps/1ps --build-threads 2 --threads 1
+SIM_SVA_TOP       ?= --top
+SIM_SVA_SEED      ?= --seed
+SIM_SVA_C_INCLUDE ?= --c-include
+
 # Place and route, driven through the OpenROAD flow scripts
 PNR_EXE           ?= $(shell command -v laypnr)
 
