@@ -1,0 +1,98 @@
+// ============================================================================
+// scw_slots_sva.sv : profile slot ownership assertions
+// ============================================================================
+
+module scw_slots_sva
+  import scw_pkg::*;
+  import scw_regmap_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst,
+    input logic     [ADDR_W-1:0]  paddr,
+    input logic                   psel,
+    input logic                   penable,
+    input logic                   pwrite,
+    input logic     [DATA_W-1:0]  pwdata,
+    input logic     [       3:0]  pstrb,
+    input logic                   pslverr,
+    input logic     [       1:0]  tx_in_use,
+    input logic     [       1:0]  rx_in_use,
+    input logic     [       1:0]  rx_claim,
+    input logic     [       1:0]  slot_valid,
+    input profile_t [       1:0]  prof
+);
+
+  localparam int LOAD_CYCLES = 30;
+  localparam logic [3:0] SLOT0_PAGE = REG_SLOT_BASE[15:12];
+  localparam logic [3:0] SLOT1_PAGE = SLOT0_PAGE + REG_SLOT_STRIDE[15:12];
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  default disable iff (rst || !reset_seen);
+
+  // ==========================================================================
+  // Accesses
+  // ==========================================================================
+  logic       write;
+  logic [1:0] slot_access;
+  logic       load_command;
+  logic [1:0] in_use;
+  logic [5:0] load_left_q;
+  logic       loading;
+
+  assign write          = psel && penable && pwrite && !rst;
+  assign slot_access[0] = write && paddr[15:12] == SLOT0_PAGE;
+  assign slot_access[1] = write && paddr[15:12] == SLOT1_PAGE;
+  assign load_command   = write && paddr == REG_PROF_CMD && pstrb[0] && pstrb[1]
+                          && pwdata[PCMD_LOAD];
+  assign in_use         = tx_in_use | rx_in_use | rx_claim;
+  assign loading        = load_left_q != '0;
+
+  always @(posedge clk) begin
+    if (rst) load_left_q <= '0;
+    else if (load_command && !pslverr) load_left_q <= 6'(LOAD_CYCLES);
+    else if (loading) load_left_q <= load_left_q - 1'b1;
+  end
+
+  // ==========================================================================
+  // Ownership
+  // ==========================================================================
+  for (genvar s = 0; s < 2; s++) begin : g_slot
+    a_write_refused :
+    assert property (slot_access[s] && (in_use[s] || loading) |-> pslverr);
+    a_load_refused :
+    assert property (load_command && pwdata[PCMD_SLOT] == 1'(s) && (in_use[s] || loading)
+                     |-> pslverr);
+    a_held_valid :
+    assert property (in_use[s] && slot_valid[s] |=> slot_valid[s] || rst);
+    a_held_profile :
+    assert property (in_use[s] && slot_valid[s] |=> $stable(prof[s]) || rst);
+    a_claim_valid :
+    assert property (rx_claim[s] |-> slot_valid[s]);
+  end
+
+endmodule
+
+bind scw_regs scw_slots_sva u_slots_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .paddr     (apb.paddr),
+    .psel      (apb.psel),
+    .penable   (apb.penable),
+    .pwrite    (apb.pwrite),
+    .pwdata    (apb.pwdata),
+    .pstrb     (apb.pstrb),
+    .pslverr   (apb.pslverr),
+    .tx_in_use (TX_PATH ? txctl.in_use : 2'b00),
+    .rx_in_use (rxctl.in_use),
+    .rx_claim  (rxctl.claim),
+    .slot_valid(cfg.slot_valid),
+    .prof      (cfg.prof)
+);

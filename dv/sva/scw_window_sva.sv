@@ -1,0 +1,172 @@
+// ============================================================================
+// scw_window_sva.sv : window entry, exit and slot-use assertions
+// ============================================================================
+
+module scw_window_sva
+  import scw_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   rx_valid,
+    input logic     [        1:0] slot_valid,
+    input logic     [PHASE_W-1:0] phase_lead,
+    input pos_tag_t               entry_tag,
+    input rb_desc_t               entry_desc,
+    input logic                   exit_valid,
+    input logic     [PHASE_W-1:0] exit_phase,
+    input pos_tag_t               exit_tag,
+    input rb_desc_t               exit_desc,
+    input logic     [        1:0] claim,
+    input logic     [        1:0] in_use
+);
+
+  localparam int WINDOW = N_STAGES;
+  localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(NUM_PHASES - 1);
+
+  typedef struct packed {
+    pos_tag_t tag;
+    rb_desc_t desc;
+  } record_t;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  // ==========================================================================
+  // Check window
+  // ==========================================================================
+  // The timer phase is known from the second cycle after a reset, before
+  // which the state may be random. The check waits on a sampled flag,
+  // because disable iff sees the reset register after its update.
+  bit   reset_seen;
+  logic rst_q;
+  logic ready;
+  logic rx_valid_q;
+  logic [1:0] claim_q;
+  logic loss;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst) reset_seen <= 1'b1;
+    rst_q      <= rst;
+    rx_valid_q <= rst ? 1'b0 : rx_valid;
+    claim_q    <= rst ? 2'b00 : claim;
+  end
+
+  assign loss  = rx_valid_q && !rx_valid;
+  assign ready = !rst_q;
+
+  default disable iff (rst || !reset_seen);
+
+  // ==========================================================================
+  // Window schedule
+  // ==========================================================================
+  logic    [PHASE_W-1:0] phase;
+  logic                  slot_end;
+  record_t               entering;
+  record_t               window_q [WINDOW];
+  record_t               leaving;
+  record_t               last_q;
+  logic    [        1:0] held;
+
+  always @(posedge clk) phase <= phase_lead;
+
+  assign slot_end = phase == LAST_PHASE;
+  assign entering = '{tag: entry_tag, desc: entry_desc};
+  assign leaving  = window_q[WINDOW-1];
+
+  always @(posedge clk) begin
+    if (rst || loss) begin
+      for (int b = 0; b < WINDOW; b++) window_q[b] <= '0;
+      last_q <= '0;
+    end else if (slot_end) begin
+      window_q[0] <= entering;
+      for (int b = 1; b < WINDOW; b++) window_q[b] <= window_q[b-1];
+      last_q <= entering;
+    end
+  end
+
+  always_comb begin
+    held = claim_q;
+    if (entry_tag.valid) held[entry_tag.slot] = 1'b1;
+    for (int b = 0; b < WINDOW; b++) begin
+      if (window_q[b].tag.valid) held[window_q[b].tag.slot] = 1'b1;
+    end
+  end
+
+  function automatic logic follows(pos_tag_t prev, pos_tag_t next);
+    if (int'(prev.pos) == POS_PER_FRAME - 1)
+      return next.pos == '0 && next.frame_idx == prev.frame_idx + 1'b1;
+    return next.pos == prev.pos + 1'b1 && next.frame_idx == prev.frame_idx;
+  endfunction
+
+  // ==========================================================================
+  // Exit
+  // ==========================================================================
+  a_exit_phase :
+  assert property (ready |-> exit_phase == phase);
+  a_exit_valid :
+  assert property (ready |-> exit_valid == leaving.tag.valid);
+  a_exit_record :
+  assert property (ready && leaving.tag.valid |-> exit_tag == leaving.tag && exit_desc == leaving.desc);
+
+  // ==========================================================================
+  // Entry
+  // ==========================================================================
+  a_entry_held :
+  assert property (ready && phase != PHASE_W'(1) && !$past(
+      loss
+  ) && (entry_tag.valid || $past(
+      entry_tag.valid
+  )) |-> $stable(
+      entry_tag
+  ));
+  a_entry_desc :
+  assert property (ready |-> entry_desc.valid == entry_tag.valid
+                   && (!entry_tag.valid || entry_desc.slot == entry_tag.slot));
+  a_entry_pos :
+  assert property (ready && entry_tag.valid |-> int'(entry_tag.pos) < POS_PER_FRAME);
+  a_entry_term :
+  assert property (ready && entry_tag.valid && entry_tag.term |-> int'(entry_tag.pos) >= POS_PER_FRAME - 2);
+  a_entry_order :
+  assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid |-> follows(
+      last_q.tag, entry_tag
+  ));
+  a_entry_frame_slot :
+  assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid && entry_tag.pos != '0
+                   |-> entry_tag.slot == last_q.tag.slot);
+
+  // ==========================================================================
+  // Slot ownership
+  // ==========================================================================
+  a_claim_single :
+  assert property (ready |-> claim != 2'b11);
+  a_claim_valid :
+  assert property (ready |-> (claim & ~slot_valid) == 2'b00);
+  a_claim_record :
+  assert property (ready && claim != 2'b00 |=> entry_tag.valid && entry_tag.pos == '0
+                   && claim_q[entry_tag.slot]);
+  a_record_claimed :
+  assert property (ready && phase == PHASE_W'(1) && entry_tag.valid && entry_tag.pos == '0 && !$past(
+      loss
+  ) |-> claim_q[entry_tag.slot]);
+  a_slot_held :
+  assert property (ready |-> (held & ~in_use) == 2'b00);
+
+endmodule
+
+bind scw_dec scw_window_sva u_window_sva (
+    .clk       (clk),
+    .rst       (rst),
+    .rx_valid  (rx.valid),
+    .slot_valid(cfg.slot_valid),
+    .phase_lead(entry.phase_lead),
+    .entry_tag (entry.tag),
+    .entry_desc(entry.desc),
+    .exit_valid(exitp.valid),
+    .exit_phase(exitp.phase),
+    .exit_tag  (exitp.tag),
+    .exit_desc (exitp.desc),
+    .claim     (rxctl.claim),
+    .in_use    (rxctl.in_use)
+);
