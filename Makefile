@@ -73,6 +73,38 @@ elab-%: tool-check-$(SYNTH_TOOL)
 	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(addprefix $(SYNTH_LINT_OURS) ,$(shell cat rtl/scw_macros.f)) -f $(BUILD)/elab-$*.f
 
 # ----------------------------------------------------------------------------
+# Formal proofs and the simulation run of their assertions
+# ----------------------------------------------------------------------------
+# Proofs run at Z = 1 and N_PROC = 1, the smallest build that elaborates. The
+# same properties, as bound assertions, run in a top-level test of the
+# reduced build.
+FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover
+FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv
+FORMAL_SIM_FILES := rtl/scw_reduced.f
+FORMAL_SIM_RUNS  := switch regs_basic
+FORMAL_SIM_switch     := 61 +test=switch +prof=0 +ebn0=6.0 +lead=8 +switches=1 +watchdog=40000
+FORMAL_SIM_regs_basic := 81 +test=regs_basic +watchdog=20000
+
+.PHONY: formal-proofs formal-sim
+
+formal: formal-proofs formal-sim
+
+formal-proofs: tool-check-sby tool-check-yosys-abc tool-check-yices-smt2
+	bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_TASKS)
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
+
+formal-sim-%: tool-check-$(SIM_TOOL)
+	mkdir -p $(BUILD)/formal
+	$(SIM_SVA_RUN) -f $(FORMAL_SIM_FILES) $(FORMAL_SVA) $(TB_SV) $(abspath $(TB_C)) \
+	  +incdir+$(TB_DIR) $(SIM_SVA_C_INCLUDE) $(CURDIR)/dv/model $(SIM_SVA_C_INCLUDE) $(CURDIR)/sw \
+	  $(SIM_SVA_TOP) tb_top $(SIM_SVA_SEED) $(firstword $(FORMAL_SIM_$*)) \
+	  +seed=$(firstword $(FORMAL_SIM_$*)) $(wordlist 2,99,$(FORMAL_SIM_$*)) \
+	  > $(BUILD)/formal/sim-$*.log 2>&1 || { tail -n 40 $(BUILD)/formal/sim-$*.log; exit 1; }
+	@grep -q "^PASS " $(BUILD)/formal/sim-$*.log || { tail -n 40 $(BUILD)/formal/sim-$*.log; exit 1; }
+	@echo "assertion run $* passed"
+
+# ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
 # Units whose own benches pass; their rows of the table run in CI

@@ -1,3 +1,7 @@
+# ============================================================================
+# window.sby : window control and conveyor schedule proof
+# ============================================================================
+
 [tasks]
 prove
 cover
