@@ -9,31 +9,31 @@ module scw_window_formal
     input logic rst,
 
     // Register settings
-    input logic      [         1:0][2:0] rows,
-    input lane_table_t [         1:0]    lanes,
-    input logic      [         1:0]      slot_valid,
-    input logic      [    ITER_W-1:0]    iters,
-    input logic      [  OFFSET_W-1:0]    offset,
+    input logic        [           1:0][        2:0] rows,
+    input lane_table_t [           1:0]              lanes,
+    input logic        [           1:0]              slot_valid,
+    input logic        [    ITER_W-1:0]              iters,
+    input logic        [  OFFSET_W-1:0]              offset,
 
     // Aligned words
-    input logic                         rx_valid,
-    input llr_word_t                    rx_llr,
-    input logic      [WORD_IDX_W-1:0]   rx_word_idx,
-    input logic                         rx_aw_hit,
-    input logic                         rx_aw_polarity,
-    input logic                         rx_lock_start,
+    input logic                                      rx_valid,
+    input llr_word_t                                 rx_llr,
+    input logic        [WORD_IDX_W-1:0]              rx_word_idx,
+    input logic                                      rx_aw_hit,
+    input logic                                      rx_aw_polarity,
+    input logic                                      rx_lock_start,
 
     // Voted arm
-    input logic                         arm_arm,
-    input logic                         arm_slot,
-    input logic      [FRAME_IDX_W-1:0]  arm_frame_idx,
+    input logic                                      arm_arm,
+    input logic                                      arm_slot,
+    input logic        [FRAME_IDX_W-1:0]             arm_frame_idx,
 
     // Processor write-back side, left free
-    input logic        [N_PROC-1:0]                  wb_valid_in,
-    input logic        [N_PROC-1:0][PHASE_W-1:0]     wb_phase_in,
-    input delta_word_t [N_PROC-1:0][NUM_MATS-1:0]    wb_delta_in,
-    input rb_state_t   [N_PROC-1:0]                  st_out_in,
-    input logic        [N_PROC-1:0]                  sat_in
+    input logic        [    N_PROC-1:0]              wb_valid_in,
+    input logic        [    N_PROC-1:0][PHASE_W-1:0] wb_phase_in,
+    input delta_word_t [    N_PROC-1:0][ NUM_MATS-1:0] wb_delta_in,
+    input rb_state_t   [    N_PROC-1:0]              st_out_in,
+    input logic        [    N_PROC-1:0]              sat_in
 );
 
   localparam int WINDOW = N_STAGES;
@@ -185,9 +185,9 @@ module scw_window_formal
   // ==========================================================================
   // Window schedule
   // ==========================================================================
-  // A position enters in slot p and is in stage b during slot p + b + 1, so
-  // the record sampled in the last phase of slot p leaves from the last stage
-  // in slot p + WINDOW.
+  // The record sampled in the last phase of slot p is held in window_q[b]
+  // during slot p + b + 1, so the last entry is the position that leaves in
+  // slot p + WINDOW.
   logic    [PHASE_W-1:0] phase_q;
   logic                  slot_end;
   record_t               entering;
@@ -248,7 +248,8 @@ module scw_window_formal
       assert (entry.desc.valid == entry.tag.valid
               && (!entry.tag.valid || entry.desc.slot == entry.tag.slot));
       entry_pos : assert (!entry.tag.valid || int'(entry.tag.pos) < POS_PER_FRAME);
-      entry_term : assert (!entry.tag.valid || !entry.tag.term || int'(entry.tag.pos) >= POS_PER_FRAME - 2);
+      entry_term :
+      assert (!entry.tag.valid || !entry.tag.term || int'(entry.tag.pos) >= POS_PER_FRAME - 2);
     end
     if (checking && slot_end && entering.tag.valid && last_q.tag.valid) begin
       entry_order : assert (follows(last_q.tag, entering.tag));
@@ -277,7 +278,8 @@ module scw_window_formal
       claim_single : assert (rxctl.claim != 2'b11);
       claim_valid : assert ((rxctl.claim & ~slot_valid) == 2'b00);
       claim_record :
-      assert (claim_q == 2'b00 || (entry.tag.valid && entry.tag.pos == '0 && claim_q[entry.tag.slot]));
+      assert (claim_q == 2'b00
+              || (entry.tag.valid && entry.tag.pos == '0 && claim_q[entry.tag.slot]));
       record_claimed :
       assert (phase_q != PHASE_W'(1) || !entry.tag.valid || entry.tag.pos != '0 || loss_q
               || claim_q[entry.tag.slot]);

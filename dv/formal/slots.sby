@@ -8,6 +8,9 @@ profile
 cover
 
 [options]
+# The prove task is unbounded, by PDR. The profile task is unbounded, by
+# k-induction over 34 steps. The cover task looks for each cover trace
+# within 12 steps.
 prove: mode prove
 profile: mode prove
 profile: depth 34

@@ -7,6 +7,8 @@ prove
 cover
 
 [options]
+# The prove task is unbounded, by k-induction over 38 steps. The cover task
+# looks for each cover trace within 64 steps.
 prove: mode prove
 prove: depth 38
 cover: mode cover

@@ -108,30 +108,26 @@ module scw_window_sva
   a_exit_valid :
   assert property (ready |-> exit_valid == leaving.tag.valid);
   a_exit_record :
-  assert property (ready && leaving.tag.valid |-> exit_tag == leaving.tag && exit_desc == leaving.desc);
+  assert property (ready && leaving.tag.valid
+                   |-> exit_tag == leaving.tag && exit_desc == leaving.desc);
 
   // ==========================================================================
   // Entry
   // ==========================================================================
   a_entry_held :
-  assert property (ready && phase != PHASE_W'(1) && !$past(
-      loss
-  ) && (entry_tag.valid || $past(
-      entry_tag.valid
-  )) |-> $stable(
-      entry_tag
-  ));
+  assert property (ready && phase != PHASE_W'(1) && !$past(loss)
+                   && (entry_tag.valid || $past(entry_tag.valid)) |-> $stable(entry_tag));
   a_entry_desc :
   assert property (ready |-> entry_desc.valid == entry_tag.valid
                    && (!entry_tag.valid || entry_desc.slot == entry_tag.slot));
   a_entry_pos :
   assert property (ready && entry_tag.valid |-> int'(entry_tag.pos) < POS_PER_FRAME);
   a_entry_term :
-  assert property (ready && entry_tag.valid && entry_tag.term |-> int'(entry_tag.pos) >= POS_PER_FRAME - 2);
+  assert property (ready && entry_tag.valid && entry_tag.term
+                   |-> int'(entry_tag.pos) >= POS_PER_FRAME - 2);
   a_entry_order :
-  assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid |-> follows(
-      last_q.tag, entry_tag
-  ));
+  assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid
+                   |-> follows(last_q.tag, entry_tag));
   a_entry_frame_slot :
   assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid && entry_tag.pos != '0
                    |-> entry_tag.slot == last_q.tag.slot);
@@ -147,9 +143,8 @@ module scw_window_sva
   assert property (ready && claim != 2'b00 |=> entry_tag.valid && entry_tag.pos == '0
                    && claim_q[entry_tag.slot]);
   a_record_claimed :
-  assert property (ready && phase == PHASE_W'(1) && entry_tag.valid && entry_tag.pos == '0 && !$past(
-      loss
-  ) |-> claim_q[entry_tag.slot]);
+  assert property (ready && phase == PHASE_W'(1) && entry_tag.valid && entry_tag.pos == '0
+                   && !$past(loss) |-> claim_q[entry_tag.slot]);
   a_slot_held :
   assert property (ready |-> (held & ~in_use) == 2'b00);
 
