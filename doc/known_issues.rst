@@ -21,10 +21,12 @@ marked as accepted.
      - Line, branch and cover-point coverage of the testbench has not been
        measured, so the 90% target is unverified.
    * - 2
-     - ``make formal`` is not built.
-     - The SymbiYosys proofs on ``scw_wctl`` (every position decoded under
-       exactly one profile and leaving within a bound) are not written. The
-       properties exist only as simulation assertions.
+     - ``make formal`` proves the window schedule and slot ownership only.
+     - The order of client blocks at the deframer output has no proof and is
+       checked only by the testbench against the model. The window proof runs
+       with one processor and assumes the aligner's delivery rules. The time a
+       slot stays in use after its last exit word, for the deframer, is not
+       proved.
    * - 3
      - ``make pnr`` is not built.
      - No layout, routing, DRC, corner timing, equivalence of a routed
