@@ -158,8 +158,9 @@ window memory whose tags survive a loss of lock failed the window proof.
 
 The proofs leave out the following, which are listed as known issues:
 
-* The window proof runs with one processor. Larger builds are checked by the
-  simulation runs only.
+* The window proof runs with one processor, which gives two conveyor
+  segments and one hand-over between them. Builds with more processors are
+  checked by the simulation runs only.
 * The time a slot stays in use after its last exit word, which covers the
   deframer up to the client port, is not proved.
 * The order of client blocks at the deframer output has no proof. It is
