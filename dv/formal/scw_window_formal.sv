@@ -32,7 +32,6 @@ module scw_window_formal
     input logic        [    N_PROC-1:0]              wb_valid_in,
     input logic        [    N_PROC-1:0][PHASE_W-1:0] wb_phase_in,
     input delta_word_t [    N_PROC-1:0][ NUM_MATS-1:0] wb_delta_in,
-    input rb_state_t   [    N_PROC-1:0]              st_out_in,
     input logic        [    N_PROC-1:0]              sat_in
 );
 
@@ -101,18 +100,15 @@ module scw_window_formal
   logic        [ PHASE_W-1:0] rd_phase[N_PROC];
   post_word_t  [NUM_MATS-1:0] rd_post [N_PROC];
   rb_desc_t                   rd_desc [N_PROC];
-  rb_state_t                  st_in   [N_PROC];
   logic                       wb_valid[N_PROC];
   logic        [ PHASE_W-1:0] wb_phase[N_PROC];
   delta_word_t [NUM_MATS-1:0] wb_delta[N_PROC];
-  rb_state_t                  st_out  [N_PROC];
   logic                       sat     [N_PROC];
 
   for (genvar i = 0; i < N_PROC; i++) begin : g_proc
     assign wb_valid[i] = wb_valid_in[i];
     assign wb_phase[i] = wb_phase_in[i];
     assign wb_delta[i] = wb_delta_in[i];
-    assign st_out[i]   = st_out_in[i];
     assign sat[i]      = sat_in[i];
   end
 
@@ -124,11 +120,9 @@ module scw_window_formal
       .rd_phase(rd_phase),
       .rd_post (rd_post),
       .rd_desc (rd_desc),
-      .st_in   (st_in),
       .wb_valid(wb_valid),
       .wb_phase(wb_phase),
       .wb_delta(wb_delta),
-      .st_out  (st_out),
       .sat     (sat),
       .exitp   (exitp),
       .ev_exit (ev)
