@@ -64,24 +64,32 @@ block and the TX path is enabled and out of reset. The FIFO holds 80 blocks.
 
 ``m_axis_tvalid`` is high for one cycle per delivered block. There is no ready,
 so the sink must take every block. Blocks leave in the order in which they were
-sent, with none duplicated. ``m_axis_tuser`` is high with a block whose
-frame position was found uncorrectable or whose frame overhead was untrusted
-(section 5.4 of the functional specification).
+sent, with none duplicated. ``m_axis_tuser`` is high with a block that
+carries a bit of a position found uncorrectable, and with every block of a
+frame whose overhead was untrusted. In a frame with an untrusted overhead,
+block slot b is delivered when its valid-map bit left the window as a one or
+as a zero bit (posterior 0), so an erased valid map delivers every slot,
+marked (section 5.4 of the Functional Specification).
 
 2 Registers
 ===========
 
 The register file is reached over APB4 with zero wait states. ``pready`` is
-high in every cycle except while ``rst_n`` is low. An access to an address
-that is not listed, a write to a read-only register other than a command
-register, and every refused write described below end with ``pslverr`` high.
-A refused write changes no state except the sticky error bit that it sets.
-Read data is taken in the setup cycle of a transfer, so a read of ``STATUS``
-or ``ERR`` shows the state of the cycle before the access. A write, a load, a
-snapshot or an error clear is seen by the next transfer. Write strobes apply
-per byte to read-write registers. A command register acts
-only when ``pstrb[0]`` and ``pstrb[1]`` are both high, and is otherwise
-ignored without an error.
+high in every cycle except while ``rst_n`` is low. Every transfer is decided
+in its setup cycle, the cycle with ``psel`` high and ``penable`` low. In that
+cycle the read data is taken and the refusal is decided, and a write, a
+command, a load start, a snapshot or an error clear takes effect at the end
+of the cycle. The access cycle that follows only returns ``prdata`` and
+``pslverr``, both from registers. A read of ``STATUS`` or ``ERR`` therefore
+shows the state of the setup cycle, and every transfer sees the effects of
+the transfers before it.
+
+An access to an address that is not listed, a write to a read-only register
+other than a command register, and every refused write described below end
+with ``pslverr`` high. A refused write changes no state except the sticky
+error bit that it sets at the end of its setup cycle. Write strobes apply per
+byte to read-write registers. A command register acts only when ``pstrb[0]``
+and ``pstrb[1]`` are both high, and is otherwise ignored without an error.
 
 2.1 Register map
 ----------------
@@ -120,8 +128,8 @@ their path in reset for as long as they are 1 (section 4).
 ``DEC.ITERS`` is the iteration count, 1 to N_PROC, and ``DEC.OFFSET`` the
 min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
 refused and sets ``ERR.ITER_RANGE``. Both values are tagged onto each
-position as its word 0 enters the window. A position that enters in the same
-cycle as the write takes the old values.
+position as its word 0 enters the window. A position whose word 0 enters in
+the setup cycle of the write takes the old values.
 
 2.3 Status
 ----------
@@ -149,8 +157,8 @@ Bits      Field             Meaning
 ----------------------------
 
 Each error bit is set by its event and stays set until software writes 1 to it.
-When an event and a clearing write meet in one cycle the bit stays set. The
-bits are listed below.
+When an event falls in the setup cycle of a clearing write, the bit stays set.
+The bits are listed below.
 
 =====  ===============  ============================================================
 Bit    Name             Set when
@@ -180,12 +188,13 @@ it, or while the receive path carries it anywhere from window entry to the
 client port, or has a switch armed to it. A write to a slot window that is in
 use is refused with ``ERR.SLOT_IN_USE``. A write to a slot window while a load
 is running is refused in the same way. An accepted write clears the slot's
-valid bit.
+valid bit at the end of its setup cycle.
 
 A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT`` and clears
-its valid bit at once. The load is
-refused like a slot write when the slot is in use or a load is running.
-``BUSY`` is high during the load, which takes 30 cycles. The load checks the
+its valid bit at the end of its setup cycle. The load is refused like a slot
+write when the slot is in use or a load is running. ``BUSY`` is high for the
+30 cycles after the setup cycle, and the valid bit or the error bit is set at
+the end of the last of them. The load checks the
 rules of section 2.1 of the functional specification and sets the slot's valid
 bit, or sets ``ERR.PROF_ILLEGAL`` and leaves it clear. ``CAUSE`` reports the
 first rule that failed, in the order below.
@@ -207,20 +216,25 @@ a slot that the far end may still be receiving. A slot that the TX path has
 used should be rewritten only after the far end reports lock on frames of the
 other slot.
 
-The receive path claims a slot when a frame starts to enter under it. When a
-slot write or a load command and a claim of the same slot meet in one cycle,
-the claim wins and the write is refused. The receive path never claims a slot
-that is not valid.
+The receive path claims a slot in the cycle in which word 0 of a frame enters
+the window under it, and reads the valid bits of that cycle. A claim makes the
+slot in use from that cycle on. When a claim falls in the setup cycle of a
+slot write or a load command to the same slot, the claim wins and the write is
+refused. An accepted write has cleared the valid bit by its access cycle, so a
+frame that starts to enter in the access cycle or later cannot claim the slot.
+The receive path never claims a slot that is not valid.
 
 2.6 Counters and histogram
 --------------------------
 
 Counters count from reset, saturate at their maximum, and are read through a
 snapshot. Writing ``SNAP.TAKE`` copies every counter and histogram bin to its
-snapshot word in one cycle. With ``SNAP.CLEAR`` also set the live counters
-restart from zero after the copy. An event in the cycle of the snapshot is not
-in the snapshot and is kept in the live counter, also when it is cleared. The
-counter words are listed below.
+snapshot word at the end of the setup cycle of the write. With ``SNAP.CLEAR``
+also set the live counters restart from zero after the copy. An event is
+counted in one cycle, at the end of which its counter takes it. An event
+counted in the setup cycle of the snapshot is not in the snapshot and is kept
+in the live counter, also when it is cleared. The counter words are listed
+below.
 
 =====  ===================  ===================================================
 Word   Name                 Counts
@@ -244,6 +258,48 @@ leaving the window that processor i was the first to find satisfied. Bin
 N_PROC counts those that no processor found satisfied. Without the histogram
 (``HISTOGRAM`` = 0) the ``HIST`` addresses are unlisted.
 
+Every counter counts its event a fixed number of cycles after a reference
+cycle seen at the ports. On the receive side the reference is the closing
+word of an aligned word or of an AW check, that is the later of the two input
+words that form the aligner window (section 5.1 of the Functional
+Specification). The closing word of aligned word w is the closing word of the
+window from which it is taken, and that of an AW check is the closing word of
+the window in which the AW is checked. When the AW lies at offset 0, the
+closing word is the input word after the one that holds it. The delays are
+listed below, as the cycle in which the event is counted less the reference
+cycle.
+
+===================================  ========================================  ===================  =========  =========
+Counter                              Reference cycle                           Delay                N_PROC 12  N_PROC 3
+===================================  ========================================  ===================  =========  =========
+CORR, DEC, histogram bin             closing word of word 5 of position p      18 N_PROC + 39       255        93
+UNCORR_POS                           closing word of word 5 of position p      18 N_PROC + 54       270        108
+LOCK_GAIN, LOCK_LOSS, AW_MISS        closing word of the AW check              6                    6          6
+GAP_WORDS                            the gap word at ``rx_llr``                1                    1          1
+RX_SWITCHES, UNANNOUNCED             closing word of word 0 of the chain's     19                   19         19
+                                     first frame
+RX_BLOCKS, RX_MARKED                 transfer at ``m_axis``                    0                    0          0
+TX_BLOCKS                            transfer at ``s_axis``                    0                    0          0
+===================================  ========================================  ===================  =========  =========
+
+Error bits follow the same timing. ``ERR.UNCORR`` is set at the end of the
+cycle in which UNCORR_POS counts, ``ERR.LOCK_LOSS`` with LOCK_LOSS,
+``ERR.UNANNOUNCED`` with UNANNOUNCED, and ``ERR.RX_SLOT_INV`` 19 cycles after
+the closing word of word 0 of the frame that would enter under an invalid
+slot.
+
+On loss of lock, let L be the closing word of the AW check that drops lock.
+CORR, DEC and the histogram count every position whose cycle in the table is
+L + 9 or earlier and no later one. UNCORR_POS counts likewise up to L + 7, and
+no transfer at ``m_axis`` follows cycle L + 7. The aligner counters go on.
+
+The first cycle of an RX reset is the cycle after the setup cycle of the
+``CTRL`` write that sets ``RX_SRST``. Receive-side events counted in that
+cycle are kept, and no later one is counted until the reset ends, except that
+RX_BLOCKS and RX_MARKED count only transfers seen at the port. GAP_WORDS
+counts only words offered while ``RX_EN`` is 1 and the receive path is out of
+reset.
+
 2.7 Profile switch
 ------------------
 
@@ -259,8 +315,10 @@ It is refused with ``ERR.ARM_REFUSED`` when any of the following holds:
 An accepted arm is taken by the next frame start. That frame and the following
 frames carry the countdown ``LEAD``, ``LEAD`` - 1, down to 1, and the frame with
 countdown 1 ends the chain. The next frame starts a new chain under ``SLOT``.
-The arm rules are checked against the TX state after any frame start in the
-same cycle, so an arm in the cycle of a commit sees the new chain.
+The arm rules are checked in the setup cycle of the write against the TX
+state after any frame start in that cycle, so an arm whose setup cycle is
+the cycle of a commit sees the new chain. An accepted arm acts at the end of
+its setup cycle.
 
 3 Client blocks and frames
 ==========================
@@ -300,6 +358,8 @@ delivered when the reset is asserted or lock is lost, and every block in frames 
 aligner before the first priming frame after the reset ends. The registers and
 the other path keep running.
 
-An access in the first cycle after ``rst_n`` rises is served normally. A
-block offered in the first cycle after a TX reset ends is taken if the FIFO
-has room.
+A transfer whose setup cycle is the first cycle after ``rst_n`` rises is
+served normally. A transfer whose setup cycle falls while ``rst_n`` is low has
+no effect and ends, in the first cycle after reset, with ``prdata`` zero and
+``pslverr`` low. A block offered in the first cycle after a TX reset ends is
+taken if the FIFO has room.

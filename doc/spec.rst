@@ -324,22 +324,31 @@ processor updated it, or N_PROC when none did.
 ----------------------------
 
 Position p leaves the window in slot p + 3 N_PROC + 3, after every processor
-has written back to it. Its hard decision is 1 for a negative posterior. A bit whose posterior is 0 is a
-zero bit. The deframer recomputes the syndrome of every row block on the hard
-decisions. Row block r covers position r, position r-1 unless mask B1, and
-position r-2 unless mask B2. A skipped or invalid row block covers nothing.
-A position is uncorrectable when a valid row block
-that covers it fails or any of its information bits is a zero bit. A last frame is
-one whose positions 10 and 11 entered as termination positions. In a last
-frame, positions 8 and 9 are judged instead by row blocks up to 9 and the CRC
-of section 3.4, and both are uncorrectable when the CRC fails.
+has written back to it. Its hard decision is 1 for a negative posterior. A bit
+whose posterior is 0 is a zero bit. The deframer recomputes the syndrome of
+every row block on the hard decisions. Row block r covers position r,
+position r-1 unless mask B1, and position r-2 unless mask B2. A skipped or
+invalid row block covers nothing. A position is uncorrectable when a valid
+row block that covers it fails or any of its information bits is a zero bit.
+A last frame is one whose positions 10 and 11 entered as termination
+positions. In a last frame, positions 8 and 9 are judged instead by row
+blocks up to 9 and the CRC of section 3.4, and both are uncorrectable when the
+CRC fails.
+
+Every slot of the window exit carries a row block, valid or not, so the
+verdict of position p is made in the slot in which row block p+2 leaves,
+whatever that row block holds. A position never waits for a later valid
+position. A block leaves as soon as every position that holds one of its bits
+has its verdict, in order and once.
 
 The overhead of a frame is trusted when its position 0 is not uncorrectable.
-A trusted overhead gives the valid map. A block whose valid bit is set leaves
-on the client port, marked when it carries any bit of an uncorrectable
-position. When the overhead is untrusted the decoded valid map is still used
-and every block that it selects is marked. Blocks of frames that are not
-delivered (priming or invalid) never leave.
+With a trusted overhead, block slot b is selected when its valid-map bit is 1.
+When the overhead is untrusted, block slot b is selected when its valid-map
+bit left the window as a one or as a zero bit (posterior 0), and every
+selected block is delivered and marked. A trusted overhead has no zero bit, so
+both rules select the same slots there. A selected block leaves on the client
+port, marked when it carries any bit of an uncorrectable position. Blocks of
+frames that are not delivered (priming or invalid) never leave.
 
 5.5 Vote and arm
 ----------------
