@@ -37,17 +37,19 @@ module scw_ohp
   // --------------------------------------------------------------------------
   // Exit slot and position count
   // --------------------------------------------------------------------------
-  logic                  raw_last;
+  // Every exit slot counts, valid or not, so that a position is judged two
+  // slots after it leaves whatever follows it.
+  logic                  slot_end;
   logic [SLOT_CNT_W-1:0] slot_count;
   logic [     SEQ_W-1:0] seq;
 
-  assign raw_last = exitp.valid && exitp.phase == PHASE_LAST;
+  assign slot_end = exitp.phase == PHASE_LAST;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       slot_count <= '0;
       seq        <= '0;
-    end else if (raw_last) begin
+    end else if (slot_end) begin
       slot_count <= slot_count + 1'b1;
       seq        <= seq + 1'b1;
     end
@@ -59,6 +61,8 @@ module scw_ohp
   logic                           word_valid;
   logic                           word_first;
   logic                           word_last;
+  logic                           word_slot_first;
+  logic                           word_slot_end;
   pos_tag_t                       word_tag;
   logic                           word_checked;
   logic                           word_mask_b1;
@@ -71,6 +75,7 @@ module scw_ohp
   logic         [      SEQ_W-1:0] word_seq;
   logic         [ SLOT_CNT_W-1:0] word_slot_count;
   logic         [BLOCK_IDX_W-1:0] word_blocks;
+  logic         [ MAX_BLOCKS-1:0] word_map;
 
   always_ff @(posedge clk) begin
     logic [2:0] rows;
@@ -105,19 +110,25 @@ module scw_ohp
     word_cols       <= cols;
     word_zero       <= |(exitp.zero & info_mask);
     word_seq        <= seq;
-    word_slot_count <= raw_last ? slot_count + 1'b1 : slot_count;
+    word_slot_count <= slot_end ? slot_count + 1'b1 : slot_count;
     word_blocks     <= (rows == ROWS_R3) ? BLOCKS_R3 : BLOCKS_R4;
+    // An erased map bit selects its slot. A trusted overhead has no zero bit.
+    word_map        <= exitp.hard[OH_MAP_LSB+:MAX_BLOCKS] | exitp.zero[OH_MAP_LSB+:MAX_BLOCKS];
   end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      word_valid <= 1'b0;
-      word_first <= 1'b0;
-      word_last  <= 1'b0;
+      word_valid      <= 1'b0;
+      word_first      <= 1'b0;
+      word_last       <= 1'b0;
+      word_slot_first <= 1'b0;
+      word_slot_end   <= 1'b0;
     end else begin
-      word_valid <= exitp.valid;
-      word_first <= exitp.valid && exitp.phase == '0;
-      word_last  <= raw_last;
+      word_valid      <= exitp.valid;
+      word_first      <= exitp.valid && exitp.phase == '0;
+      word_last       <= exitp.valid && slot_end;
+      word_slot_first <= exitp.phase == '0;
+      word_slot_end   <= slot_end;
     end
   end
 
@@ -134,6 +145,7 @@ module scw_ohp
       .word_valid(word_valid),
       .word_first(word_first),
       .word_last (word_last),
+      .slot_end  (word_slot_end),
       .lanes     (word_lanes),
       .hard      (word_hard),
       .mask_b1   (word_mask_b1),
@@ -178,11 +190,13 @@ module scw_ohp
   logic                      pending_mask_b1;
   logic                      pending_mask_b2;
 
+  // An invalid slot leaves a record too. Its row block is not checked, so it
+  // covers nothing.
   always_ff @(posedge clk) begin
-    if (word_valid) position_zero <= word_zero || (!word_first && position_zero);
-    if (word_valid && word_last) begin
+    position_zero <= word_zero || (!word_slot_first && position_zero);
+    if (word_slot_end) begin
       pending_tag        <= word_tag;
-      pending_zero       <= word_zero || (!word_first && position_zero);
+      pending_zero       <= word_zero || (!word_slot_first && position_zero);
       pending_seq        <= word_seq;
       pending_slot_count <= word_slot_count;
       pending_checked    <= word_checked;
@@ -194,7 +208,7 @@ module scw_ohp
   always_ff @(posedge clk) begin
     if (rst || flush) begin
       pending_valid <= 1'b0;
-    end else if (word_valid && word_last) begin
+    end else if (word_slot_end) begin
       pending_valid <= 1'b1;
     end
   end
@@ -331,7 +345,7 @@ module scw_ohp
       .target_slot  (announce_slot),
       .target_frame (announce_frame),
       .arm_slot_end (announce_end),
-      .slot_end     (raw_last),
+      .slot_end     (slot_end),
       .slot_count   (slot_count),
       .arm          (arm.arm),
       .arm_slot     (arm.slot),
@@ -341,6 +355,9 @@ module scw_ohp
   // --------------------------------------------------------------------------
   // Client blocks
   // --------------------------------------------------------------------------
+  logic block_valid;
+  logic block_marked;
+
   scw_ohp_asm #(
       .SEQ_W  (SEQ_W),
       .TRUST_W(TRUST_W)
@@ -355,7 +372,7 @@ module scw_ohp
       .seq                  (word_seq),
       .info_cols            (word_cols),
       .info                 (word_info),
-      .valid_map            (word_hard[OH_MAP_LSB+:MAX_BLOCKS]),
+      .valid_map            (word_map),
       .num_blocks           (word_blocks),
       .verdict_valid        (verdict_valid),
       .verdict_seq          (verdict_seq),
@@ -363,12 +380,15 @@ module scw_ohp
       .verdict_trust        (verdict_trust),
       .verdict_frame_idx    (verdict_frame_idx),
       .tdata                (m_axis.tdata),
-      .tvalid               (m_axis.tvalid),
-      .tuser                (m_axis.tuser)
+      .tvalid               (block_valid),
+      .tuser                (block_marked)
   );
 
-  assign ev.rx_block  = m_axis.tvalid;
-  assign ev.rx_marked = m_axis.tvalid && m_axis.tuser;
+  // No block is offered in the first reset cycle either
+  assign m_axis.tvalid = block_valid && !rst;
+  assign m_axis.tuser  = block_marked && !rst;
+  assign ev.rx_block   = m_axis.tvalid;
+  assign ev.rx_marked  = m_axis.tuser;
 
   // Channel signs and histogram bins are counted by the window exit itself.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -11,11 +11,13 @@ module scw_ohp_syn
     input  logic                         word_valid,
     input  logic                         word_first,
     input  logic                         word_last,
+    // Last cycle of every exit slot, valid or not
+    input  logic                         slot_end,
     input  group_lanes_t                 lanes,
     input  logic         [WORD_BITS-1:0] hard,
     input  logic                         mask_b1,
     input  logic                         mask_b2,
-    // Row block of the position, four cycles after its last word
+    // Row block of the slot, four cycles after its last cycle
     output logic                         done,
     output logic                         nonzero
 );
@@ -35,8 +37,8 @@ module scw_ohp_syn
   circ_t                   rotated      [LANES];
   lane_t                   coarse_lane  [LANES];
   lane_t                   rotated_lane [LANES];
-  logic  [            2:0] coarse_ctl;
-  logic  [            2:0] rotated_ctl;
+  logic  [            3:0] coarse_ctl;
+  logic  [            3:0] rotated_ctl;
   logic  [            1:0] coarse_mask;
   logic  [            1:0] rotated_mask;
 
@@ -58,7 +60,7 @@ module scw_ohp_syn
       coarse_ctl  <= '0;
       rotated_ctl <= '0;
     end else begin
-      coarse_ctl  <= {word_last, word_first, word_valid};
+      coarse_ctl  <= {slot_end, word_last, word_first, word_valid};
       rotated_ctl <= coarse_ctl;
     end
   end
@@ -124,7 +126,7 @@ module scw_ohp_syn
       syndrome_done <= 1'b0;
       done          <= 1'b0;
     end else begin
-      syndrome_done <= rotated_ctl[0] && rotated_ctl[2];
+      syndrome_done <= rotated_ctl[3];
       done          <= syndrome_done;
     end
   end

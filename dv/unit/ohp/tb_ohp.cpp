@@ -33,6 +33,9 @@ constexpr int kBlockBits = 1024;
 constexpr int kOverheadBits = 512;
 constexpr int kLatencyLimit = 80;
 constexpr int kArmDelayWords = 4 * kPhases;
+// UNCORR_POS of position p counts 18 cycles after its last exit word, as
+// row block p + 2 leaves and its syndrome is known.
+constexpr int kVerdictDelay = 2 * kPhases + 6;
 constexpr int kResetCycles = 3;
 
 // ----------------------------------------------------------------------------
@@ -77,7 +80,7 @@ struct FrameSpec {
   bool clear_before = false;
   int clear_at = -1;
   bool reset_before = false;
-  bool silent = false;
+  bool erase_overhead = false;
 };
 
 struct Scenario {
@@ -100,7 +103,6 @@ struct Position {
   bool desc_valid = false, skip = false, mask_b1 = false, mask_b2 = false;
   bool clear_before = false;
   bool reset_before = false;
-  bool silent = false;
   long long exit_drive = -1;  // drive index of word 5
   long long first_drive = -1;
 };
@@ -109,7 +111,6 @@ struct ExpectedBlock {
   std::vector<uint8_t> data;
   bool marked = false;
   bool at_risk = false;
-  bool late = false;
   int first_position = 0;
 };
 
@@ -180,6 +181,14 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       for (const auto &spot : spec.zeros) {
         if (spot.pos == p) pos.zero[spot.col * kZ + spot.bit] = 1;
       }
+      // A zero-LLR burst leaves every information bit of position 0 at
+      // posterior 0, which decides as bit 0.
+      if (spec.erase_overhead && p == 0) {
+        for (int i = 0; i < k * kZ; i++) {
+          pos.zero[i] = 1;
+          pos.hard[i] = 0;
+        }
+      }
 
       pos.frame = static_cast<int>(f);
       pos.pos = p;
@@ -196,7 +205,6 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       pos.mask_b2 = spec.chain_start && p < 2;
       pos.clear_before = (spec.clear_before && p == 0) || p == spec.clear_at;
       pos.reset_before = spec.reset_before && p == 0;
-      pos.silent = spec.silent;
       stream.push_back(pos);
     }
     frame_idx = (frame_idx + 1) % 16;
@@ -211,6 +219,7 @@ struct Reference {
   std::vector<bool> judged, uncorrectable;
   std::vector<ExpectedBlock> blocks;
   std::vector<ExpectedArm> arms;
+  std::vector<int> uncorrectable_events;  // positions, in order
   int uncorrectable_count = 0;
 };
 
@@ -268,13 +277,18 @@ Reference Judge(const std::vector<Position> &stream) {
     cover2[r] = fails[r] && !stream[r].mask_b2;
   }
 
-  // A position is judged only when it and the next two positions leave with
-  // no clear before the position after them.
+  // A position is judged two slots after it leaves, valid slots or not,
+  // unless a clear comes before the slot after them. Slots past the stream
+  // are invalid and cover nothing.
+  auto cut_at = [&](int g) { return g < n && Cut(stream[g]); };
+  auto term_at = [&](int g) { return g < n && stream[g].term; };
+  auto cover1_at = [&](int g) { return g < n && cover1[g]; };
+  auto cover2_at = [&](int g) { return g < n && cover2[g]; };
   ref.judged.assign(n, false);
   ref.uncorrectable.assign(n, false);
-  for (int g = 0; g + 2 < n; g++) {
+  for (int g = 0; g < n; g++) {
     if (!stream[g].tag_valid) continue;
-    if (Cut(stream[g + 1]) || Cut(stream[g + 2]) || (g + 3 < n && Cut(stream[g + 3]))) continue;
+    if (cut_at(g + 1) || cut_at(g + 2) || cut_at(g + 3)) continue;
     const Position &pos = stream[g];
     const int k = InfoCols(pos.slot);
     bool zero = false;
@@ -282,17 +296,20 @@ Reference Judge(const std::vector<Position> &stream) {
       for (int b = 0; b < kZ; b++) zero = zero || pos.zero[c * kZ + b];
     }
     bool bad = zero || fails[g];
-    bool last_frame = stream[g + 2].term && (pos.pos == 8 || pos.pos == 9);
+    bool last_frame = term_at(g + 2) && (pos.pos == 8 || pos.pos == 9);
     if (last_frame) {
       int pos8 = pos.pos == 8 ? g : g - 1;
       bad = bad || !CrcOk(stream, pos8);
-      if (pos.pos == 8) bad = bad || cover1[g + 1];
+      if (pos.pos == 8) bad = bad || cover1_at(g + 1);
     } else {
-      bad = bad || cover1[g + 1] || cover2[g + 2];
+      bad = bad || cover1_at(g + 1) || cover2_at(g + 2);
     }
     ref.judged[g] = true;
     ref.uncorrectable[g] = bad;
-    if (bad && pos.deliver) ref.uncorrectable_count++;
+    if (bad && pos.deliver) {
+      ref.uncorrectable_count++;
+      ref.uncorrectable_events.push_back(g);
+    }
   }
 
   // Blocks, and the frames whose blocks a clear may cut
@@ -317,7 +334,9 @@ Reference Judge(const std::vector<Position> &stream) {
     const bool trusted = ref.judged[base] && !ref.uncorrectable[base];
     const int slots = scw_frame_slots(k, kZ);
     for (int b = 0; b < slots; b++) {
-      if (!info[SCW_OH_MAP + b]) continue;
+      // An untrusted overhead also selects the slots whose map bit is a zero bit
+      const bool erased = head.zero[SCW_OH_MAP + b] != 0;
+      if (!info[SCW_OH_MAP + b] && (trusted || !erased)) continue;
       const int first_bit = kOverheadBits + kBlockBits * b;
       const int first_pos = first_bit / kz;
       const int last_pos = (first_bit + kBlockBits - 1) / kz;
@@ -331,14 +350,6 @@ Reference Judge(const std::vector<Position> &stream) {
       }
       block.at_risk = risky[f];
       block.first_position = base + first_pos;
-      // Silent positions send no exit words, so a block whose row blocks
-      // wait for them leaves only after the next valid positions.
-      for (int p = first_pos; p <= last_pos; p++) {
-        for (int d = 1; d <= 2; d++) {
-          int g = base + p + d;
-          if (g < n && stream[g].silent) block.late = true;
-        }
-      }
       if (all_judged || block.at_risk) ref.blocks.push_back(block);
     }
   }
@@ -572,10 +583,11 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
     list.push_back(s);
   }
 
-  // Invalid positions that send no exit words, as the window exit does
+  // A valid frame followed by invalid frames in lock. The last positions of
+  // the valid frame are judged on time, by row blocks that cover nothing.
   {
     Scenario s;
-    s.name = "silent invalid";
+    s.name = "valid then invalid";
     const int k = InfoCols(0);
     FrameSpec first = Plain(0);
     first.chain_start = true;
@@ -592,7 +604,6 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
     for (int f = 0; f < 2; f++) {
       FrameSpec invalid = Plain(0);
       invalid.valid = false;
-      invalid.silent = true;
       s.frames.push_back(invalid);
     }
     FrameSpec primed = Plain(0);
@@ -608,6 +619,31 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
     next.countdown = 6;
     s.frames.push_back(next);
     s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // Erased overheads: every slot is delivered and marked, also idle ones,
+  // and an erased frame before an invalid one still leaves in time
+  for (int slot = 0; slot < 2; slot++) {
+    Scenario s;
+    s.name = "erased overhead " + std::to_string(slot);
+    FrameSpec first = Plain(slot);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    s.frames.push_back(Plain(slot));
+    FrameSpec erased = Plain(slot);
+    erased.erase_overhead = true;
+    erased.idle = {1, 4};
+    erased.used_blocks = 6;
+    s.frames.push_back(erased);
+    s.frames.push_back(Plain(slot));
+    FrameSpec erased_again = Plain(slot);
+    erased_again.erase_overhead = true;
+    s.frames.push_back(erased_again);
+    FrameSpec invalid = Plain(slot);
+    invalid.valid = false;
+    s.frames.push_back(invalid);
     list.push_back(s);
   }
 
@@ -738,6 +774,7 @@ struct Run {
   long long scenario_end = 0;
   size_t expected_block = 0;
   size_t expected_arm = 0;
+  size_t expected_uncorrectable = 0;
   int seen_uncorrectable = 0;
   int mismatches = 0;
   int max_latency = 0;
@@ -767,6 +804,7 @@ void OpenScenario() {
   run.ref = Judge(run.stream);
   run.expected_block = 0;
   run.expected_arm = 0;
+  run.expected_uncorrectable = 0;
   run.seen_uncorrectable = 0;
   run.mismatches = 0;
 }
@@ -836,14 +874,16 @@ extern "C" int tb_drive(svBit *rst, svBit *clear, svBit *valid, int *phase, int 
   *rst = offset < 0;
   *clear = 0;
   *valid = 0;
-  *phase = 0;
+  *phase = offset < 0 ? 0 : static_cast<int>(offset % kPhases);
   *tag = 0;
   *desc = 0;
+  // The exit phase runs on after the stream, with invalid slots
   if (offset < 0 || offset >= static_cast<long long>(run.stream.size()) * kPhases) return 1;
 
   const Position &p = run.stream[offset / kPhases];
   const int k = static_cast<int>(offset % kPhases);
-  *valid = !p.silent;
+  // Only a valid position raises the exit valid, as the window exit does
+  *valid = p.tag_valid;
   *phase = k;
   *clear = p.clear_before && k == 0;
   *rst = p.reset_before && k == 0;
@@ -867,7 +907,22 @@ extern "C" void tb_observe(svBit tvalid, svBit tuser, const svBitVecVal *tdata, 
   if (run.scenario >= run.scenarios.size()) return;
 
   if (uncorrectable != uncorr_event) Fail("uncorrectable pulse and counter event differ");
-  if (uncorr_event) run.seen_uncorrectable++;
+  if (uncorr_event) {
+    run.seen_uncorrectable++;
+    const Scenario &s = run.scenarios[run.scenario];
+    if (s.count_uncorrectable) {
+      if (run.expected_uncorrectable >= run.ref.uncorrectable_events.size()) {
+        Fail("unexpected uncorrectable event");
+      } else {
+        const int g = run.ref.uncorrectable_events[run.expected_uncorrectable++];
+        const long long due = run.stream[g].exit_drive + kVerdictDelay;
+        if (n != due) {
+          Fail("uncorrectable event of position " + std::to_string(g) + " at " + std::to_string(n) +
+               ", expected " + std::to_string(due));
+        }
+      }
+    }
+  }
   if (rx_block != tvalid || rx_marked != (tvalid && tuser)) Fail("block events differ from the port");
 
   if (arm) {
@@ -902,10 +957,8 @@ extern "C" void tb_observe(svBit tvalid, svBit tuser, const svBitVecVal *tdata, 
   if (e.data != data) Fail("block data");
   if (!e.at_risk && e.marked != static_cast<bool>(tuser)) Fail("block marker");
   const int latency = static_cast<int>(n - run.stream[e.first_position].exit_drive);
-  if (!e.late) {
-    run.max_latency = std::max(run.max_latency, latency);
-    if (latency > kLatencyLimit) Fail("latency " + std::to_string(latency));
-  }
+  run.max_latency = std::max(run.max_latency, latency);
+  if (latency > kLatencyLimit) Fail("latency " + std::to_string(latency));
 }
 
 extern "C" int tb_finish(int z) {
