@@ -52,10 +52,10 @@ module scw_regs
   // ==========================================================================
   // Address decode, setup phase
   // ==========================================================================
-  // paddr is stable from the setup phase, so every decode and every read word
-  // is registered there and the access phase only selects among them.
+  // Address, data and strobes are stable from the setup phase, so a transfer
+  // is decided and takes effect there. The access phase returns registers.
   logic                   pready_int;
-  logic                   capture;
+  logic                   setup;
   logic [     ADDR_W-1:0] addr;
   logic [            4:0] low_word;
   logic [            5:0] hist_word;
@@ -70,7 +70,7 @@ module scw_regs
   logic [ HIST_IDX_W-1:0] hist_idx;
 
   assign pready_int = !rst;
-  assign capture = apb.psel && !(apb.penable && pready_int);
+  assign setup = apb.psel && !apb.penable && pready_int;
   assign addr = apb.paddr;
   assign aligned = addr[1:0] == 2'b00;
   assign low_word = addr[6:2];
@@ -214,93 +214,61 @@ module scw_regs
   // ==========================================================================
   // Setup-phase registers
   // ==========================================================================
-  region_e                   region_q;
-  logic    [     DATA_W-1:0] ctrl_data_q;
-  logic    [     DATA_W-1:0] cnt_data_q;
-  logic    [     DATA_W-1:0] hist_data_q;
-  logic    [     DATA_W-1:0] slot_data_q;
-  logic                      unlisted_q;
-  logic                      read_only_q;
-  logic                      sel_ctrl_q;
-  logic                      sel_dec_q;
-  logic                      sel_err_q;
-  logic                      sel_irq_en_q;
-  logic                      sel_prof_cmd_q;
-  logic                      sel_arm_q;
-  logic                      sel_snap_q;
-  logic                      sel_rows_q;
-  logic                      sel_entry_q;
-  logic                      sel_slot_q;
-  logic    [ENTRY_IDX_W-1:0] sel_entry_idx_q;
+  region_e              region_q;
+  logic    [DATA_W-1:0] ctrl_data_q;
+  logic    [DATA_W-1:0] cnt_data_q;
+  logic    [DATA_W-1:0] hist_data_q;
+  logic    [DATA_W-1:0] slot_data_q;
+  logic                 pslverr_q;
 
-  // A setup phase in the last reset cycle is still captured, so that an
-  // access in the first cycle after reset is served.
   always_ff @(posedge clk) begin
-    if (capture) begin
+    if (setup) begin
       ctrl_data_q <= ctrl_word;
-      cnt_data_q <= cnt_read;
+      cnt_data_q  <= cnt_read;
       hist_data_q <= hist_read;
       slot_data_q <= slot_word_data;
-      unlisted_q      <= !(is_id || is_build || is_ctrl || is_dec || is_status || is_err
-                           || is_irq_en || is_prof_cmd || is_prof_status || is_arm || is_snap
-                           || is_cnt || is_hist || is_rows || is_entry);
-      read_only_q <= is_id || is_build || is_status || is_prof_status || is_cnt || is_hist;
-      sel_ctrl_q <= is_ctrl;
-      sel_dec_q <= is_dec;
-      sel_err_q <= is_err;
-      sel_irq_en_q <= is_irq_en;
-      sel_prof_cmd_q <= is_prof_cmd;
-      sel_arm_q <= is_arm;
-      sel_snap_q <= is_snap;
-      sel_rows_q <= is_rows;
-      sel_entry_q <= is_entry;
-      sel_slot_q <= addr_slot;
-      sel_entry_idx_q <= entry_idx;
+    end
+  end
+
+  // A transfer whose setup phase falls in reset reads zero without an error.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      region_q <= REGION_NONE;
+    end else if (setup) begin
       if (is_cnt) region_q <= REGION_CNT;
       else if (is_hist) region_q <= REGION_HIST;
       else if (is_rows || is_entry) region_q <= REGION_SLOT;
       else if (in_low) region_q <= REGION_CTRL;
       else region_q <= REGION_NONE;
-    end else if (rst) begin
-      unlisted_q     <= 1'b0;
-      read_only_q    <= 1'b0;
-      sel_ctrl_q     <= 1'b0;
-      sel_dec_q      <= 1'b0;
-      sel_err_q      <= 1'b0;
-      sel_irq_en_q   <= 1'b0;
-      sel_prof_cmd_q <= 1'b0;
-      sel_arm_q      <= 1'b0;
-      sel_snap_q     <= 1'b0;
-      sel_rows_q     <= 1'b0;
-      sel_entry_q    <= 1'b0;
-      region_q       <= REGION_NONE;
     end
   end
 
   // ==========================================================================
-  // Access phase
+  // Requests and refusals, setup phase
   // ==========================================================================
-  logic               access;
   logic               write;
   logic [ DATA_W-1:0] byte_mask;
   logic               command_ok;
   logic [        1:0] slot_busy;
   logic [NUM_ERR-1:0] err_mask;
+  logic               unlisted;
+  logic               read_only;
 
-  assign access     = apb.psel && apb.penable && pready_int;
-  assign write      = access && apb.pwrite;
+  assign write      = setup && apb.pwrite;
   assign command_ok = apb.pstrb[0] && apb.pstrb[1];
   for (genvar b = 0; b < 4; b++) begin : g_byte_mask
     assign byte_mask[8*b+:8] = {8{apb.pstrb[b]}};
   end
   assign err_mask = byte_mask[NUM_ERR-1:0];
 
+  assign unlisted = !(is_id || is_build || is_ctrl || is_dec || is_status || is_err || is_irq_en
+                      || is_prof_cmd || is_prof_status || is_arm || is_snap || is_cnt || is_hist
+                      || is_rows || is_entry);
+  assign read_only = is_id || is_build || is_status || is_prof_status || is_cnt || is_hist;
+
   // A claim in this cycle counts as in use, so the claim wins a collision.
   assign slot_busy = (TX_PATH ? txctl.in_use : 2'b00) | rxctl.in_use | rxctl.claim | {2{load_busy}};
 
-  // --------------------------------------------------------------------------
-  // Write requests
-  // --------------------------------------------------------------------------
   logic [    DATA_W-1:0] ctrl_next;
   logic [    DATA_W-1:0] dec_next;
   logic [   NUM_ERR-1:0] irq_en_next;
@@ -325,18 +293,18 @@ module scw_regs
   assign irq_en_next = (irq_en_q & ~err_mask) | (apb.pwdata[NUM_ERR-1:0] & err_mask);
   assign iters_next = dec_next[DEC_ITERS_LSB+:ITER_W];
 
-  assign slot_write = write && (sel_rows_q || sel_entry_q);
-  assign slot_refused = slot_write && slot_busy[sel_slot_q];
+  assign slot_write = write && (is_rows || is_entry);
+  assign slot_refused = slot_write && slot_busy[addr_slot];
 
-  assign load_request = write && sel_prof_cmd_q && command_ok && apb.pwdata[PCMD_LOAD];
+  assign load_request = write && is_prof_cmd && command_ok && apb.pwdata[PCMD_LOAD];
   assign load_slot = apb.pwdata[PCMD_SLOT];
   assign load_refused = load_request && slot_busy[load_slot];
   assign load_start = load_request && !load_refused;
 
-  assign dec_write = write && sel_dec_q;
+  assign dec_write = write && is_dec;
   assign dec_refused = dec_write && (iters_next == '0 || iters_next > ITERS_MAX);
 
-  assign arm_request = write && sel_arm_q && command_ok;
+  assign arm_request = write && is_arm && command_ok;
   assign arm_slot = apb.pwdata[ARM_SLOT];
   assign arm_lead = apb.pwdata[ARM_LEAD_LSB+:OH_COUNT_W];
 
@@ -351,8 +319,17 @@ module scw_regs
     arm_refused = arm_refused && arm_request;
   end
 
-  assign snap_take     = write && sel_snap_q && command_ok && apb.pwdata[SNAP_TAKE];
-  assign address_error = access && (unlisted_q || (apb.pwrite && read_only_q));
+  assign snap_take     = write && is_snap && command_ok && apb.pwdata[SNAP_TAKE];
+  assign address_error = setup && (unlisted || (apb.pwrite && read_only));
+
+  // The refusal leaves a flip-flop, so pslverr has no path from the inputs.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pslverr_q <= 1'b0;
+    end else begin
+      pslverr_q <= address_error || slot_refused || load_refused || dec_refused || arm_refused;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // APB response
@@ -369,7 +346,7 @@ module scw_regs
   end
 
   assign apb.pready  = pready_int;
-  assign apb.pslverr = address_error || slot_refused || load_refused || dec_refused || arm_refused;
+  assign apb.pslverr = pslverr_q;
 
   // ==========================================================================
   // Control registers
@@ -382,9 +359,9 @@ module scw_regs
       dec_q[DEC_ITERS_LSB+:ITER_W]    <= ITER_W'(N_PROC);
       dec_q[DEC_OFFSET_LSB+:OFFSET_W] <= OFFSET_W'(DEC_OFFSET_RESET);
     end else begin
-      if (write && sel_ctrl_q) ctrl_q <= ctrl_next;
+      if (write && is_ctrl) ctrl_q <= ctrl_next;
       if (dec_write && !dec_refused) dec_q <= dec_next;
-      if (write && sel_irq_en_q) irq_en_q <= irq_en_next;
+      if (write && is_irq_en) irq_en_q <= irq_en_next;
     end
   end
 
@@ -408,7 +385,7 @@ module scw_regs
     err_event[ERR_LOCK_LOSS]    = lock_q && !rxctl.lock;
   end
 
-  assign err_clear = (write && sel_err_q) ? apb.pwdata[NUM_ERR-1:0] & err_mask : '0;
+  assign err_clear = (write && is_err) ? apb.pwdata[NUM_ERR-1:0] & err_mask : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -430,12 +407,12 @@ module scw_regs
       slot_rows_q  <= '0;
       slot_entry_q <= '0;
     end else if (slot_write && !slot_refused) begin
-      if (sel_rows_q && apb.pstrb[0]) slot_rows_q[sel_slot_q] <= apb.pwdata[2:0];
-      if (sel_entry_q && apb.pstrb[0]) begin
-        slot_entry_q[sel_slot_q][sel_entry_idx_q].shift <= apb.pwdata[SHIFT_W-1:0];
+      if (is_rows && apb.pstrb[0]) slot_rows_q[addr_slot] <= apb.pwdata[2:0];
+      if (is_entry && apb.pstrb[0]) begin
+        slot_entry_q[addr_slot][entry_idx].shift <= apb.pwdata[SHIFT_W-1:0];
       end
-      if (sel_entry_q && apb.pstrb[ENTRY_NZ/8]) begin
-        slot_entry_q[sel_slot_q][sel_entry_idx_q].nz <= apb.pwdata[ENTRY_NZ];
+      if (is_entry && apb.pstrb[ENTRY_NZ/8]) begin
+        slot_entry_q[addr_slot][entry_idx].nz <= apb.pwdata[ENTRY_NZ];
       end
     end
   end
@@ -445,7 +422,7 @@ module scw_regs
       slot_valid_q <= '0;
       cause_q      <= '0;
     end else begin
-      if (slot_write && !slot_refused) slot_valid_q[sel_slot_q] <= 1'b0;
+      if (slot_write && !slot_refused) slot_valid_q[addr_slot] <= 1'b0;
       if (load_start) slot_valid_q[load_slot] <= 1'b0;
       if (load_done) begin
         slot_valid_q[load_done_slot] <= load_cause == CAUSE_NONE;
@@ -482,8 +459,7 @@ module scw_regs
   assign cfg.tx_rst        = ctrl_q[CTRL_TX_SRST];
   assign cfg.rx_rst        = ctrl_q[CTRL_RX_SRST];
 
-  // An arm, take or clear acts in the access cycle itself, so a read in the
-  // next transfer already sees its effect.
+  // An arm, take or clear acts at the end of the setup phase.
   assign txctl.arm         = arm_request && !arm_refused;
   assign txctl.arm_slot    = txctl.arm && arm_slot;
   assign txctl.arm_lead    = txctl.arm ? arm_lead : '0;

@@ -62,10 +62,19 @@ module scw_regs_sva (
     @(posedge clk) pslverr |-> psel && penable && pready;
   endproperty
 
+  // The refusal is decided in the setup phase and only registered after it
+  property p_pslverr_registered;
+    @(posedge clk) disable iff (rst) pslverr |-> $past(
+        psel && !penable
+    );
+  endproperty
+
   as_pready_reset :
   assert property (p_pready_reset);
   as_pslverr_access :
   assert property (p_pslverr_access);
+  as_pslverr_registered :
+  assert property (p_pslverr_registered);
 
   // ==========================================================================
   // Profile slots
@@ -108,16 +117,16 @@ module scw_regs_sva (
     @(posedge clk) disable iff (rst) arm |=> !arm;
   endproperty
 
-  property p_take_in_access;
-    @(posedge clk) take |-> psel && penable && pready && pwrite;
+  property p_take_in_setup;
+    @(posedge clk) take |-> psel && !penable && pready && pwrite;
   endproperty
 
   as_arm_not_pending :
   assert property (p_arm_not_pending);
   as_arm_pulse :
   assert property (p_arm_pulse);
-  as_take_in_access :
-  assert property (p_take_in_access);
+  as_take_in_setup :
+  assert property (p_take_in_setup);
 
 endmodule
 
@@ -132,7 +141,7 @@ bind scw_regs scw_regs_sva u_scw_regs_sva (
     .pslverr     (apb.pslverr),
     .slot_write  (slot_write),
     .slot_refused(slot_refused),
-    .sel_slot    (sel_slot_q),
+    .sel_slot    (addr_slot),
     .load_start  (load_start),
     .load_busy   (load_busy),
     .slot_valid  (slot_valid_q),

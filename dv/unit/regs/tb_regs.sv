@@ -498,7 +498,8 @@ module tb_regs #(
     clear_err();
     busy_cycles = 0;
     wr(REG_PROF_CMD, 32'h100 | 32'(slot));
-    start = access_cycle;
+    // The load starts at the end of the setup cycle
+    start = access_cycle - 1;
 
     rd(REG_PROF_STATUS, status);
     check(status[PST_BUSY] == 1'b1, $sformatf("%s: BUSY not set after the load command", what));
@@ -610,32 +611,47 @@ module tb_regs #(
     wr(REG_CTRL, 32'h37);
     wr(REG_IRQ_EN, 32'h3FF);
 
-    // Setup phase in the last reset cycle, access in the first cycle after
+    // Setup phase in the last reset cycle: no effect, zero data, no error
     rst = 1'b1;
     idle(3);
     check(apb.pready == 1'b0, "pready high during reset");
-    apb_begin(REG_CTRL, 1'b0, 32'h0, 4'h0);
+    apb_begin(REG_ID, 1'b0, 32'h0, 4'h0);
     rst = 1'b0;
     apb_finish(data, err);
     check(!err && data == 32'h0, $sformatf(
-          "read in the first cycle after reset: 0x%08h err %0d", data, err));
+          "read set up in reset gave 0x%08h err %0d", data, err));
 
-    // An access phase held by pready low completes in the first cycle after reset
+    // A transfer set up in reset and held by pready low has no effect
     rst = 1'b1;
     step();
     apb_begin(REG_DEC, 1'b1, 32'h0000_0203, 4'hF);
     repeat (2) step();
     rst = 1'b0;
     apb_finish(data, err);
-    check(!err, "held write across reset reported an error");
-    rd_check(REG_DEC, 32'h0000_0203, "DEC after a write held across reset");
+    check(!err, "write set up in reset reported an error");
+    rd_check(REG_DEC, dec_reset(), "DEC after a write set up in reset");
     rd_check(REG_IRQ_EN, 32'h0, "IRQ_EN reset");
 
-    // Write in the first cycle after reset
+    // An unlisted address set up in reset ends without an error
+    rst = 1'b1;
+    step();
+    apb_begin(16'h0FF0, 1'b0, 32'h0, 4'h0);
+    rst = 1'b0;
+    apb_finish(data, err);
+    check(!err && data == 32'h0, "unlisted read set up in reset");
+
+    // Read and write set up in the first cycle after reset
     rst = 1'b1;
     idle(2);
-    apb_begin(REG_CTRL, 1'b1, 32'h0000_0003, 4'hF);
     rst = 1'b0;
+    apb_begin(REG_ID, 1'b0, 32'h0, 4'h0);
+    apb_finish(data, err);
+    check(!err && data == ID_VALUE, $sformatf(
+          "ID read in the first cycle after reset gave 0x%08h err %0d", data, err));
+    rst = 1'b1;
+    idle(2);
+    rst = 1'b0;
+    apb_begin(REG_CTRL, 1'b1, 32'h0000_0003, 4'hF);
     apb_finish(data, err);
     check(!err, "write in the first cycle after reset reported an error");
     rd_check(REG_CTRL, 32'h3, "CTRL written in the first cycle after reset");
@@ -825,17 +841,21 @@ module tb_regs #(
     wr(REG_ERR, 32'h0000_0010, 0, 4'b0001);
     err_expect(TX_PATH ? 10'h060 : 10'h020, "ERR after clearing bit 4");
 
-    // Event and clear in one cycle: the event wins
+    // Events in the setup cycle of a clear win, one in the cycle before is
+    // cleared
     clear_err();
     rxctl.lock = 1'b1;
     idle(2);
-    apb_begin(REG_ERR, 1'b1, 32'h3FF, 4'hF);
+    rxctl.unannounced = 1'b1;
+    step();
+    rxctl.unannounced   = 1'b0;
     rxctl.uncorrectable = 1'b1;
     rxctl.lock          = 1'b0;
-    apb_finish(data, data[0]);
+    apb_begin(REG_ERR, 1'b1, 32'h3FF, 4'hF);
     rxctl.uncorrectable = 1'b0;
+    apb_finish(data, data[0]);
     step();
-    err_expect(10'h300, "ERR after a clear that met two events");
+    err_expect(10'h300, "ERR after a clear that met two events in its setup cycle");
     clear_err();
     err_expect(10'h000, "ERR after a second clear");
 
@@ -1073,22 +1093,26 @@ module tb_regs #(
           wr(rows_addr(s), 32'h3, !(source == 0 && !TX_PATH));
           wr(REG_PROF_CMD, 32'h100 | 32'(s), !(source == 0 && !TX_PATH));
         end else begin
-          // Claim in the access cycle of the write, and of the load command
+          // Claim in the setup cycle of the write, and of the load command
+          rxctl.claim[s] = 1'b1;
           apb_begin(entry_addr(s, 0, 0, 0), 1'b1, 32'h0000_0077, 4'hF);
-          rxctl.claim[s] = 1'b1;
-          apb_finish(data, err);
           rxctl.claim[s] = 1'b0;
+          apb_finish(data, err);
           check(err, $sformatf("slot %0d write met a claim and was accepted", s));
-          apb_begin(REG_PROF_CMD, 1'b1, 32'h100 | 32'(s), 4'hF);
+          check(cfg.slot_valid[s], $sformatf("slot %0d lost valid to a refused write", s));
           rxctl.claim[s] = 1'b1;
-          apb_finish(data, err);
+          apb_begin(REG_PROF_CMD, 1'b1, 32'h100 | 32'(s), 4'hF);
           rxctl.claim[s] = 1'b0;
-          check(err, $sformatf("slot %0d load met a claim and was accepted", s));
-          // A claim of the other slot does not refuse the write
-          apb_begin(entry_addr(s, 2, 3, 23), 1'b1, 32'h0000_0005, 4'hF);
-          rxctl.claim[1-s] = 1'b1;
           apb_finish(data, err);
+          check(err, $sformatf("slot %0d load met a claim and was accepted", s));
+          // A claim of the other slot does not refuse the write, which has
+          // cleared the valid bit by its access cycle
+          rxctl.claim[1-s] = 1'b1;
+          apb_begin(entry_addr(s, 2, 3, 23), 1'b1, 32'h0000_0005, 4'hF);
           rxctl.claim[1-s] = 1'b0;
+          check(cfg.slot_valid[s] == 1'b0, $sformatf(
+                "slot %0d still valid in the access cycle of an accepted write", s));
+          apb_finish(data, err);
           check(!err, $sformatf("slot %0d write refused by a claim of the other slot", s));
           check(cfg.slot_valid[s] == 1'b0, "accepted write left the slot valid");
           prof_reference(s);
@@ -1140,7 +1164,7 @@ module tb_regs #(
     check((arm_pulses - pulses_before) == (expect_ok ? 1 : 0), $sformatf(
           "%s: %0d arm pulses", what, arm_pulses - pulses_before));
     if (expect_ok) begin
-      check(arm_cycle == access_cycle, $sformatf("%s: arm pulse not in the access cycle", what));
+      check(arm_cycle == access_cycle - 1, $sformatf("%s: arm pulse not in the setup cycle", what));
       check(arm_slot_seen == slot && arm_lead_seen == 4'(lead), $sformatf(
             "%s: arm slot %0d lead %0d", what, arm_slot_seen, arm_lead_seen));
       err_expect(10'h000, {what, ": ERR after an accepted arm"});
@@ -1198,7 +1222,21 @@ module tb_regs #(
     prof_reference(1);
     prof_load_check(1, 0, "slot 1 reload");
 
-    // A frame start in the access cycle lifts the frame count to 13
+    // A frame start in the setup cycle lifts the frame count to 13
+    tx_state(1, 0, 0, 12);
+    clear_err();
+    pulses_before = arm_pulses;
+    txctl.frame_start  = 1'b1;
+    txctl.chain_frames = 8'd13;
+    apb_begin(REG_ARM, 1'b1, 32'h0000_0701, 4'hF);
+    txctl.frame_start = 1'b0;
+    apb_finish(data, err);
+    check(err == !TX_PATH && (arm_pulses - pulses_before) == int'(TX_PATH),
+          "arm with a frame start in its setup cycle did not see the new frame count");
+
+    // One in the access cycle comes too late for the arm
+    quiet_inputs();
+    idle(2);
     tx_state(1, 0, 0, 12);
     clear_err();
     pulses_before = arm_pulses;
@@ -1207,21 +1245,22 @@ module tb_regs #(
     txctl.chain_frames = 8'd13;
     apb_finish(data, err);
     txctl.frame_start = 1'b0;
-    check(err == !TX_PATH && (arm_pulses - pulses_before) == int'(TX_PATH),
-          "arm with a frame start in its cycle did not see the new frame count");
+    check(err && arm_pulses == pulses_before,
+          "arm saw a frame start in its access cycle");
+    err_expect(10'h004, "ERR after an arm refused at 12 frames");
 
-    // A commit in the access cycle makes the target slot active
+    // A commit in the setup cycle makes the target slot active
     tx_state(1, 0, 1, 19);
     pulses_before = arm_pulses;
-    apb_begin(REG_ARM, 1'b1, 32'h0000_0F01, 4'hF);
     txctl.frame_start  = 1'b1;
     txctl.commit       = 1'b1;
     txctl.pending      = 1'b0;
     txctl.active_slot  = 1'b1;
     txctl.chain_frames = 8'd10;
-    apb_finish(data, err);
+    apb_begin(REG_ARM, 1'b1, 32'h0000_0F01, 4'hF);
     txctl.frame_start = 1'b0;
     txctl.commit      = 1'b0;
+    apb_finish(data, err);
     check(err && arm_pulses == pulses_before,
           "arm of the new active slot in the commit cycle accepted");
     apb_begin(REG_ARM, 1'b1, 32'h0000_0F00, 4'hF);
@@ -1246,7 +1285,7 @@ module tb_regs #(
     // A take followed at once by reads returns the new words
     wr(REG_SNAP, 32'h1);
     check(take_pulses == 1 && clear_pulses == 0, "SNAP.TAKE did not give one take");
-    check(take_cycle == access_cycle, "take not in the access cycle");
+    check(take_cycle == access_cycle - 1, "take not in the setup cycle");
     for (int i = 0; i < NUM_CNT_WORDS; i++) begin
       rd_check(16'(32'h44 + 4 * i), 32'h1000_0000 + 32'(i * 17 + SEED), $sformatf("CNT[%0d]", i));
     end
