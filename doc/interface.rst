@@ -360,6 +360,6 @@ the other path keep running.
 
 A transfer whose setup cycle is the first cycle after ``rst_n`` rises is
 served normally. A transfer whose setup cycle falls while ``rst_n`` is low has
-no effect and ends, in the first cycle after reset, with ``prdata`` zero and
-``pslverr`` low. A block offered in the first cycle after a TX reset ends is
+no effect. Every transfer still in progress while ``rst_n`` is low ends in the
+first cycle after reset, with ``prdata`` zero and ``pslverr`` low. A block offered in the first cycle after a TX reset ends is
 taken if the FIFO has room.

@@ -41,27 +41,31 @@ marked as accepted.
        cells). The full-size units are synthesized one by one instead
        (``make synth-units-full``).
    * - 6
-     - The reduced build misses 2,604 ps by 3.4 ps (``make synth-reduced``).
-     - ``pslverr`` is combinational from ``rst_n``, ``psel`` and ``penable``
-       in ``scw_regs``, and the port delays leave 20% of the period for it.
-       The refusal must be decided in the setup phase and registered.
+     - Closed. ``pslverr`` missed 2,604 ps by 3.4 ps in the reduced build.
+     - The refusal is now decided in the setup phase and ``pslverr`` comes
+       from a flip-flop. With the port delays on the unit pins
+       (``make synth-unit-reduced-scw_regs SYNTH_SDC=syn/scw_unit.sdc``) the
+       worst path runs from ``paddr`` to the arm pulse for the TX path, with
+       88.5 ps to spare, or 20.3 ps by the layout estimate, and no path
+       fails. The whole reduced build has not been synthesized again.
    * - 7
      - ``scw_ohp`` and ``scw_txfrm`` miss the clock with an ideal clock and no
        buffering (``make synth-units``).
      - High fan-out nets driven by small cells. The synthesis layout estimate
        buffers them and meets timing, but no layout confirms it.
    * - 8
-     - A zero-LLR burst over position 0 of a frame loses that frame's blocks.
-     - The erased valid map decodes as all zero, so with the overhead
-       untrusted no block is selected, and the blocks are neither delivered
-       nor marked. A proposed rule delivers, marked, every slot whose valid
-       bit left the window as a zero bit. The ``zero_burst`` tests allow this
-       one gap.
+     - Closed. A zero-LLR burst over position 0 of a frame lost that frame's
+       blocks.
+     - With an untrusted overhead a slot is now selected when its valid-map
+       bit left the window as a one or as a zero bit, and every selected
+       block is delivered and marked. The deframer bench covers it.
    * - 9
-     - After a valid frame followed by an invalid one without loss of lock,
-       the last blocks of the valid frame wait for the next valid positions.
-     - The window exit raises its valid only for valid positions. The data
-       stays correct, but the latency target is missed in that case.
+     - Closed. After a valid frame followed by an invalid one without loss of
+       lock, the last blocks of the valid frame waited for the next valid
+       positions.
+     - The deframer now judges every exit slot, valid or not, so a position
+       is judged two slots after it leaves whatever follows it. The deframer
+       bench checks the verdict cycle of every uncorrectable position.
    * - 10
      - A TX reset that cancels a switch leaves an arm at the receiving end
        (protocol check C3). A second TX reset can mark termination zeros on a
