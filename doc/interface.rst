@@ -77,17 +77,18 @@ marked (section 5.4 of the Functional Specification).
 The register file is reached over APB4 with zero wait states. ``pready`` is
 high in every cycle except while ``rst_n`` is low. Every transfer is decided
 in its setup cycle, the cycle with ``psel`` high and ``penable`` low. In that
-cycle the read data is taken and the refusal is decided, and a write, a
-command, a load start, a snapshot or an error clear takes effect at the end
-of the cycle. The access cycle that follows only returns ``prdata`` and
-``pslverr``, both from registers. A read of ``STATUS`` or ``ERR`` therefore
-shows the state of the setup cycle, and every transfer sees the effects of
-the transfers before it.
+cycle the read data is taken and the refusal is decided. A write to a slot
+window and a load command take effect at the end of the setup cycle. Every
+other write, command, arm, snapshot and error clear, and the error bit of a
+refused transfer, take effect at the end of the access cycle that follows,
+in which ``prdata`` and ``pslverr`` come from registers. A read of ``STATUS``
+or ``ERR`` therefore shows the state of the setup cycle, and every transfer
+sees the effects of the transfers before it.
 
 An access to an address that is not listed, a write to a read-only register
 other than a command register, and every refused write described below end
 with ``pslverr`` high. A refused write changes no state except the sticky
-error bit that it sets at the end of its setup cycle. Write strobes apply per
+error bit that it sets. Write strobes apply per
 byte to read-write registers. A command register acts only when ``pstrb[0]``
 and ``pstrb[1]`` are both high, and is otherwise ignored without an error.
 
@@ -129,7 +130,7 @@ their path in reset for as long as they are 1 (section 4).
 min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
 refused and sets ``ERR.ITER_RANGE``. Both values are tagged onto each
 position as its word 0 enters the window. A position whose word 0 enters in
-the setup cycle of the write takes the old values.
+the access cycle of the write takes the old values.
 
 2.3 Status
 ----------
@@ -157,7 +158,7 @@ Bits      Field             Meaning
 ----------------------------
 
 Each error bit is set by its event and stays set until software writes 1 to it.
-When an event falls in the setup cycle of a clearing write, the bit stays set.
+When an event falls in the access cycle of a clearing write, the bit stays set.
 The bits are listed below.
 
 =====  ===============  ============================================================
@@ -229,10 +230,10 @@ The receive path never claims a slot that is not valid.
 
 Counters count from reset, saturate at their maximum, and are read through a
 snapshot. Writing ``SNAP.TAKE`` copies every counter and histogram bin to its
-snapshot word at the end of the setup cycle of the write. With ``SNAP.CLEAR``
+snapshot word at the end of the access cycle of the write. With ``SNAP.CLEAR``
 also set the live counters restart from zero after the copy. An event is
 counted in one cycle, at the end of which its counter takes it. An event
-counted in the setup cycle of the snapshot is not in the snapshot and is kept
+counted in the access cycle of the snapshot is not in the snapshot and is kept
 in the live counter, also when it is cleared. The counter words are listed
 below.
 
@@ -293,7 +294,7 @@ CORR, DEC and the histogram count every position whose cycle in the table is
 L + 9 or earlier and no later one. UNCORR_POS counts likewise up to L + 7, and
 no transfer at ``m_axis`` follows cycle L + 7. The aligner counters go on.
 
-The first cycle of an RX reset is the cycle after the setup cycle of the
+The first cycle of an RX reset is the cycle after the access cycle of the
 ``CTRL`` write that sets ``RX_SRST``. Receive-side events counted in that
 cycle are kept, and no later one is counted until the reset ends, except that
 RX_BLOCKS and RX_MARKED count only transfers seen at the port. GAP_WORDS
@@ -318,7 +319,7 @@ countdown 1 ends the chain. The next frame starts a new chain under ``SLOT``.
 The arm rules are checked in the setup cycle of the write against the TX
 state after any frame start in that cycle, so an arm whose setup cycle is
 the cycle of a commit sees the new chain. An accepted arm acts at the end of
-its setup cycle.
+its access cycle.
 
 3 Client blocks and frames
 ==========================

@@ -53,7 +53,9 @@ module scw_regs
   // Address decode, setup phase
   // ==========================================================================
   // Address, data and strobes are stable from the setup phase, so a transfer
-  // is decided and takes effect there. The access phase returns registers.
+  // is decided there and the access phase works from registers only. Slot
+  // writes and loads act in the setup phase, so that the valid bit is clear
+  // before a receive claim can see it in the access phase.
   logic                   pready_int;
   logic                   setup;
   logic [     ADDR_W-1:0] addr;
@@ -322,12 +324,47 @@ module scw_regs
   assign snap_take     = write && is_snap && command_ok && apb.pwdata[SNAP_TAKE];
   assign address_error = setup && (unlisted || (apb.pwrite && read_only));
 
-  // The refusal leaves a flip-flop, so pslverr has no path from the inputs.
+  // ==========================================================================
+  // Access phase
+  // ==========================================================================
+  // Every other write acts at the end of the access phase, from the decision
+  // registered here. pwdata and pstrb still hold the same values there.
+  logic ctrl_write_q;
+  logic dec_write_q;
+  logic irq_en_write_q;
+  logic err_write_q;
+  logic arm_q;
+  logic snap_take_q;
+  logic slot_refused_q;
+  logic arm_refused_q;
+  logic dec_refused_q;
+  logic address_error_q;
+
   always_ff @(posedge clk) begin
     if (rst) begin
-      pslverr_q <= 1'b0;
+      pslverr_q       <= 1'b0;
+      ctrl_write_q    <= 1'b0;
+      dec_write_q     <= 1'b0;
+      irq_en_write_q  <= 1'b0;
+      err_write_q     <= 1'b0;
+      arm_q           <= 1'b0;
+      snap_take_q     <= 1'b0;
+      slot_refused_q  <= 1'b0;
+      arm_refused_q   <= 1'b0;
+      dec_refused_q   <= 1'b0;
+      address_error_q <= 1'b0;
     end else begin
-      pslverr_q <= address_error || slot_refused || load_refused || dec_refused || arm_refused;
+      pslverr_q       <= address_error || slot_refused || load_refused || dec_refused || arm_refused;
+      ctrl_write_q    <= write && is_ctrl;
+      dec_write_q     <= dec_write && !dec_refused;
+      irq_en_write_q  <= write && is_irq_en;
+      err_write_q     <= write && is_err;
+      arm_q           <= arm_request && !arm_refused;
+      snap_take_q     <= snap_take;
+      slot_refused_q  <= slot_refused || load_refused;
+      arm_refused_q   <= arm_refused;
+      dec_refused_q   <= dec_refused;
+      address_error_q <= address_error;
     end
   end
 
@@ -359,9 +396,9 @@ module scw_regs
       dec_q[DEC_ITERS_LSB+:ITER_W]    <= ITER_W'(N_PROC);
       dec_q[DEC_OFFSET_LSB+:OFFSET_W] <= OFFSET_W'(DEC_OFFSET_RESET);
     end else begin
-      if (write && is_ctrl) ctrl_q <= ctrl_next;
-      if (dec_write && !dec_refused) dec_q <= dec_next;
-      if (write && is_irq_en) irq_en_q <= irq_en_next;
+      if (ctrl_write_q) ctrl_q <= ctrl_next;
+      if (dec_write_q) dec_q <= dec_next;
+      if (irq_en_write_q) irq_en_q <= irq_en_next;
     end
   end
 
@@ -373,19 +410,19 @@ module scw_regs
 
   always_comb begin
     err_event                   = '0;
-    err_event[ERR_SLOT_IN_USE]  = slot_refused || load_refused;
+    err_event[ERR_SLOT_IN_USE]  = slot_refused_q;
     err_event[ERR_PROF_ILLEGAL] = load_done && load_cause != CAUSE_NONE;
-    err_event[ERR_ARM_REFUSED]  = arm_refused;
-    err_event[ERR_ITER_RANGE]   = dec_refused;
+    err_event[ERR_ARM_REFUSED]  = arm_refused_q;
+    err_event[ERR_ITER_RANGE]   = dec_refused_q;
     err_event[ERR_RX_SLOT_INV]  = rxctl.slot_invalid;
     err_event[ERR_UNANNOUNCED]  = rxctl.unannounced;
     err_event[ERR_TX_SLOT_INV]  = TX_PATH && txctl.start_refused;
-    err_event[ERR_ADDR]         = address_error;
+    err_event[ERR_ADDR]         = address_error_q;
     err_event[ERR_UNCORR]       = rxctl.uncorrectable;
     err_event[ERR_LOCK_LOSS]    = lock_q && !rxctl.lock;
   end
 
-  assign err_clear = (write && is_err) ? apb.pwdata[NUM_ERR-1:0] & err_mask : '0;
+  assign err_clear = err_write_q ? apb.pwdata[NUM_ERR-1:0] & err_mask : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -459,13 +496,12 @@ module scw_regs
   assign cfg.tx_rst        = ctrl_q[CTRL_TX_SRST];
   assign cfg.rx_rst        = ctrl_q[CTRL_RX_SRST];
 
-  // An arm, take or clear acts at the end of the setup phase.
-  assign txctl.arm         = arm_request && !arm_refused;
+  assign txctl.arm         = arm_q;
   assign txctl.arm_slot    = txctl.arm && arm_slot;
   assign txctl.arm_lead    = txctl.arm ? arm_lead : '0;
 
-  assign snap.take         = snap_take;
-  assign snap.clear        = snap_take && apb.pwdata[SNAP_CLEAR];
+  assign snap.take         = snap_take_q;
+  assign snap.clear        = snap_take_q && apb.pwdata[SNAP_CLEAR];
 
   // The TX state already holds the effect of any frame start or commit of
   // this cycle, so the events themselves are not needed here.

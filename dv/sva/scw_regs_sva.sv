@@ -117,16 +117,16 @@ module scw_regs_sva (
     @(posedge clk) disable iff (rst) arm |=> !arm;
   endproperty
 
-  property p_take_in_setup;
-    @(posedge clk) take |-> psel && !penable && pready && pwrite;
+  property p_take_in_access;
+    @(posedge clk) take |-> psel && penable && pready && pwrite;
   endproperty
 
   as_arm_not_pending :
   assert property (p_arm_not_pending);
   as_arm_pulse :
   assert property (p_arm_pulse);
-  as_take_in_setup :
-  assert property (p_take_in_setup);
+  as_take_in_access :
+  assert property (p_take_in_access);
 
 endmodule
 

@@ -841,21 +841,20 @@ module tb_regs #(
     wr(REG_ERR, 32'h0000_0010, 0, 4'b0001);
     err_expect(TX_PATH ? 10'h060 : 10'h020, "ERR after clearing bit 4");
 
-    // Events in the setup cycle of a clear win, one in the cycle before is
+    // Events in the access cycle of a clear win, one in its setup cycle is
     // cleared
     clear_err();
     rxctl.lock = 1'b1;
     idle(2);
     rxctl.unannounced = 1'b1;
-    step();
+    apb_begin(REG_ERR, 1'b1, 32'h3FF, 4'hF);
     rxctl.unannounced   = 1'b0;
     rxctl.uncorrectable = 1'b1;
     rxctl.lock          = 1'b0;
-    apb_begin(REG_ERR, 1'b1, 32'h3FF, 4'hF);
-    rxctl.uncorrectable = 1'b0;
     apb_finish(data, data[0]);
+    rxctl.uncorrectable = 1'b0;
     step();
-    err_expect(10'h300, "ERR after a clear that met two events in its setup cycle");
+    err_expect(10'h300, "ERR after a clear that met two events in its access cycle");
     clear_err();
     err_expect(10'h000, "ERR after a second clear");
 
@@ -1164,7 +1163,7 @@ module tb_regs #(
     check((arm_pulses - pulses_before) == (expect_ok ? 1 : 0), $sformatf(
           "%s: %0d arm pulses", what, arm_pulses - pulses_before));
     if (expect_ok) begin
-      check(arm_cycle == access_cycle - 1, $sformatf("%s: arm pulse not in the setup cycle", what));
+      check(arm_cycle == access_cycle, $sformatf("%s: arm pulse not in the access cycle", what));
       check(arm_slot_seen == slot && arm_lead_seen == 4'(lead), $sformatf(
             "%s: arm slot %0d lead %0d", what, arm_slot_seen, arm_lead_seen));
       err_expect(10'h000, {what, ": ERR after an accepted arm"});
@@ -1285,7 +1284,7 @@ module tb_regs #(
     // A take followed at once by reads returns the new words
     wr(REG_SNAP, 32'h1);
     check(take_pulses == 1 && clear_pulses == 0, "SNAP.TAKE did not give one take");
-    check(take_cycle == access_cycle - 1, "take not in the setup cycle");
+    check(take_cycle == access_cycle, "take not in the access cycle");
     for (int i = 0; i < NUM_CNT_WORDS; i++) begin
       rd_check(16'(32'h44 + 4 * i), 32'h1000_0000 + 32'(i * 17 + SEED), $sformatf("CNT[%0d]", i));
     end
