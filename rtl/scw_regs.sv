@@ -329,16 +329,19 @@ module scw_regs
   // ==========================================================================
   // Every other write acts at the end of the access phase, from the decision
   // registered here. pwdata and pstrb still hold the same values there.
-  logic ctrl_write_q;
-  logic dec_write_q;
-  logic irq_en_write_q;
-  logic err_write_q;
-  logic arm_q;
-  logic snap_take_q;
-  logic slot_refused_q;
-  logic arm_refused_q;
-  logic dec_refused_q;
-  logic address_error_q;
+  logic                  ctrl_write_q;
+  logic                  dec_write_q;
+  logic                  irq_en_write_q;
+  logic                  err_write_q;
+  logic                  arm_q;
+  logic                  arm_slot_q;
+  logic [OH_COUNT_W-1:0] arm_lead_q;
+  logic                  snap_take_q;
+  logic                  snap_clear_q;
+  logic                  slot_refused_q;
+  logic                  arm_refused_q;
+  logic                  dec_refused_q;
+  logic                  address_error_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -348,7 +351,10 @@ module scw_regs
       irq_en_write_q  <= 1'b0;
       err_write_q     <= 1'b0;
       arm_q           <= 1'b0;
+      arm_slot_q      <= 1'b0;
+      arm_lead_q      <= '0;
       snap_take_q     <= 1'b0;
+      snap_clear_q    <= 1'b0;
       slot_refused_q  <= 1'b0;
       arm_refused_q   <= 1'b0;
       dec_refused_q   <= 1'b0;
@@ -360,7 +366,10 @@ module scw_regs
       irq_en_write_q  <= write && is_irq_en;
       err_write_q     <= write && is_err;
       arm_q           <= arm_request && !arm_refused;
+      arm_slot_q      <= arm_request && !arm_refused && arm_slot;
+      arm_lead_q      <= (arm_request && !arm_refused) ? arm_lead : '0;
       snap_take_q     <= snap_take;
+      snap_clear_q    <= snap_take && apb.pwdata[SNAP_CLEAR];
       slot_refused_q  <= slot_refused || load_refused;
       arm_refused_q   <= arm_refused;
       dec_refused_q   <= dec_refused;
@@ -497,11 +506,11 @@ module scw_regs
   assign cfg.rx_rst        = ctrl_q[CTRL_RX_SRST];
 
   assign txctl.arm         = arm_q;
-  assign txctl.arm_slot    = txctl.arm && arm_slot;
-  assign txctl.arm_lead    = txctl.arm ? arm_lead : '0;
+  assign txctl.arm_slot    = arm_slot_q;
+  assign txctl.arm_lead    = arm_lead_q;
 
   assign snap.take         = snap_take_q;
-  assign snap.clear        = snap_take_q && apb.pwdata[SNAP_CLEAR];
+  assign snap.clear        = snap_clear_q;
 
   // The TX state already holds the effect of any frame start or commit of
   // this cycle, so the events themselves are not needed here.
