@@ -77,20 +77,21 @@ marked (section 5.4 of the Functional Specification).
 The register file is reached over APB4 with zero wait states. ``pready`` is
 high in every cycle except while ``rst_n`` is low. Every transfer is decided
 in its setup cycle, the cycle with ``psel`` high and ``penable`` low. In that
-cycle the read data is taken and the refusal is decided. A write to a slot
-window and a load command take effect at the end of the setup cycle. Every
-other write, command, arm, snapshot and error clear, and the error bit of a
-refused transfer, take effect at the end of the access cycle that follows,
-in which ``prdata`` and ``pslverr`` come from registers. A read of ``STATUS``
-or ``ERR`` therefore shows the state of the setup cycle, and every transfer
-sees the effects of the transfers before it.
+cycle the read data is taken and the refusal is decided. An accepted write to
+a slot window clears the slot's valid bit, and an accepted load command
+starts, at the end of the setup cycle. Every other effect of a write, command,
+arm, snapshot or error clear, and the error bit of a refused transfer, takes
+place at the end of the access cycle that follows, in which ``prdata`` and
+``pslverr`` come from registers. A read of ``STATUS`` or ``ERR`` therefore
+shows the state of the setup cycle, and every transfer sees the effects of the
+transfers before it.
 
 An access to an address that is not listed, a write to a read-only register
 other than a command register, and every refused write described below end
 with ``pslverr`` high. A refused write changes no state except the sticky
-error bit that it sets. Write strobes apply per
-byte to read-write registers. A command register acts only when ``pstrb[0]``
-and ``pstrb[1]`` are both high, and is otherwise ignored without an error.
+error bit that it sets. Write strobes apply per byte to read-write registers.
+A command register acts only when ``pstrb[0]`` and ``pstrb[1]`` are both high,
+and is otherwise ignored without an error.
 
 2.1 Register map
 ----------------

@@ -54,8 +54,8 @@ module scw_regs
   // ==========================================================================
   // Address, data and strobes are stable from the setup phase, so a transfer
   // is decided there and the access phase works from registers only. Slot
-  // writes and loads act in the setup phase, so that the valid bit is clear
-  // before a receive claim can see it in the access phase.
+  // writes and loads clear the valid bit in the setup phase, so that a
+  // receive claim in the access phase already finds the slot invalid.
   logic                   pready_int;
   logic                   setup;
   logic [     ADDR_W-1:0] addr;
@@ -329,19 +329,24 @@ module scw_regs
   // ==========================================================================
   // Every other write acts at the end of the access phase, from the decision
   // registered here. pwdata and pstrb still hold the same values there.
-  logic                  ctrl_write_q;
-  logic                  dec_write_q;
-  logic                  irq_en_write_q;
-  logic                  err_write_q;
-  logic                  arm_q;
-  logic                  arm_slot_q;
-  logic [OH_COUNT_W-1:0] arm_lead_q;
-  logic                  snap_take_q;
-  logic                  snap_clear_q;
-  logic                  slot_refused_q;
-  logic                  arm_refused_q;
-  logic                  dec_refused_q;
-  logic                  address_error_q;
+  logic                   ctrl_write_q;
+  logic                   dec_write_q;
+  logic                   irq_en_write_q;
+  logic                   err_write_q;
+  logic                   arm_q;
+  logic                   arm_slot_q;
+  logic [OH_COUNT_W-1:0]  arm_lead_q;
+  logic                   snap_take_q;
+  logic                   snap_clear_q;
+  logic                   slot_refused_q;
+  logic                   arm_refused_q;
+  logic                   dec_refused_q;
+  logic                   address_error_q;
+  logic                   slot_write_q;
+  logic                   rows_write_q;
+  logic                   entry_write_q;
+  logic                   write_slot_q;
+  logic [ENTRY_IDX_W-1:0] write_entry_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -359,6 +364,7 @@ module scw_regs
       arm_refused_q   <= 1'b0;
       dec_refused_q   <= 1'b0;
       address_error_q <= 1'b0;
+      slot_write_q    <= 1'b0;
     end else begin
       pslverr_q       <= address_error || slot_refused || load_refused || dec_refused || arm_refused;
       ctrl_write_q    <= write && is_ctrl;
@@ -374,6 +380,16 @@ module scw_regs
       arm_refused_q   <= arm_refused;
       dec_refused_q   <= dec_refused;
       address_error_q <= address_error;
+      slot_write_q    <= slot_write && !slot_refused;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      rows_write_q  <= is_rows;
+      entry_write_q <= is_entry;
+      write_slot_q  <= addr_slot;
+      write_entry_q <= entry_idx;
     end
   end
 
@@ -452,13 +468,13 @@ module scw_regs
     if (rst) begin
       slot_rows_q  <= '0;
       slot_entry_q <= '0;
-    end else if (slot_write && !slot_refused) begin
-      if (is_rows && apb.pstrb[0]) slot_rows_q[addr_slot] <= apb.pwdata[2:0];
-      if (is_entry && apb.pstrb[0]) begin
-        slot_entry_q[addr_slot][entry_idx].shift <= apb.pwdata[SHIFT_W-1:0];
+    end else if (slot_write_q) begin
+      if (rows_write_q && apb.pstrb[0]) slot_rows_q[write_slot_q] <= apb.pwdata[2:0];
+      if (entry_write_q && apb.pstrb[0]) begin
+        slot_entry_q[write_slot_q][write_entry_q].shift <= apb.pwdata[SHIFT_W-1:0];
       end
-      if (is_entry && apb.pstrb[ENTRY_NZ/8]) begin
-        slot_entry_q[addr_slot][entry_idx].nz <= apb.pwdata[ENTRY_NZ];
+      if (entry_write_q && apb.pstrb[ENTRY_NZ/8]) begin
+        slot_entry_q[write_slot_q][write_entry_q].nz <= apb.pwdata[ENTRY_NZ];
       end
     end
   end
