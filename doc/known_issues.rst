@@ -44,10 +44,10 @@ marked as accepted.
      - Closed. ``pslverr`` missed 2,604 ps by 3.4 ps in the reduced build.
      - The refusal is now decided in the setup phase and ``pslverr`` comes
        from a flip-flop. With the port delays on the unit pins
-       (``make synth-unit-reduced-scw_regs SYNTH_SDC=syn/scw_unit.sdc``) the
-       worst path runs from ``paddr`` to the arm pulse for the TX path, with
-       88.5 ps to spare, or 20.3 ps by the layout estimate, and no path
-       fails. The whole reduced build has not been synthesized again.
+       (``make synth-unit-reduced-scw_regs SYNTH_SDC=syn/scw_unit.sdc``) no
+       path fails. The worst path has 157.9 ps to spare, and by the layout
+       estimate the latest path is the reset to ``pready`` wire, with 37.6 ps.
+       The whole reduced build has not been synthesized again.
    * - 7
      - ``scw_ohp`` and ``scw_txfrm`` miss the clock with an ideal clock and no
        buffering (``make synth-units``).
