@@ -58,7 +58,10 @@ marked as accepted.
        blocks.
      - With an untrusted overhead a slot is now selected when its valid-map
        bit left the window as a one or as a zero bit, and every selected
-       block is delivered and marked. The deframer bench covers it.
+       block is delivered and marked. The deframer bench covers it. The
+       top-level tests ``zero_burst_pos0`` and ``zero_burst_frame`` fail until
+       the C model and the block scoreboard follow the same rule, because the
+       idle slots of an erased frame now leave, marked.
    * - 9
      - Closed. After a valid frame followed by an invalid one without loss of
        lock, the last blocks of the valid frame waited for the next valid
