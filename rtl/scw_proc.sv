@@ -324,7 +324,10 @@ module scw_proc
   // The last processor has no one to pass its state to.
   if (PROC_INDEX == LAST_PROC) begin : g_no_link
     assign next.signs = '0;
-    assign next.rows  = '0;
+
+    always_comb begin
+      for (int z = 0; z < Z; z++) next.rows[z] = '0;
+    end
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_link;
