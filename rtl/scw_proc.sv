@@ -73,11 +73,7 @@ module scw_proc
     tag_desc  <= {tag_desc[WB_STAGE-1:1], port.rd_desc};
   end
 
-  // Row-part copies load once per slot, each in the cycle named below.
-  function automatic logic at_stage(input int stage, input logic [PHASE_W-1:0] phase);
-    return tag_valid[stage] && (tag_phase[stage] == phase);
-  endfunction
-
+  // Row-part copies load once per slot, each in its own stage of phase 0 or 5
   logic new_load;
   logic new_update;
   logic out_load;
@@ -88,15 +84,15 @@ module scw_proc
   logic form_update;
   logic msg_enable;
 
-  assign new_load = at_stage(NEW_STAGE, '0);
+  assign new_load = tag_valid[NEW_STAGE] && (tag_phase[NEW_STAGE] == '0);
   assign new_update = update(
       tag_desc[NEW_STAGE].valid, tag_desc[NEW_STAGE].skip, tag_desc[NEW_STAGE].iters
   );
-  assign out_load = at_stage(MSG_STAGE - 1, '0);
-  assign link_load = at_stage(MSG_STAGE, PHASE_W'(LAST_PHASE));
-  assign hold_load = at_stage(HOLD_STAGE, '0);
-  assign old_load = at_stage(2 * NUM_PHASES, '0);
-  assign sat_load = at_stage(SAT_STAGE, '0);
+  assign out_load = tag_valid[MSG_STAGE-1] && (tag_phase[MSG_STAGE-1] == '0);
+  assign link_load = tag_valid[MSG_STAGE] && (tag_phase[MSG_STAGE] == PHASE_W'(LAST_PHASE));
+  assign hold_load = tag_valid[HOLD_STAGE] && (tag_phase[HOLD_STAGE] == '0);
+  assign old_load = tag_valid[2*NUM_PHASES] && (tag_phase[2*NUM_PHASES] == '0);
+  assign sat_load = tag_valid[SAT_STAGE] && (tag_phase[SAT_STAGE] == '0);
   assign form_update = update(
       tag_desc[OLD_STAGE].valid, tag_desc[OLD_STAGE].skip, tag_desc[OLD_STAGE].iters
   );
