@@ -49,10 +49,13 @@ SYNTH_PARAM_reduced  ?= TX_PATH=1 HISTOGRAM=1
 # Units of each build, each synthesized and laid out alone. A unit MODULE.N
 # is MODULE with its index parameter set to N, and scw_top is the top level
 # with every other unit left as an instance. Repeated units that are alike
-# are built once and counted by SYNTH_COUNT.
+# are built once and counted by SYNTH_COUNT. At full size the window memory
+# outside its segments is built with the top level, whose ports are few. The
+# build options reach the units through the top, so only the top is given
+# them.
 SYNTH_PARTITION_reduced := scw_top scw_regs scw_rxalign scw_wctl scw_wmem \
                            scw_proc.0 scw_proc.1 scw_ohp scw_stat scw_txfrm scw_enc
-SYNTH_PARTITION_full    := scw_top scw_regs scw_rxalign scw_wctl scw_wmem \
+SYNTH_PARTITION_full    := scw_top scw_regs scw_rxalign scw_wctl \
                            scw_wmem_seg.0 scw_wmem_seg.1 scw_wmem_seg.12 \
                            scw_proc.0 scw_proc.1 scw_ohp scw_stat scw_txfrm scw_enc
 
@@ -62,9 +65,10 @@ SYNTH_COUNT_reduced_scw_proc.1    := 2
 SYNTH_COUNT_full_scw_proc.1       := 11
 SYNTH_COUNT_full_scw_wmem_seg.1   := 11
 
-SYNTH_BOX_scw_top                 := scw_regs scw_rxalign scw_wctl scw_wmem scw_proc \
+SYNTH_BOX_reduced_scw_top         := scw_regs scw_rxalign scw_wctl scw_wmem scw_proc \
                                      scw_ohp scw_stat scw_txfrm scw_enc
-SYNTH_BOX_full_scw_wmem           := scw_wmem_seg
+SYNTH_BOX_full_scw_top            := scw_regs scw_rxalign scw_wctl scw_wmem_seg scw_proc \
+                                     scw_ohp scw_stat scw_txfrm scw_enc
 
 # Budgets of the reduced build, in cells
 SYNTH_UNIT_MAX_CELLS  := 400000
@@ -73,7 +77,7 @@ SYNTH_SUM             := python3 syn/sum_units.py
 
 synth-part-top    = $(basename $(1))
 synth-part-params = $(if $(suffix $(1)),$(SYNTH_INDEX_$(basename $(1)))=$(patsubst .%,%,$(suffix $(1))))
-synth-part-boxes  = $(SYNTH_BOX_$(2)) $(SYNTH_BOX_$(1)_$(2))
+synth-part-boxes  = $(SYNTH_BOX_$(1)_$(2))
 synth-part-count  = $(or $(SYNTH_COUNT_$(1)_$(2)),1)
 
 .PHONY: synth synth-reduced synth-units synth-units-full synth-partition-%
@@ -116,7 +120,7 @@ endef
 
 define synth-part-rule
 synth-part-$(1)-$(2):
-	$$(call synth-run,$(call synth-part-top,$(2)),$$(SYNTH_LIST_$(1)),$$(SYNTH_PARAM_$(1)) $(call synth-part-params,$(2)),$$(SYNTH_DIR)/$(1)-$(2),$(call synth-part-boxes,$(1),$(call synth-part-top,$(2))))
+	$$(call synth-run,$(call synth-part-top,$(2)),$$(SYNTH_LIST_$(1)),$(if $(filter scw_top,$(2)),$$(SYNTH_PARAM_$(1))) $(call synth-part-params,$(2)),$$(SYNTH_DIR)/$(1)-$(2),$(call synth-part-boxes,$(1),$(call synth-part-top,$(2))))
 endef
 
 $(foreach build,reduced full,$(foreach part,$(SYNTH_PARTITION_$(build)),\
