@@ -141,7 +141,17 @@ set results [read_text $out_dir/results.rpt]
 regexp -line {^cells\s+(\d+)}     $results -> cell_count
 regexp -line {^registers\s+(\d+)} $results -> register_count
 regexp -line {^area\s+(\S+)}      $results -> area
-set macro_count [llength [get_cells -quiet -filter "is_macro==true" *]]
+# Black boxes are instances of units run alone, neither cells nor macros here
+set box_count   0
+set macro_count 0
+foreach cell [get_cells -quiet -filter "is_macro==true" *] {
+  if {[lsearch -exact $boxes [get_property $cell ref_name]] >= 0} {
+    incr box_count
+  } else {
+    incr macro_count
+  }
+}
+set cell_count [expr {$cell_count - $box_count}]
 set period      [get_property [lindex [get_clocks clk] 0] period]
 
 # Ideal clock, wires by fan-out
