@@ -17,6 +17,7 @@ module scw_wctl
 );
 
   localparam int DELAY = ENTRY_DELAY;
+
   localparam int TERM_POS = POS_PER_FRAME - 2;
   localparam logic [WORD_IDX_W-1:0] TERM_WORD = WORD_IDX_W'(TERM_POS * NUM_PHASES);
 
