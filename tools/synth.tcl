@@ -122,7 +122,11 @@ write_netlist $out_dir/$top.v
 # ----------------------------------------------------------------------------
 report_results                            > $out_dir/results.rpt
 report_checks -path_count 20              > $out_dir/timing.rpt
-report_checks -format end -path_count 200 > $out_dir/endpoints.rpt
+# The endpoint list takes tens of minutes where black boxes join wide buses
+# at full size, and no summary field reads it, so it is left out there.
+if {[llength $boxes] == 0} {
+  report_checks -format end -path_count 200 > $out_dir/endpoints.rpt
+}
 report_estimate -path_count 4             > $out_dir/estimate.rpt
 report_cell_usage                         > $out_dir/cells.rpt
 report_memories                           > $out_dir/memories.rpt
