@@ -8,6 +8,10 @@ below come from the synthesis estimate of the layout, which adds the clock
 tree, wires from a rough placement and buffers at the ports. No layout stands
 behind them.
 
+The full build is too large to be synthesized as one design in the memory of
+one run, so its figures are the sum of separate runs, one for each distinct
+unit, with each unit counted as many times as it is instantiated.
+
 1 Setup
 =======
 
@@ -19,21 +23,34 @@ scan flip-flops and clock gates). The constraints are those of
 ``syn/scw.sdc``. The synthesis commands and their options are kept in
 ``tools/``.
 
-The make targets are listed below. Each one writes its netlist, reports and a
+The make targets are listed below. Each run writes its netlist, reports and a
 ``summary.txt`` into its own folder below ``build/synth``.
 
-=================================  ===============  ====================================  ==================
-Target                             Top              Build                                 Folder
-=================================  ===============  ====================================  ==================
-``make synth``                     ``scw_top``      full (Z = 160, 12 processors)         ``full``
-``make synth-reduced``             ``scw_top``      reduced (Z = 40, 3 processors)        ``reduced``
-``make synth-rxonly``              ``scw_top``      receive only (Z = 160)                ``rxonly``
-``make synth-units``               each unit        reduced                               ``reduced-UNIT``
-``make synth-units-full``          each unit        full, with the decoder taken apart    ``full-UNIT``
-``make synth-unit-BUILD-UNIT``     one unit         ``reduced`` or ``full``               ``BUILD-UNIT``
-=================================  ===============  ====================================  ==================
+=================================  =================================================  ============================
+Target                             Runs                                               Folder
+=================================  =================================================  ============================
+``make synth``                     every unit of the full build, then their sum       ``full-UNIT``, ``full``
+``make synth-reduced``             ``scw_top`` of the reduced build, whole            ``reduced``
+``make synth-units``               every unit of the reduced build                    ``reduced-UNIT``
+``make synth-units-full``          every unit of the full build, without the sum      ``full-UNIT``
+``make synth-part-BUILD-UNIT``     one unit of ``reduced`` or ``full``                ``BUILD-UNIT``
+``make synth-partition-BUILD``     prints the units of a build                        none
+=================================  =================================================  ============================
 
-The fields of the summary are listed below.
+``make synth`` runs the units one after another and fails when a summary is
+missing or cannot be read. ``make synth-units`` fails when a unit is over its
+budget, and ``make synth-reduced`` when the build is over its budget or has a
+negative slack. The budgets are listed below.
+
+====================================  ==============================
+Budget                                Value
+====================================  ==============================
+Unit of the reduced build             400,000 cells
+Reduced build, whole                  1,200,000 cells
+Setup slack, reduced build            0 ps or more
+====================================  ==============================
+
+The fields of a summary are listed below.
 
 ==========================  ==================================================================
 Field                       Meaning
@@ -46,117 +63,167 @@ Field                       Meaning
 ``worst_start/end``         Start and end of that path, given where the slack is negative
 ``ideal_setup_slack_ps``    Worst setup slack of the netlist as written, ideal clock
 ``ideal_worst_start/end``   Start and end of that path, given where the slack is negative
+``black_boxes``             Units left as instances, synthesized in runs of their own
 ==========================  ==================================================================
 
-2 Whole Design
-==============
+2 Partition
+===========
 
-The figures of the whole design are listed below.
+Each build is divided into units that are synthesized and laid out alone. The
+list is the make variable ``SYNTH_PARTITION_BUILD`` of the synthesis rules. A
+unit named ``MODULE.N`` is the module with its index parameter (``PROC_INDEX``
+or ``SEG``) set to N. ``scw_top`` stands for the top level with every other
+unit of the list left as an instance, and the decoder ``scw_dec`` holds no
+logic of its own. At full size the segments of the window memory
+``scw_wmem`` are units of their own, and its logic outside them (exit, channel
+sign store and exit statistics) is synthesized with the top level, because
+``scw_wmem`` alone would have several hundred thousand port bits.
 
-=======  ========================  =============  =========  ======  ==========  ==========  ==========================
-Build    Target                    Cells          Registers  Macros  Area (um2)  Slack (ps)  Worst path
-=======  ========================  =============  =========  ======  ==========  ==========  ==========================
-reduced  ``make synth-reduced``    2,399,486      367,754    67      344,144     -3.4        ``rst_n`` to ``pslverr``
-full     ``make synth``            not completed
-=======  ========================  =============  =========  ======  ==========  ==========  ==========================
+The units and the number of times each is instantiated are listed below.
 
-The reduced build misses the clock on one path, from ``rst_n`` to
-``pslverr``. That path runs through logic from port to port, and the input and
-output delays of the constraints take 80% of the period from it. The worst
-path between registers has 89 ps to spare (``u_stat.u_dec.count``).
+====================  =========================  =============  ======================
+Unit                  Stands for                 Reduced build  Full build
+====================  =========================  =============  ======================
+``scw_top``           top-level logic            1              1 (with window exit)
+``scw_regs``          registers                  1              1
+``scw_rxalign``       aligner                    1              1
+``scw_wctl``          window control             1              1
+``scw_wmem``          window memory              1              in scw_top
+``scw_wmem_seg.0``    segment 0                  in scw_wmem    1
+``scw_wmem_seg.1``    segments 1 to 11           in scw_wmem    11
+``scw_wmem_seg.12``   segment 12                 in scw_wmem    1
+``scw_proc.0``        processor 0                1              1
+``scw_proc.1``        processors 1 and up        2              11
+``scw_ohp``           deframer                   1              1
+``scw_stat``          statistics                 1              1
+``scw_txfrm``         framer                     1              1
+``scw_enc``           encoder                    1              1
+====================  =========================  =============  ======================
 
-The full build did not finish. Its run was stopped at 13 GB of memory, after
-273 s, while it was still in word-level optimization and before any cell was
-mapped. One full-size processor alone takes 8.6 GB and gives 2.6 million
-cells, so the whole build is estimated at about 39 million cells. At the
-memory per cell of the processor run, that is several times the 24 GB of the
-machine on which it was tried, so the full build is given unit by unit in
-section 4.
+3 Window Storage
+================
 
-3 Units of the Reduced Build
-============================
+Every register of the window is an ASAP7 flip-flop with an inverted output
+(``DFFHQNx1``) followed by an inverter, because the synthesis keeps the
+polarity of every register for the equivalence check. A stored bit therefore
+counts as two cells. The posterior conveyor adds a saturating adder only at
+the write-back cells, and the entry delay adds nothing to its registers.
 
-The units of the reduced build are listed below. Each was synthesized as top
-from ``rtl/scw_reduced.f`` by ``make synth-unit-reduced-UNIT`` (all of them by
-``make synth-units``).
+The cost of a stored posterior bit in a full-size segment is listed below. It
+comes from ``make synth-part-full-scw_wmem_seg.1``, whose 115,293 registers
+hold 92,160 posterior bits, 23,040 bits of the check-state link and the
+records.
 
-===============  ==========  =========  ======  ==========  ==========  ==========
-Unit             Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
-===============  ==========  =========  ======  ==========  ==========  ==========
-``scw_regs``     37,881      9,349      0       5,395       561.6       666.0
-``scw_rxalign``  45,819      10,289     0       6,751       283.1       275.8
-``scw_dec``      2,184,960   330,248    24      308,140     37.5        365.1
-``scw_ohp``      39,821      6,473      23      7,488       427.1       -571.8
-``scw_stat``     4,261       1,088      0       580         143.6       34.1
-``scw_txfrm``    19,851      5,013      20      7,768       5.8         -309.7
-``scw_enc``      49,248      5,402      0       6,601       667.5       556.2
-===============  ==========  =========  ======  ==========  ==========  ==========
+==========================================  ==============
+Figure                                      Value
+==========================================  ==============
+Cells per register bit                      2.83
+Area per register bit                       0.42 um2
+Flip-flop share of the segment area         69%
+==========================================  ==============
 
-4 Units of the Full Build
-=========================
+4 Reduced Build
+===============
 
-The units of the full build are listed below. Each was synthesized as top from
-``rtl/scw_full.f`` by ``make synth-unit-full-UNIT`` (all of them by ``make
-synth-units-full``). The decoder is too large for one run, so its parts were
-synthesized alone. ``scw_proc`` was built with ``PROC_INDEX`` = 1 and stands
-for processors 1 to 11, and ``scw_wmem_seg`` was built with ``SEG`` = 1 and
-stands for segments 1 to 12 of the window memory.
+The whole reduced build (``make synth-reduced``) was not run after the window
+rework. The check processor is being reworked at the same time, and the
+processor of this design (about 670,000 cells at Z = 40) puts the build past
+its budget of 1,200,000 cells.
 
-==================  ==========  =========  ======  ==========  ==========  ==========
-Unit                Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
-==================  ==========  =========  ======  ==========  ==========  ==========
-``scw_regs``        37,993      9,351      0       5,412       446.6       621.1
-``scw_rxalign``     194,742     40,162     0       28,169      42.0        497.1
-``scw_wctl``        5,814       190        84      7,454       107.0       403.9
-``scw_wmem_seg``    574,036     115,298    0       81,169      2.2         879.7
-``scw_proc``        2,619,676   335,048    0       359,189     2.9         203.3
-``scw_ohp``         126,516     15,091     23      18,901      519.6       -533.8
-``scw_stat``        6,480       1,664      0       884         135.2       -6.1
-``scw_txfrm``       30,508      6,939      30      10,237      7.1         -292.9
-``scw_enc``         165,623     10,202     14      22,577      187.4       401.6
-==================  ==========  =========  ======  ==========  ==========  ==========
+The units of the reduced build are listed below. Each was synthesized alone
+from ``rtl/scw_reduced.f`` by ``make synth-part-reduced-UNIT``. The processor
+units were not run on this design, for the reason above, so ``make
+synth-units`` as a whole was not run.
 
-5 Timing Notes
+===================  ==========  =========  ======  ==========  ==========  ==========
+Unit                 Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
+===================  ==========  =========  ======  ==========  ==========  ==========
+``scw_top``          174         0          0       15          -21.2       232.9
+``scw_regs``         37,881      9,349      0       5,395       561.6       666.0
+``scw_rxalign``      45,819      10,289     0       6,751       283.1       275.8
+``scw_wctl``         24,113      11,702     0       4,028       9.5         253.0
+``scw_wmem``         274,175     103,145    3       42,672      829.7       1,202.0
+``scw_proc.0``       not run
+``scw_proc.1``       not run
+``scw_ohp``          39,821      6,473      23      7,488       427.1       -571.8
+``scw_stat``         4,261       1,088      0       580         143.6       34.1
+``scw_txfrm``        19,851      5,013      20      7,768       5.8         -309.7
+``scw_enc``          49,248      5,402      0       6,601       667.5       556.2
+===================  ==========  =========  ======  ==========  ==========  ==========
+
+Every unit that was run is within the budget of 400,000 cells. The window
+memory holds 90,880 posterior bits and 11,520 bits of the check-state link in
+its registers.
+
+5 Full Build
+============
+
+The full build is given as the sum of its units, each synthesized alone from
+``rtl/scw_full.f``. ``make synth`` runs them one after another and adds them
+up with each unit counted as in section 2. It fails when a summary is
+missing, so it fails on this design until the processor units are run. The
+units that were run by ``make synth-part-full-UNIT`` are listed below, with
+the sum of all but the processors, each counted as often as it is
+instantiated. The figure for the lane is not complete without the processors.
+
+===================  =====  ==========  =========  ======  ==========  ==========  ==========
+Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
+===================  =====  ==========  =========  ======  ==========  ==========  ==========
+``scw_top``          1      7,923       1,483      20      6,574       20.5        207.5
+``scw_regs``         1      37,993      9,351      0       5,412       446.6       621.1
+``scw_rxalign``      1      194,742     40,162     0       28,169      42.0        497.1
+``scw_wctl``         1      94,711      46,262     0       15,855      13.6        286.6
+``scw_wmem_seg.0``   1      212,774     92,253     0       33,001      1,050.7     1,347.2
+``scw_wmem_seg.1``   11     326,283     115,293    0       48,940      899.4       1,345.7
+``scw_wmem_seg.12``  1      321,158     110,173    0       47,597      746.4       1,345.8
+``scw_proc.0``       1      not run
+``scw_proc.1``       11     not run
+``scw_ohp``          1      126,516     15,091     23      18,901      519.6       -533.8
+``scw_stat``         1      6,480       1,664      0       884         135.2       -6.1
+``scw_txfrm``        1      30,508      6,939      30      10,237      7.1         -292.9
+``scw_enc``          1      165,623     10,202     14      22,577      187.4       401.6
+Sum                         4,787,541   1,601,803  87      727,546     7.1
+===================  =====  ==========  =========  ======  ==========  ==========  ==========
+
+The window storage of the full build (segments 0 to 12 and ``scw_wctl``, with
+segment 1 counted eleven times) comes to 4,217,756 cells. The sum counts
+276,480 registers of the check-state link, 23,040 in each of segments 1 to 12,
+which leave the window memory for the processors with their rework. The link
+of segment 12 is read by no processor in the lane, but ``scw_wmem_seg.12``
+synthesized alone keeps it at its port.
+
+6 Timing Notes
 ==============
 
 The constraints name the ports of ``scw_top`` alone, so the ports of a unit
 that is synthesized as top carry no delays. Paths to and from them are timed
 against a default budget of the estimate, and a unit's slack is meaningful for
-paths between its registers. The worst paths of ``scw_wmem_seg`` (to
-``rd_post``) and ``scw_wctl`` (to ``entry.word``) end at such ports.
+paths between its registers. A black box without a Liberty view has its
+outputs at 0.4 of the period and its inputs due at 0.6, so the slack of
+``scw_top`` with its units left as instances is a guess at those pins.
 
-Synthesis spends spare time on area, so a slack of a few picoseconds does not
-by itself mark a long path. For ``scw_proc`` a build for speed was estimated
-to leave about 1 ns spare. The paths with least slack are listed below, and
-they must be watched after layout.
+The worst path of ``scw_top`` runs from ``rst_n`` through the transmit reset
+to ``tx_data``, from port to port. The input and output delays of the
+constraints take 80% of the period from it, and it misses by 21.2 ps in the
+reduced build. The path must be registered in the RTL of the top level. At
+full size the same output is reached from the transmit reset of ``scw_regs``,
+whose pin is a black box there, with 20.5 ps to spare. The worst path of
+``scw_wctl`` (9.5 ps at Z = 40, 13.6 ps at Z = 160) ends at the
+``entry.word`` port and starts at the frame index register.
 
-==================  ==========  ===============================================================
-Unit                Slack (ps)  Path
-==================  ==========  ===============================================================
-``scw_wmem_seg``    2.2         ``phase_hot`` to the ``rd_post`` output
-``scw_proc``        2.9         ``tag_phase`` to ``u_cnp.wb_old_q``
-``scw_txfrm``       5.8         ``u_gear.g1_frame`` to ``u_fifo.unread`` (reduced)
-``scw_txfrm``       7.1         ``u_gear.g2_pos`` to ``u_gear.to_enc.data`` (full)
-``scw_rxalign``     42.0        ``offset`` to ``coarse`` (full)
-==================  ==========  ===============================================================
+The ideal slack is negative for ``scw_ohp`` and ``scw_txfrm``. Those paths
+run through nets of high fan-out that are driven by small cells without
+buffers. The layout estimate counts such nets as buffered, as repair after
+placement will do, and meets them.
 
-The ideal slack is negative for ``scw_ohp`` and ``scw_txfrm`` in both builds,
-for ``scw_stat`` at full size and for the reduced top (-642.4 ps, from
-``u_ohp.u_asm.read_ptr``). Those paths run through nets of high fan-out that
-are driven by small cells without buffers, such as an ``INVx1`` with 29 loads
-and a slew of 1.8 ns in ``scw_ohp``. The layout estimate counts such nets as
-buffered, as repair after placement will do, and meets them.
-
-6 Not Run
+7 Not Run
 =========
 
 The following were not run or not completed:
 
-- The full build as a whole (``make synth``), stopped for memory as given in
-  section 2.
-- Processor 0, window segment 0 and the logic of ``scw_wmem`` and ``scw_dec``
-  outside the processors and segments, at full size.
-- The receive-only build (``make synth-rxonly``).
+- The whole reduced build (``make synth-reduced``), as given in section 4.
+- The processor units of both builds, so ``make synth-units`` and ``make
+  synth`` as a whole.
 - Hold timing, which synthesis does not do.
 - An equivalence check of any netlist against the RTL.
 - Layout, so no figure here includes a routed wire.

@@ -74,7 +74,14 @@ header is `sw/scw_regs.h` and the reference profiles are in
 | Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
 | Top-level tests at Z = 40, 12 processors | all pass | 21 of 23 pass, 2 listed as known issues | `make tb-test BUILD_NAME=z40p12` |
 | Mutants | none survives untested | 23 killed, 7 proved equivalent | `make mutants`, `make -C dv/mutants/eqy prove` |
-| Reduced build size and timing | 384 MHz | 2.4 million cells, -3.4 ps on one port-to-port path | `make synth-reduced` |
+| Reduced build size and timing | at most 1.2 million cells, 384 MHz | not run since the window rework | `make synth-reduced` |
+| Largest unit of the reduced build | at most 400,000 cells | window memory 274,175 cells, 829.7 ps slack (processor units not run) | `make synth-part-reduced-scw_wmem` |
+| Full build size and timing | 384 MHz | a sum of unit runs, not complete because the processor units were not run | `make synth` |
+
+The full build does not fit in the memory of one synthesis run, so `make
+synth` synthesizes each distinct unit alone and reports the lane as the sum of
+those unit runs, with each unit counted as often as it is instantiated. The
+figures are in the Synthesis Results document.
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
 failing test and missing part.
