@@ -122,7 +122,11 @@ write_netlist $out_dir/$top.v
 # ----------------------------------------------------------------------------
 report_results                            > $out_dir/results.rpt
 report_checks -path_count 20              > $out_dir/timing.rpt
-report_checks -format end -path_count 200 > $out_dir/endpoints.rpt
+# The endpoint list takes tens of minutes where black boxes join wide buses
+# at full size, and no summary field reads it, so it is left out there.
+if {[llength $boxes] == 0} {
+  report_checks -format end -path_count 200 > $out_dir/endpoints.rpt
+}
 report_estimate -path_count 4             > $out_dir/estimate.rpt
 report_cell_usage                         > $out_dir/cells.rpt
 report_memories                           > $out_dir/memories.rpt
@@ -141,7 +145,17 @@ set results [read_text $out_dir/results.rpt]
 regexp -line {^cells\s+(\d+)}     $results -> cell_count
 regexp -line {^registers\s+(\d+)} $results -> register_count
 regexp -line {^area\s+(\S+)}      $results -> area
-set macro_count [llength [get_cells -quiet -filter "is_macro==true" *]]
+# Black boxes are instances of units run alone, neither cells nor macros here
+set box_count   0
+set macro_count 0
+foreach cell [get_cells -quiet -filter "is_macro==true" *] {
+  if {[lsearch -exact $boxes [get_property $cell ref_name]] >= 0} {
+    incr box_count
+  } else {
+    incr macro_count
+  }
+}
+set cell_count [expr {$cell_count - $box_count}]
 set period      [get_property [lindex [get_clocks clk] 0] period]
 
 # Ideal clock, wires by fan-out
