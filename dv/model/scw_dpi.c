@@ -297,7 +297,7 @@ void scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset)
     if (rx) scw_rx_set_dec(rx, in_word, iters, offset);
 }
 
-void scw_dpi_rx_push(int h, const svBitVecVal *llr, int valid)
+static void rx_push(int h, int timed, long long cycle, const svBitVecVal *llr, int valid)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
     int z = handles[h > 0 && h < MAX_HANDLES ? h : 0].z;
@@ -314,14 +314,31 @@ void scw_dpi_rx_push(int h, const svBitVecVal *llr, int valid)
         }
         values[i] = v >= 32 ? v - 64 : v;
     }
-    scw_rx_push(rx, values, valid);
+    if (timed) scw_rx_push_at(rx, cycle, values, valid);
+    else scw_rx_push(rx, values, valid);
     free(values);
+}
+
+void scw_dpi_rx_push(int h, const svBitVecVal *llr, int valid)
+{
+    rx_push(h, 0, 0, llr, valid);
+}
+
+void scw_dpi_rx_push_at(int h, long long cycle, const svBitVecVal *llr, int valid)
+{
+    rx_push(h, 1, cycle, llr, valid);
 }
 
 void scw_dpi_rx_reset(int h)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
     if (rx) scw_rx_reset(rx);
+}
+
+void scw_dpi_rx_reset_at(int h, long long cycle)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    if (rx) scw_rx_reset_at(rx, cycle);
 }
 
 int scw_dpi_rx_pop(int h, svBitVecVal *data, int *marked, int *at_risk,
@@ -357,6 +374,36 @@ long long scw_dpi_rx_hist(int h, int bin)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
     return rx ? (long long)scw_rx_hist(rx, bin) : 0;
+}
+
+void scw_dpi_rx_count_at(int h, int word, long long cycle, long long amount)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    if (rx && amount > 0) scw_rx_count_at(rx, word, cycle, (unsigned long long)amount);
+}
+
+void scw_dpi_rx_snapshot(int h, long long setup_cycle, int clear)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    if (rx) scw_rx_snapshot(rx, setup_cycle, clear);
+}
+
+int scw_dpi_rx_snap_count(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? scw_rx_snap_count(rx) : 0;
+}
+
+long long scw_dpi_rx_snap_counter(int h, int index, int word)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (long long)scw_rx_snap_counter(rx, index, word) : 0;
+}
+
+long long scw_dpi_rx_snap_hist(int h, int index, int bin)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (long long)scw_rx_snap_hist(rx, index, bin) : 0;
 }
 
 int scw_dpi_rx_status(int h)

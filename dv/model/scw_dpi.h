@@ -95,6 +95,11 @@ void      scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset);
 void      scw_dpi_rx_push(int h, const svBitVecVal *llr, int valid);
 void      scw_dpi_rx_reset(int h);
 
+/* The same with the cycle of the rx_llr word and the first cycle of the
+   RX reset, which the counter timing needs */
+void      scw_dpi_rx_push_at(int h, long long cycle, const svBitVecVal *llr, int valid);
+void      scw_dpi_rx_reset_at(int h, long long cycle);
+
 /* Returns 1 and fills the block when one is ready, 0 otherwise */
 int       scw_dpi_rx_pop(int h, svBitVecVal *data, int *marked, int *at_risk,
                          long long *frame_number, int *block);
@@ -106,6 +111,15 @@ void      scw_dpi_rx_drain(int h);
    values, 1 and 3 give the upper 16 bits), histogram bin 0 to N_PROC */
 long long scw_dpi_rx_counter(int h, int word);
 long long scw_dpi_rx_hist(int h, int bin);
+
+/* Counter snapshots, see scw_rx_snapshot: a port transfer of word 11, 12 or
+   13 in its cycle, a snapshot by its setup cycle, the number of snapshots
+   taken, and the words and bins of snapshot index (-1 for the last) */
+void      scw_dpi_rx_count_at(int h, int word, long long cycle, long long amount);
+void      scw_dpi_rx_snapshot(int h, long long setup_cycle, int clear);
+int       scw_dpi_rx_snap_count(int h);
+long long scw_dpi_rx_snap_counter(int h, int index, int word);
+long long scw_dpi_rx_snap_hist(int h, int index, int bin);
 
 /* [0] lock, [1] slot, [2] run, [3] armed */
 int       scw_dpi_rx_status(int h);

@@ -23,6 +23,16 @@
 #define BLOCK_RING        4096
 #define CNT_MAX_48        0xFFFFFFFFFFFFull
 #define CNT_MAX_32        0xFFFFFFFFull
+#define HIST_WORD         SCW_CNT_WORDS
+
+/* Counter timing: cycle of the count less the reference cycle */
+#define EXIT_COUNT_DELAY(n_proc)  (18 * (n_proc) + 39)
+#define JUDGE_COUNT_DELAY(n_proc) (18 * (n_proc) + 54)
+#define ALIGN_COUNT_DELAY 6
+#define GAP_COUNT_DELAY   1
+#define ENTRY_COUNT_DELAY 19
+#define LOSS_EXIT_LAST    9
+#define LOSS_JUDGE_LAST   7
 
 enum { ALIGN_HUNT, ALIGN_CHECK, ALIGN_LOCK };
 
@@ -34,6 +44,7 @@ typedef struct {
     int       polarity;
     int       lock_start;
     long long in_word;
+    long long cycle;
 } aligned_t;
 
 typedef struct {
@@ -69,6 +80,7 @@ typedef struct {
     int            judged;
     int            next_block;
     unsigned char  map[SCW_MAX_SLOTS];
+    unsigned char  map_zero[SCW_MAX_SLOTS];
     unsigned char *info;
 } frame_t;
 
@@ -76,6 +88,19 @@ typedef struct {
     scw_rx_block_t block;
     long long      ready_slot;
 } queued_t;
+
+/* Counted event; word is a counter word or HIST_WORD + bin */
+typedef struct {
+    long long          cycle;
+    int                word;
+    int                dropped;
+    unsigned long long amount;
+} event_t;
+
+typedef struct {
+    long long cycle;
+    int       clear;
+} snap_t;
 
 struct scw_rx {
     int            z;
@@ -85,6 +110,7 @@ struct scw_rx {
     unsigned char *prbs;
     unsigned long long aw;
     long long      in_word;
+    long long      cycle;
 
     /* DEC values */
     dec_change_t  *dec;
@@ -151,6 +177,12 @@ struct scw_rx {
     /* Counters and status */
     unsigned long long cnt[SCW_CNT_WORDS + 1];
     unsigned long long *hist;
+    event_t       *events;
+    long long      event_count;
+    long long      event_size;
+    snap_t        *snaps;
+    int            snap_count;
+    int            snap_size;
     unsigned       errors;
     int            status_slot;
     int            status_run;
@@ -160,11 +192,120 @@ struct scw_rx {
 /* Counters                                                                   */
 /* -------------------------------------------------------------------------- */
 
-static void count(scw_rx_t *rx, int word, unsigned long long amount)
+static unsigned long long count_max(int word)
 {
-    unsigned long long max = (word == SCW_CNT_CORR || word == SCW_CNT_DEC) ? CNT_MAX_48 : CNT_MAX_32;
+    return (word == SCW_CNT_CORR || word == SCW_CNT_DEC) ? CNT_MAX_48 : CNT_MAX_32;
+}
+
+static void log_event(scw_rx_t *rx, int word, long long when, unsigned long long amount)
+{
+    event_t *e;
+
+    if (rx->event_count == rx->event_size) {
+        rx->event_size = rx->event_size ? 2 * rx->event_size : 4096;
+        rx->events = (event_t *)realloc(rx->events, sizeof(event_t) * (size_t)rx->event_size);
+    }
+    e = &rx->events[rx->event_count++];
+    e->cycle = when;
+    e->word = word;
+    e->dropped = 0;
+    e->amount = amount;
+}
+
+/* Live count, and the event in the cycle in which the design counts it */
+static void count(scw_rx_t *rx, int word, unsigned long long amount, long long when)
+{
+    unsigned long long max = count_max(word);
     unsigned long long v = rx->cnt[word] + amount;
     rx->cnt[word] = v > max ? max : v;
+    log_event(rx, word, when, amount);
+}
+
+static void count_untimed(scw_rx_t *rx, int word, unsigned long long amount)
+{
+    unsigned long long max = count_max(word);
+    unsigned long long v = rx->cnt[word] + amount;
+    rx->cnt[word] = v > max ? max : v;
+}
+
+/* Drops the logged events of the chosen words counted after cycle last */
+static void drop_events(scw_rx_t *rx, int (*chosen)(int word), long long last)
+{
+    for (long long i = 0; i < rx->event_count; i++)
+        if (rx->events[i].cycle > last && chosen(rx->events[i].word)) rx->events[i].dropped = 1;
+}
+
+static int exit_word(int word)
+{
+    return word == SCW_CNT_CORR || word == SCW_CNT_DEC || word >= HIST_WORD;
+}
+
+static int judge_word(int word)
+{
+    return word == SCW_CNT_UNCORR_POS;
+}
+
+static int receive_word(int word)
+{
+    return word != SCW_CNT_RX_BLOCKS && word != SCW_CNT_RX_MARKED && word != SCW_CNT_TX_BLOCKS;
+}
+
+void scw_rx_count_at(scw_rx_t *rx, int word, long long cycle, unsigned long long amount)
+{
+    if (word < 0 || word >= SCW_CNT_WORDS) return;
+    log_event(rx, word, cycle, amount);
+}
+
+void scw_rx_snapshot(scw_rx_t *rx, long long setup_cycle, int clear)
+{
+    if (rx->snap_count == rx->snap_size) {
+        rx->snap_size = rx->snap_size ? 2 * rx->snap_size : 16;
+        rx->snaps = (snap_t *)realloc(rx->snaps, sizeof(snap_t) * (size_t)rx->snap_size);
+    }
+    rx->snaps[rx->snap_count].cycle = setup_cycle;
+    rx->snaps[rx->snap_count].clear = clear;
+    rx->snap_count++;
+}
+
+/* Sum over the events of snapshot index, from the last clear before it */
+static unsigned long long snap_sum(const scw_rx_t *rx, int index, int word, unsigned long long max)
+{
+    long long from = LLONG_MIN;
+    long long to;
+    unsigned long long sum = 0;
+
+    if (index < 0) index = rx->snap_count - 1;
+    if (index < 0 || index >= rx->snap_count) return 0;
+    to = rx->snaps[index].cycle;
+    for (int i = index - 1; i >= 0; i--)
+        if (rx->snaps[i].clear) {
+            from = rx->snaps[i].cycle;
+            break;
+        }
+    for (long long i = 0; i < rx->event_count; i++) {
+        const event_t *e = &rx->events[i];
+        if (e->word == word && !e->dropped && e->cycle >= from && e->cycle < to) sum += e->amount;
+    }
+    return sum > max ? max : sum;
+}
+
+int scw_rx_snap_count(const scw_rx_t *rx)
+{
+    return rx->snap_count;
+}
+
+unsigned long long scw_rx_snap_counter(const scw_rx_t *rx, int index, int word)
+{
+    if (word == SCW_CNT_CORR + 1) return snap_sum(rx, index, SCW_CNT_CORR, CNT_MAX_48) >> 32;
+    if (word == SCW_CNT_DEC + 1) return snap_sum(rx, index, SCW_CNT_DEC, CNT_MAX_48) >> 32;
+    if (word < 0 || word >= SCW_CNT_WORDS) return 0;
+    return snap_sum(rx, index, word, count_max(word));
+}
+
+unsigned long long scw_rx_snap_hist(const scw_rx_t *rx, int index, int bin)
+{
+    if (bin < 0 || bin > rx->n_proc) return 0;
+    return snap_sum(rx, index, HIST_WORD + bin, CNT_MAX_32);
 }
 
 /* -------------------------------------------------------------------------- */
@@ -206,6 +347,7 @@ scw_rx_t *scw_rx_new(int z, int n_proc)
     rx->dec[0].iters = n_proc;
     rx->dec[0].offset = 1;
     rx->dec_count = 1;
+    rx->cycle = -1;
     return rx;
 }
 
@@ -228,6 +370,8 @@ void scw_rx_free(scw_rx_t *rx)
     free(rx->queue);
     free(rx->hist);
     free(rx->dec);
+    free(rx->events);
+    free(rx->snaps);
     scw_win_free(rx->win);
     free(rx);
 }
@@ -327,11 +471,17 @@ static void flush_receive(scw_rx_t *rx)
     for (int i = 0; i < FRAME_RING; i++) rx->frames[i].active = 0;
 }
 
-void scw_rx_reset(scw_rx_t *rx)
+void scw_rx_reset_at(scw_rx_t *rx, long long cycle)
 {
+    drop_events(rx, receive_word, cycle);
     flush_receive(rx);
     rx->align_state = ALIGN_HUNT;
     memset(rx->prev, 0, sizeof(int) * 4 * (size_t)rx->z);
+}
+
+void scw_rx_reset(scw_rx_t *rx)
+{
+    scw_rx_reset_at(rx, rx->cycle + 1);
 }
 
 /* -------------------------------------------------------------------------- */
@@ -369,7 +519,10 @@ static void emit_blocks(scw_rx_t *rx, frame_t *f)
 
         if (pos_last >= f->judged || !f->overhead_known) return;
         f->next_block++;
-        if (!f->map[b] || !f->deliver) continue;
+        if (!f->deliver) continue;
+
+        /* An untrusted overhead also selects every erased valid bit */
+        if (!f->map[b] && !(f->map_zero[b] && !f->trusted)) continue;
 
         memset(&block, 0, sizeof(block));
         for (int i = 0; i < SCW_BLOCK_BITS; i++)
@@ -381,8 +534,8 @@ static void emit_blocks(scw_rx_t *rx, frame_t *f)
         block.frame_idx = f->idx;
         block.block = b;
         block.slot = f->slot;
-        count(rx, SCW_CNT_RX_BLOCKS, 1);
-        if (block.marked) count(rx, SCW_CNT_RX_MARKED, 1);
+        count_untimed(rx, SCW_CNT_RX_BLOCKS, 1);
+        if (block.marked) count_untimed(rx, SCW_CNT_RX_MARKED, 1);
         queue_block(rx, &block);
     }
 }
@@ -447,7 +600,7 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
     e->uncorr = uncorr;
     if (!e->tag.valid) return;
     if (uncorr && e->tag.deliver) {
-        count(rx, SCW_CNT_UNCORR_POS, 1);
+        count(rx, SCW_CNT_UNCORR_POS, 1, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));
         rx->errors |= 1u << 8;
     }
     if (!f) return;
@@ -458,7 +611,10 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
     if (pos == 0) {
         f->trusted = !uncorr && f->deliver;
         f->overhead_known = 1;
-        for (int b = 0; b < scw_frame_slots(k, z); b++) f->map[b] = f->info[SCW_OH_MAP + b];
+        for (int b = 0; b < scw_frame_slots(k, z); b++) {
+            f->map[b] = f->info[SCW_OH_MAP + b];
+            f->map_zero[b] = e->zero[SCW_OH_MAP + b];
+        }
         vote(rx, f, e->number + 2);
     }
     emit_blocks(rx, f);
@@ -475,6 +631,7 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
     int size = SCW_COLS * z;
     exited_t *e = &rx->exits[out->number % EXIT_RING];
     const scw_desc_t *d = &out->desc;
+    long long when = out->tag.ref_cycle + EXIT_COUNT_DELAY(rx->n_proc);
 
     /* Record and counters */
     e->number = out->number;
@@ -487,10 +644,13 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
     if (out->tag.valid) {
         int corrected = 0;
         for (int b = 0; b < size; b++) corrected += out->hard[b] != out->channel_sign[b];
-        count(rx, SCW_CNT_DEC, (unsigned long long)size);
-        count(rx, SCW_CNT_CORR, (unsigned long long)corrected);
+        count(rx, SCW_CNT_DEC, (unsigned long long)size, when);
+        count(rx, SCW_CNT_CORR, (unsigned long long)corrected, when);
     }
-    if (d->valid && !d->skip) rx->hist[out->hist_bin]++;
+    if (d->valid && !d->skip) {
+        rx->hist[out->hist_bin]++;
+        log_event(rx, HIST_WORD + out->hist_bin, when, 1);
+    }
 
     /* Frame record and information bits */
     if (out->tag.valid) {
@@ -582,9 +742,9 @@ static void frame_rules(scw_rx_t *rx, const aligned_t *a)
     priming = !rx->prev_valid;
     chain_start = valid && !priming && slot != rx->prev_slot;
     if (chain_start) {
-        count(rx, SCW_CNT_RX_SWITCHES, 1);
+        count(rx, SCW_CNT_RX_SWITCHES, 1, a->cycle + ENTRY_COUNT_DELAY);
         if (!(arm_visible_for(rx, idx) && rx->arm_slot == slot)) {
-            count(rx, SCW_CNT_UNANNOUNCED, 1);
+            count(rx, SCW_CNT_UNANNOUNCED, 1, a->cycle + ENTRY_COUNT_DELAY);
             rx->errors |= 1u << 5;
         }
     }
@@ -663,6 +823,7 @@ static void enter_word(scw_rx_t *rx, const aligned_t *a)
     if (phase == SCW_WORDS_PER_POS - 1) {
         scw_exit_t out;
         rx->pos_started = 0;
+        rx->pos_tag.ref_cycle = a->cycle;
         if (scw_win_step(rx->win, &rx->pos_tag, &rx->pos_desc, rx->entry, NULL, rx->channel, &out))
             position_exit(rx, &out);
     }
@@ -679,6 +840,7 @@ static void deliver_word(scw_rx_t *rx, const int *llr, int word, int lock_start)
     rx->newest.polarity = rx->frame_polarity;
     rx->newest.lock_start = lock_start;
     rx->newest.in_word = rx->in_word;
+    rx->newest.cycle = rx->cycle;
     for (int i = 0; i < 4 * z; i++) {
         int n = word * 4 * z + i;
         int v = llr[i];
@@ -746,11 +908,17 @@ static void aligned_word(const scw_rx_t *rx, int *out)
 
 void scw_rx_push(scw_rx_t *rx, const int *llr, int valid)
 {
+    scw_rx_push_at(rx, rx->cycle + 1, llr, valid);
+}
+
+void scw_rx_push_at(scw_rx_t *rx, long long cycle, const int *llr, int valid)
+{
     int n = 4 * rx->z;
     int *word = (int *)malloc(sizeof(int) * (size_t)n);
 
     /* Input word */
-    if (!valid) count(rx, SCW_CNT_GAP_WORDS, 1);
+    rx->cycle = cycle;
+    if (!valid) count(rx, SCW_CNT_GAP_WORDS, 1, cycle + GAP_COUNT_DELAY);
     for (int i = 0; i < n; i++) {
         int v = valid ? llr[i] : 0;
         if (v < -SCW_LLR_MAX) v = -SCW_LLR_MAX;
@@ -779,7 +947,7 @@ void scw_rx_push(scw_rx_t *rx, const int *llr, int valid)
                 rx->frame_word = 0;
                 rx->frame_hit = 1;
                 rx->frame_polarity = pol;
-                count(rx, SCW_CNT_LOCK_GAIN, 1);
+                count(rx, SCW_CNT_LOCK_GAIN, 1, cycle + ALIGN_COUNT_DELAY);
                 aligned_word(rx, word);
                 deliver_word(rx, word, 0, 1);
                 rx->frame_word = 1;
@@ -792,11 +960,15 @@ void scw_rx_push(scw_rx_t *rx, const int *llr, int valid)
         if (rx->frame_word == 0) {
             int pol = match_at(rx, rx->offset);
             if (pol < 0) {
-                count(rx, SCW_CNT_AW_MISS, 1);
+                count(rx, SCW_CNT_AW_MISS, 1, cycle + ALIGN_COUNT_DELAY);
                 rx->frame_hit = 0;
                 if (++rx->misses == LOSS_MISSES) {
-                    count(rx, SCW_CNT_LOCK_LOSS, 1);
+                    count(rx, SCW_CNT_LOCK_LOSS, 1, cycle + ALIGN_COUNT_DELAY);
                     rx->errors |= 1u << 9;
+
+                    /* Positions whose count falls after the flush never count */
+                    drop_events(rx, exit_word, cycle + LOSS_EXIT_LAST);
+                    drop_events(rx, judge_word, cycle + LOSS_JUDGE_LAST);
                     flush_receive(rx);
                     hunt(rx);
                     break;

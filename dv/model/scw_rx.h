@@ -37,6 +37,7 @@ typedef struct scw_rx scw_rx_t;
 #define SCW_CNT_UNANNOUNCED 10
 #define SCW_CNT_RX_BLOCKS   11
 #define SCW_CNT_RX_MARKED   12
+#define SCW_CNT_TX_BLOCKS   13
 #define SCW_CNT_WORDS       14
 
 /* frame_number counts the frames that entered the window since
@@ -70,11 +71,17 @@ void      scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset)
 /* DEC values that a position with the given input word takes */
 void      scw_rx_dec_at(const scw_rx_t *rx, long long in_word, int *iters, int *offset);
 
-/* One input word of 4z LLRs (-32 to 31) with rx_valid */
+/* One input word of 4z LLRs (-32 to 31) with rx_valid. scw_rx_push_at
+   names the cycle in which the word was on rx_llr, and scw_rx_push takes
+   the cycle after the previous word. */
 void      scw_rx_push(scw_rx_t *rx, const int *llr, int valid);
+void      scw_rx_push_at(scw_rx_t *rx, long long cycle, const int *llr, int valid);
 
-/* RX reset asserted: aligner to hunt, window flushed, vote cleared */
+/* RX reset asserted: aligner to hunt, window flushed, vote cleared.
+   scw_rx_reset_at names the first cycle of the reset, and scw_rx_reset
+   takes the cycle after the last input word. */
 void      scw_rx_reset(scw_rx_t *rx);
+void      scw_rx_reset_at(scw_rx_t *rx, long long cycle);
 
 /* Pops the next client block in order. Returns 0 when none is ready. A
    block is held for 6 slots after its frame positions are judged, so that a
@@ -89,6 +96,22 @@ unsigned long long scw_rx_counter(const scw_rx_t *rx, int word);
 
 /* Histogram bin, 0 to n_proc */
 unsigned long long scw_rx_hist(const scw_rx_t *rx, int bin);
+
+/* Counter snapshots. Every receive-side event is counted in the cycle that
+   the counter timing of the Interface Specification gives it, from the
+   cycles of the input words. Transfers at the client ports carry their own
+   cycle and are told with scw_rx_count_at (RX_BLOCKS, RX_MARKED and
+   TX_BLOCKS, which the model does not count by itself). A snapshot holds the
+   events counted before its setup cycle and, since the last clearing
+   snapshot, from that one's setup cycle on. Values are worked out when read,
+   so a port transfer may be told after the snapshot that holds it.
+   Snapshots are indexed from 0 in the order taken, and index -1 is the
+   last one. Before the first snapshot every word reads 0. */
+void      scw_rx_count_at(scw_rx_t *rx, int word, long long cycle, unsigned long long amount);
+void      scw_rx_snapshot(scw_rx_t *rx, long long setup_cycle, int clear);
+int       scw_rx_snap_count(const scw_rx_t *rx);
+unsigned long long scw_rx_snap_counter(const scw_rx_t *rx, int index, int word);
+unsigned long long scw_rx_snap_hist(const scw_rx_t *rx, int index, int bin);
 
 void      scw_rx_status(const scw_rx_t *rx, scw_rx_status_t *status);
 

@@ -34,6 +34,7 @@ typedef struct {
     int       frame_idx;
     int       pos;
     long long frame_number;
+    long long ref_cycle;
 } scw_tag_t;
 
 /* Position leaving the window */

@@ -694,6 +694,7 @@ static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
     int *llr = (int *)malloc(sizeof(int) * n);
     uint32_t word[32];
     long long next_match = 0;
+    long long unmatched_marked = 0;
     int arms = 0;
 
     memset(res, 0, sizeof(*res));
@@ -751,17 +752,20 @@ static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
                     found = i;
                     break;
                 }
+            /* A marked block may carry errors, an unmarked one never. A
+               corrupt marked block stands for at most one sent block, and an
+               idle slot delivered marked stands for none. */
             if (found < 0) {
-                /* A marked block may carry errors, an unmarked one never */
                 if (!blk.marked || blk.at_risk) res->mismatched++;
                 else res->marked_wrong++;
-                found = next_match;
-            } else if (res->first_index >= 0 && found != next_match) {
-                res->gaps++;
+                unmatched_marked++;
+                continue;
             }
+            if (res->first_index >= 0 && found - next_match > unmatched_marked) res->gaps++;
             if (res->first_index < 0) res->first_index = found;
             res->last_index = found;
             next_match = found + 1;
+            unmatched_marked = 0;
         }
     }
     res->sent = log.taken;
@@ -885,6 +889,88 @@ static void test_e2e(void)
               !res.mismatched && !res.gaps && scw_rx_counter(rx, SCW_CNT_GAP_WORDS) == 6 &&
                   scw_rx_counter(rx, SCW_CNT_LOCK_LOSS) == 0 && res.delivered >= 60 * 8,
               "input gap of one position", detail);
+    scw_rx_free(rx);
+
+    /* Zero-LLR bursts over the overhead: erased valid bits select their
+       slots, so nothing is lost and every block of the frame is marked */
+    for (int variant = 0; variant < 2; variant++) {
+        cfg.bit_offset = 0;
+        cfg.burst_word = 72 * 20;
+        cfg.burst_kind = SCW_BURST_ZERO;
+        cfg.burst_words = variant ? 9 : 6;
+        run_e2e(&cfg, &res, &rx);
+        snprintf(detail, sizeof(detail),
+                 "%d words, %lld delivered, %lld unmarked wrong, %lld marked, %lld marked wrong, %lld gaps, "
+                 "uncorrectable %llu",
+                 cfg.burst_words, res.delivered, res.mismatched, res.marked, res.marked_wrong, res.gaps,
+                 scw_rx_counter(rx, SCW_CNT_UNCORR_POS));
+        scw_check(&result,
+                  !res.mismatched && !res.gaps && res.marked >= 8 && res.marked_wrong >= 1 &&
+                      scw_rx_counter(rx, SCW_CNT_UNCORR_POS) >= 1 && res.delivered >= 60 * 8,
+                  variant ? "zero burst over positions 0 and 1" : "zero burst over position 0", detail);
+        scw_rx_free(rx);
+    }
+}
+
+/* ========================================================================== */
+/* Counter snapshots                                                          */
+/* ========================================================================== */
+
+static void test_snapshot(void)
+{
+    scw_rx_t *rx = scw_rx_new(40, 12);
+    int llr[160];
+    unsigned long long got[4];
+    e2e_cfg_t cfg;
+    e2e_res_t res;
+    unsigned long long live_bins = 0, snap_bins = 0;
+    int bins_equal = 1;
+
+    /* Gap words at cycles 100 to 109 count at 101 to 110 */
+    memset(llr, 0, sizeof(llr));
+    for (long long c = 100; c < 110; c++) scw_rx_push_at(rx, c, llr, 0);
+    scw_rx_snapshot(rx, 105, 1);
+    scw_rx_snapshot(rx, 108, 0);
+    scw_rx_count_at(rx, SCW_CNT_RX_BLOCKS, 107, 1);
+    scw_rx_count_at(rx, SCW_CNT_RX_BLOCKS, 108, 1);
+    got[0] = scw_rx_snap_counter(rx, 0, SCW_CNT_GAP_WORDS);
+    got[1] = scw_rx_snap_counter(rx, 1, SCW_CNT_GAP_WORDS);
+    got[2] = scw_rx_snap_counter(rx, -1, SCW_CNT_RX_BLOCKS);
+
+    /* A reset from cycle 108 keeps the counts of 108 and drops later ones */
+    scw_rx_reset_at(rx, 108);
+    scw_rx_snapshot(rx, 1000, 0);
+    got[3] = scw_rx_snap_counter(rx, -1, SCW_CNT_GAP_WORDS);
+    snprintf(detail, sizeof(detail), "gap words %llu, %llu and %llu (expected 4, 3 and 4), blocks %llu (expected 1)",
+             got[0], got[1], got[3], got[2]);
+    scw_check(&result, got[0] == 4 && got[1] == 3 && got[2] == 1 && got[3] == 4,
+              "snapshot cut, clear and reset", detail);
+    scw_rx_free(rx);
+
+    /* A snapshot after the run holds every timed count */
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.z = 40;
+    cfg.n_proc = 12;
+    cfg.frames = 30;
+    cfg.bit_offset = 11;
+    cfg.dec_word = -1;
+    cfg.burst_word = 72 * 12 + 30;
+    cfg.burst_kind = SCW_BURST_GAP;
+    cfg.burst_words = 6;
+    cfg.ebn0 = EBN0_CHAIN_56;
+    run_e2e(&cfg, &res, &rx);
+    scw_rx_snapshot(rx, 1LL << 40, 0);
+    for (int b = 0; b <= 12; b++) {
+        live_bins += scw_rx_hist(rx, b);
+        snap_bins += scw_rx_snap_hist(rx, -1, b);
+        if (scw_rx_hist(rx, b) != scw_rx_snap_hist(rx, -1, b)) bins_equal = 0;
+    }
+    for (int w = SCW_CNT_CORR; w <= SCW_CNT_UNANNOUNCED; w++)
+        if (scw_rx_counter(rx, w) != scw_rx_snap_counter(rx, -1, w)) bins_equal = 0;
+    snprintf(detail, sizeof(detail), "%llu row blocks live, %llu in the snapshot, uncorrectable %llu and %llu",
+             live_bins, snap_bins, scw_rx_counter(rx, SCW_CNT_UNCORR_POS),
+             scw_rx_snap_counter(rx, -1, SCW_CNT_UNCORR_POS));
+    scw_check(&result, bins_equal && live_bins > 0, "timed counts add up to the live counters", detail);
     scw_rx_free(rx);
 }
 
@@ -1177,6 +1263,7 @@ int main(void)
     test_align(40);
     test_align(160);
     test_e2e();
+    test_snapshot();
     test_dec_keys();
     test_last_slots();
     test_tx_in_use();
