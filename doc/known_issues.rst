@@ -70,11 +70,19 @@ marked as accepted.
        C4 decodes one frame in a wrong context, which the syndrome check
        marks.
    * - 11
-     - A false alignment-word hit at a shift of 47 bits or more could recur
-       every frame.
-     - The scrambled overhead after the AW repeats while its fields stay the
-       same, because PRBS31 restarts each frame. The real frame has not been
-       checked for such a hit.
+     - A false alignment-word hit is possible near the frame start, in the
+       windows at shifts -63 to -47 and 495 to 639 (``align_hits`` cases of
+       ``make -C dv/model test``, expected to fail).
+     - The scrambled overhead repeats while its fields stay the same, because
+       PRBS31 restarts each frame. Over every value of the slot, announcement,
+       countdown, last-frame and valid-map fields, no window of fixed bits
+       comes nearer than 17 bits to the AW or its complement (shift 7), also
+       over an idle frame, at Z = 160 and Z = 40 and both rates. The windows
+       listed hold 47 or more free bits, which are the parity ending the
+       previous frame (taken as free) or the payload of block slot 0, and
+       there the fixed bits match within 8. A client that repeats a suitable first block in every
+       frame can therefore give a hit that recurs each frame. The frame layout
+       must change to close this.
    * - 12
      - The C model has no cycle timing on the receive side.
      - Decoded and corrected bits are compared within four positions at a

@@ -12,8 +12,8 @@ CPPFLAGS := -I. -I$(PROFILES)
 
 LIB_SRC  := scw_ref.c scw_frame.c scw_tx.c scw_chan.c scw_win.c scw_rx.c scw_chainsim.c
 LIB_OBJ  := $(LIB_SRC:%.c=$(BUILD)/%.o)
-PROGRAMS := test_model test_accuracy test_boundary
-RUNS     := accuracy_56 accuracy_78 model boundary girth dpi
+PROGRAMS := test_model test_accuracy test_boundary test_align_hits
+RUNS     := accuracy_56 accuracy_78 model boundary align_hits girth dpi
 
 .PHONY: all test clean $(RUNS:%=run-%)
 
@@ -44,11 +44,12 @@ $(BUILD)/%: $(BUILD)/%.o $(BUILD)/libscw_model.a
 test: all
 	@rm -f $(BUILD)/*.log
 	@$(MAKE) --no-print-directory -k -j2 $(RUNS:%=run-%) || true
-	@cat $(RUNS:%=$(BUILD)/%.log) 2>/dev/null | grep -E '^(PASS|FAIL)' > $(BUILD)/summary.txt || true
+	@cat $(RUNS:%=$(BUILD)/%.log) 2>/dev/null | grep -E '^(PASS|FAIL|XFAIL)' > $(BUILD)/summary.txt || true
 	@for r in $(RUNS); do test -s $(BUILD)/$$r.log || echo "FAIL $$r: no result" >> $(BUILD)/summary.txt; done
 	@passed=$$(grep -c '^PASS' $(BUILD)/summary.txt); failed=$$(grep -c '^FAIL' $(BUILD)/summary.txt); \
-	  grep '^FAIL' $(BUILD)/summary.txt || true; \
-	  echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+	  xfailed=$$(grep -c '^XFAIL' $(BUILD)/summary.txt); \
+	  grep -E '^X?FAIL' $(BUILD)/summary.txt || true; \
+	  echo "$$passed passed, $$failed failed, $$xfailed known to fail"; test $$failed -eq 0
 
 run-model: $(BUILD)/test_model
 	$< > $(BUILD)/model.log 2>&1 || echo "FAIL test_model exit status" >> $(BUILD)/model.log
@@ -61,6 +62,11 @@ run-accuracy_56: $(BUILD)/test_accuracy
 run-accuracy_78: $(BUILD)/test_accuracy
 	$< 1 > $(BUILD)/accuracy_78.log 2>&1 || echo "FAIL test_accuracy 7/8 exit status" >> $(BUILD)/accuracy_78.log
 	@cat $(BUILD)/accuracy_78.log
+
+run-align_hits: $(BUILD)/test_align_hits
+	$< ../tests/cases/model_align_hits.txt > $(BUILD)/align_hits.log 2>&1 || \
+	  echo "FAIL test_align_hits exit status" >> $(BUILD)/align_hits.log
+	@cat $(BUILD)/align_hits.log
 
 run-boundary: $(BUILD)/test_boundary
 	$< > $(BUILD)/boundary.log 2>&1 || echo "FAIL test_boundary exit status" >> $(BUILD)/boundary.log
