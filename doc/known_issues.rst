@@ -84,13 +84,13 @@ marked as accepted.
        frame can therefore give a hit that recurs each frame. The frame layout
        must change to close this.
    * - 12
-     - The C model has no cycle timing on the receive side.
-     - Decoded and corrected bits are compared within four positions at a
-       snapshot, and the histogram is not compared at the top level. The
-       tests ``e2e_awgn_56_i6`` and ``e2e_awgn_56_i1`` fail for this reason:
-       every block and marker matches the model, but ``UNCORR_POS`` differs
-       by two where the snapshot cuts the stream. The receive-path slot use
-       is not modelled.
+     - The receive-path slot use and the cycles of the receive error bits are
+       not modelled.
+     - The model counts with the counter timing of the Interface
+       Specification (section 2.6), and every counter word and histogram bin
+       read after a snapshot is compared with it exactly. ``STATUS.RX_IN_USE``
+       and the cycles in which ``ERR.UNCORR``, ``ERR.LOCK_LOSS``,
+       ``ERR.UNANNOUNCED`` and ``ERR.RX_SLOT_INV`` are set are not compared.
    * - 13
      - Top-level gaps.
      - Not run at the top level: a receive-only build, the slot claim against

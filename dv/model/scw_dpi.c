@@ -382,10 +382,10 @@ void scw_dpi_rx_count_at(int h, int word, long long cycle, long long amount)
     if (rx && amount > 0) scw_rx_count_at(rx, word, cycle, (unsigned long long)amount);
 }
 
-void scw_dpi_rx_snapshot(int h, long long setup_cycle, int clear)
+void scw_dpi_rx_snapshot(int h, long long cycle, int clear)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
-    if (rx) scw_rx_snapshot(rx, setup_cycle, clear);
+    if (rx) scw_rx_snapshot(rx, cycle, clear);
 }
 
 int scw_dpi_rx_snap_count(int h)

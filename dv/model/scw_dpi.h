@@ -113,10 +113,11 @@ long long scw_dpi_rx_counter(int h, int word);
 long long scw_dpi_rx_hist(int h, int bin);
 
 /* Counter snapshots, see scw_rx_snapshot: a port transfer of word 11, 12 or
-   13 in its cycle, a snapshot by its setup cycle, the number of snapshots
-   taken, and the words and bins of snapshot index (-1 for the last) */
+   13 in its cycle, a snapshot by the cycle at whose end it is taken, the
+   number of snapshots taken, and the words and bins of snapshot index (-1
+   for the last) */
 void      scw_dpi_rx_count_at(int h, int word, long long cycle, long long amount);
-void      scw_dpi_rx_snapshot(int h, long long setup_cycle, int clear);
+void      scw_dpi_rx_snapshot(int h, long long cycle, int clear);
 int       scw_dpi_rx_snap_count(int h);
 long long scw_dpi_rx_snap_counter(int h, int index, int word);
 long long scw_dpi_rx_snap_hist(int h, int index, int bin);

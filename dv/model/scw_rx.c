@@ -256,13 +256,13 @@ void scw_rx_count_at(scw_rx_t *rx, int word, long long cycle, unsigned long long
     log_event(rx, word, cycle, amount);
 }
 
-void scw_rx_snapshot(scw_rx_t *rx, long long setup_cycle, int clear)
+void scw_rx_snapshot(scw_rx_t *rx, long long cycle, int clear)
 {
     if (rx->snap_count == rx->snap_size) {
         rx->snap_size = rx->snap_size ? 2 * rx->snap_size : 16;
         rx->snaps = (snap_t *)realloc(rx->snaps, sizeof(snap_t) * (size_t)rx->snap_size);
     }
-    rx->snaps[rx->snap_count].cycle = setup_cycle;
+    rx->snaps[rx->snap_count].cycle = cycle;
     rx->snaps[rx->snap_count].clear = clear;
     rx->snap_count++;
 }

@@ -101,14 +101,14 @@ unsigned long long scw_rx_hist(const scw_rx_t *rx, int bin);
    the counter timing of the Interface Specification gives it, from the
    cycles of the input words. Transfers at the client ports carry their own
    cycle and are told with scw_rx_count_at (RX_BLOCKS, RX_MARKED and
-   TX_BLOCKS, which the model does not count by itself). A snapshot holds the
-   events counted before its setup cycle and, since the last clearing
-   snapshot, from that one's setup cycle on. Values are worked out when read,
+   TX_BLOCKS, which the model does not count by itself). A snapshot taken at
+   the end of a cycle holds the events counted before that cycle and, since
+   the last clearing snapshot, from that one's cycle on. Values are worked out when read,
    so a port transfer may be told after the snapshot that holds it.
    Snapshots are indexed from 0 in the order taken, and index -1 is the
    last one. Before the first snapshot every word reads 0. */
 void      scw_rx_count_at(scw_rx_t *rx, int word, long long cycle, unsigned long long amount);
-void      scw_rx_snapshot(scw_rx_t *rx, long long setup_cycle, int clear);
+void      scw_rx_snapshot(scw_rx_t *rx, long long cycle, int clear);
 int       scw_rx_snap_count(const scw_rx_t *rx);
 unsigned long long scw_rx_snap_counter(const scw_rx_t *rx, int index, int word);
 unsigned long long scw_rx_snap_hist(const scw_rx_t *rx, int index, int bin);

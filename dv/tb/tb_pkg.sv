@@ -136,6 +136,38 @@ package tb_pkg;
     input int valid
   );
   import "DPI-C" function void scw_dpi_rx_reset(input int h);
+  import "DPI-C" function void scw_dpi_rx_push_at(
+    input int h,
+    input longint cycle,
+    input bit [LLR_BITS-1:0] llr,
+    input int valid
+  );
+  import "DPI-C" function void scw_dpi_rx_reset_at(
+    input int h,
+    input longint cycle
+  );
+  import "DPI-C" function void scw_dpi_rx_count_at(
+    input int h,
+    input int word,
+    input longint cycle,
+    input longint amount
+  );
+  import "DPI-C" function void scw_dpi_rx_snapshot(
+    input int h,
+    input longint cycle,
+    input int clear
+  );
+  import "DPI-C" function int scw_dpi_rx_snap_count(input int h);
+  import "DPI-C" function longint scw_dpi_rx_snap_counter(
+    input int h,
+    input int index,
+    input int word
+  );
+  import "DPI-C" function longint scw_dpi_rx_snap_hist(
+    input int h,
+    input int index,
+    input int bin
+  );
   import "DPI-C" function int scw_dpi_rx_pop(
     input int h,
     output bit [CLIENT_W-1:0] data,
@@ -225,6 +257,7 @@ package tb_pkg;
     int unsigned     duplicated;
     int unsigned     corrupt_unmarked;
     int unsigned     corrupt_marked;
+    int unsigned     marked_since;
     int unsigned     errors;
 
     function new();
@@ -240,6 +273,7 @@ package tb_pkg;
       duplicated = 0;
       corrupt_unmarked = 0;
       corrupt_marked = 0;
+      marked_since = 0;
       errors = 0;
     endfunction
 
@@ -264,11 +298,12 @@ package tb_pkg;
       delivered++;
       if (tuser) marked++;
 
-      // Corrupt payload
+      // A corrupt marked block stands for at most one sent block, and an
+      // idle slot delivered marked from an untrusted overhead for none.
       if (!framed || !sent.exists(seq) || sent[seq] != data) begin
         if (tuser) begin
           corrupt_marked++;
-          next_seq++;
+          marked_since++;
         end else begin
           corrupt_unmarked++;
           errors++;
@@ -285,6 +320,9 @@ package tb_pkg;
                next_seq);
         return;
       end
+      if (seq > next_seq && seq - next_seq <= marked_since) begin
+        next_seq = seq;
+      end
       if (seq > next_seq) begin
         if (!started || gaps_allowed > 0) begin
           lost_allowed += seq - next_seq;
@@ -299,6 +337,7 @@ package tb_pkg;
       started = 1;
       out_cycle[seq] = cycle;
       next_seq = seq + 1;
+      marked_since = 0;
     endfunction
 
     function void report();

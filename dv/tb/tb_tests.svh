@@ -63,8 +63,13 @@ task automatic drain();
   wait_frames(8 + (TX_FIFO_DEPTH + slots_of(arg_prof) - 1) / slots_of(arg_prof));
 endtask
 
+// Corrupt marked blocks at the end of the run may stand for the last ones
+function automatic bit delivered_up_to(int unsigned sent);
+  return sb.next_seq <= sent && sb.next_seq + sb.marked_since >= sent;
+endfunction
+
 task automatic check_all_delivered();
-  if (sb.next_seq != source.next_seq && sb.next_seq != line.gen_seq)
+  if (!delivered_up_to(source.next_seq) && !delivered_up_to(line.gen_seq))
     fail($sformatf("sb: %0d blocks sent, delivery stopped at block %0d", sb.num_sent, sb.next_seq));
 endtask
 
@@ -323,7 +328,6 @@ endtask
 // e2e_awgn
 // ============================================================================
 task automatic test_e2e_awgn();
-  stats_check = 1;
   bring_up(arg_prof, arg_ebn0, arg_iters);
   start_loopback(arg_prof, arg_load);
   wait_frames(arg_frames);
@@ -438,9 +442,6 @@ task automatic test_zero_burst();
   apb.scw_status();
   uncorr_before = longint'(apb.counters[CNT_UNCORR_POS]);
 
-  // A frame whose overhead is untrusted delivers only what its decoded map
-  // selects, so the blocks that the map loses may go missing, once.
-  sb.allow_gap();
   wait_frames(frame + 8);
   drain();
   check_tx_figures();
@@ -452,9 +453,8 @@ task automatic test_zero_burst();
   if (longint'(apb.counters[CNT_UNCORR_POS]) <= uncorr_before) fail("UNCORR_POS did not move");
   if (sink.marked < min_marked)
     fail($sformatf("%0d blocks marked after the burst, %0d wanted", sink.marked, min_marked));
-  $display("burst: UNCORR_POS %0d to %0d, %0d blocks marked, %0d lost by the decoded map",
-           uncorr_before, apb.counters[CNT_UNCORR_POS], sink.marked,
-           sb.lost_allowed - sb.startup_lost);
+  $display("burst: UNCORR_POS %0d to %0d, %0d blocks marked, %0d corrupt and marked",
+           uncorr_before, apb.counters[CNT_UNCORR_POS], sink.marked, sb.corrupt_marked);
   check_all_delivered();
 endtask
 

@@ -211,7 +211,21 @@ module tb_top;
   int unsigned  rx_risk_skipped = 0;
   int unsigned  rx_risk_matched = 0;
   bit           rx_compare = 1;
-  longint       snap_model          [NUM_CNT_WORDS];
+
+  // Counter and histogram words read after a snapshot, judged against the
+  // model once every transfer before the snapshot has been matched
+  typedef struct {
+    int              model;
+    int              snap;
+    bit              hist;
+    int              word;
+    logic [31:0]     value;
+    longint unsigned cycle;
+  } snap_read_t;
+
+  snap_read_t snap_reads[$];
+  int unsigned snap_compared = 0;
+  int unsigned snap_differ = 0;
 
   always @(posedge clk) begin
     bit                 apb_done;
@@ -231,6 +245,7 @@ module tb_top;
       // Client handshake
       if (s_axis_tvalid && s_axis_tready) begin
         scw_dpi_tx_block(tx_model, longint'(cycle), s_axis_tdata);
+        if (rx_model >= 0) scw_dpi_rx_count_at(rx_model, CNT_TX_BLOCKS, longint'(cycle), 1);
         tx_taken++;
       end
 
@@ -263,7 +278,7 @@ module tb_top;
 
     // Receive input
     if (rst_n && rx_model >= 0 && ctrl_q[CTRL_RX_EN] && !ctrl_q[CTRL_RX_SRST]) begin
-      scw_dpi_rx_push(rx_model, rx_llr, int'(rx_valid));
+      scw_dpi_rx_push_at(rx_model, longint'(cycle), rx_llr, int'(rx_valid));
       rx_word_tag.push_back(line.rx_tag);
       rx_word_cycle.push_back(cycle);
       rx_words++;
@@ -311,7 +326,7 @@ module tb_top;
             tx_running = 0;
           end
           if (next[CTRL_RX_SRST] && !ctrl_q[CTRL_RX_SRST] && rx_model >= 0)
-            scw_dpi_rx_reset(rx_model);
+            scw_dpi_rx_reset_at(rx_model, longint'(cycle) + 1);
           ctrl_q = next;
         end
         REG_DEC: begin
@@ -323,16 +338,34 @@ module tb_top;
             scw_dpi_rx_set_dec(rx_model, longint'(rx_words) - ENTRY_DELAY, int'(dec_q[3:0]),
                                int'(dec_q[9:8]));
         end
+        // Writes act at the end of the access cycle, the cycle of apb_done
         REG_SNAP: begin
-          if (apb.pwdata[SNAP_TAKE] && apb.pstrb[1:0] == 2'b11 && rx_model >= 0) begin
-            for (int word = 0; word < NUM_CNT_WORDS - 1; word++)
-            snap_model[word] = scw_dpi_rx_counter(rx_model, word);
-            snap_model[CNT_TX_BLOCKS] = longint'(tx_taken);
-          end
+          if (apb.pwdata[SNAP_TAKE] && apb.pstrb[1:0] == 2'b11 && rx_model >= 0)
+            scw_dpi_rx_snapshot(rx_model, longint'(cycle), int'(apb.pwdata[SNAP_CLEAR]));
         end
         default: ;
       endcase
     end
+    // Snapshot words as read
+    if (apb_done && !apb.pwrite && !apb.pslverr && rx_model >= 0) begin
+      snap_read_t entry;
+      entry.model = rx_model;
+      entry.snap  = scw_dpi_rx_snap_count(rx_model) - 1;
+      entry.value = apb.prdata;
+      entry.cycle = cycle;
+      if (apb.paddr >= REG_CNT_BASE && apb.paddr < REG_CNT_BASE + 16'(4 * NUM_CNT_WORDS)) begin
+        entry.hist = 0;
+        entry.word = int'(apb.paddr - REG_CNT_BASE) / 4;
+        snap_reads.push_back(entry);
+      end
+      if (HISTOGRAM != 0 && apb.paddr >= REG_HIST_BASE &&
+          apb.paddr < REG_HIST_BASE + 16'(4 * (N_PROC + 1))) begin
+        entry.hist = 1;
+        entry.word = int'(apb.paddr - REG_HIST_BASE) / 4;
+        snap_reads.push_back(entry);
+      end
+    end
+
     if (apb_done && apb.pwrite && apb.paddr == REG_ARM && apb.pstrb[1:0] == 2'b11 &&
         tx_model >= 0) begin
       int accepted;
@@ -351,6 +384,12 @@ module tb_top;
     end
   end
 
+  // A transfer counts in its own cycle, with the marker that the model gives
+  function automatic void count_transfer(longint unsigned when, bit marked);
+    scw_dpi_rx_count_at(rx_model, CNT_RX_BLOCKS, longint'(when), 1);
+    if (marked) scw_dpi_rx_count_at(rx_model, CNT_RX_MARKED, longint'(when), 1);
+  endfunction
+
   // A block that the model marks at risk may be missing from the design, and
   // its marker is free.
   function automatic void match_blocks();
@@ -363,6 +402,7 @@ module tb_top;
         void'(model_q.pop_front());
         if (seen.data == expected.data) begin
           void'(dut_q.pop_front());
+          count_transfer(seen.cycle, expected.marked);
           rx_risk_matched++;
         end else begin
           rx_risk_skipped++;
@@ -371,6 +411,7 @@ module tb_top;
       end
       void'(model_q.pop_front());
       void'(dut_q.pop_front());
+      count_transfer(seen.cycle, expected.marked);
       if (seen.data == expected.data && seen.tuser == expected.marked) begin
         rx_matched++;
       end else begin
@@ -500,70 +541,42 @@ module tb_top;
     if (rule_errors != 0) fail("rules: port rules broken in reset or while off");
   endtask
 
-  // Counters through a snapshot against the model. Decoded and corrected
-  // bits are judged in the end-to-end test alone, so that a fault in them
-  // does not hide the outcome of the other tests.
-  bit stats_check = 0;
+  // Every counter word and histogram bin read after a snapshot against the
+  // model's value for that snapshot
+  task automatic check_snapshot_reads();
+    while (snap_reads.size() > 0) begin
+      snap_read_t entry;
+      longint     model_value;
+      entry = snap_reads.pop_front();
+      if (entry.hist) model_value = scw_dpi_rx_snap_hist(entry.model, entry.snap, entry.word);
+      else model_value = scw_dpi_rx_snap_counter(entry.model, entry.snap, entry.word);
+      snap_compared++;
+      if (entry.value !== 32'(model_value)) begin
+        snap_differ++;
+        fail($sformatf(
+             "cnt: cycle %0d snapshot %0d %s %0d reads %0d, model %0d",
+             entry.cycle,
+             entry.snap,
+             entry.hist ? "bin" : "word",
+             entry.word,
+             entry.value,
+             32'(model_value)
+             ));
+      end
+    end
+  endtask
 
   task automatic check_counters();
-    longint dut_value, model_value;
-    int names[$] = '{
-        CNT_UNCORR_POS,
-        CNT_LOCK_GAIN,
-        CNT_LOCK_LOSS,
-        CNT_AW_MISS,
-        CNT_GAP_WORDS,
-        CNT_RX_SWITCHES,
-        CNT_UNANNOUNCED,
-        CNT_RX_BLOCKS,
-        CNT_RX_MARKED,
-        CNT_TX_BLOCKS
-    };
+    logic [31:0] data;
     apb.scw_status();
-    foreach (names[i]) begin
-      dut_value   = longint'(apb.counters[names[i]]);
-      model_value = snap_model[names[i]];
-      if (names[i] == CNT_TX_BLOCKS && TX_PATH == 0) model_value = 0;
-      // Where lock was lost or the RX path reset with frames in flight, the
-      // cut through the window follows the design's own latency.
-      if ((names[i] == CNT_RX_BLOCKS || names[i] == CNT_RX_MARKED) &&
-          (rx_risk_matched + rx_risk_skipped) != 0)
-        continue;
-      if (names[i] == CNT_UNCORR_POS && (rx_risk_matched + rx_risk_skipped) != 0) begin
-        $display("cnt: word %0d design %0d model %0d, held to 4 positions", names[i], dut_value,
-                 model_value);
-        if (dut_value > model_value + 4 || dut_value + 4 < model_value)
-          fail($sformatf("cnt: word %0d is %0d, model %0d", names[i], dut_value, model_value));
-        continue;
-      end
-      $display("cnt: word %0d design %0d model %0d", names[i], dut_value, model_value);
-      if (dut_value != model_value)
-        fail($sformatf("cnt: word %0d is %0d, model %0d", names[i], dut_value, model_value));
-    end
-
-    // Decoded and corrected bits depend on where the snapshot cuts the
-    // stream, which the design's aligner latency sets, so they are held to
-    // four positions.
-    begin
-      longint dut_dec, model_dec, dut_corr, model_corr, slack;
-      dut_dec = longint'(apb.counter48(CNT_DEC_LO));
-      model_dec = snap_model[CNT_DEC_LO];
-      dut_corr = longint'(apb.counter48(CNT_CORR_LO));
-      model_corr = snap_model[CNT_CORR_LO];
-      slack = 4 * longint'(POS_BITS);
-      if (stats_check && dut_dec % longint'(POS_BITS) != 0)
-        fail($sformatf("cnt: decoded bits %0d not a whole number of positions", dut_dec));
-      $display("cnt: decoded bits design %0d model %0d, corrected bits design %0d model %0d",
-               dut_dec, model_dec, dut_corr, model_corr);
-      if (stats_check && (dut_dec > model_dec + slack || dut_dec + slack < model_dec))
-        fail("cnt: decoded bits differ from the model");
-      if (stats_check && model_dec >= longint'(POS_BITS)) begin
-        longint corr_slack;
-        corr_slack = 4 * model_corr * longint'(POS_BITS) / model_dec + 16;
-        if (dut_corr > model_corr + corr_slack || dut_corr + corr_slack < model_corr)
-          fail("cnt: corrected bits differ from the model");
-      end
-    end
+    if (HISTOGRAM != 0)
+      for (int bin = 0; bin <= N_PROC; bin++) apb.read_ok(REG_HIST_BASE + 16'(4 * bin), data);
+    match_blocks();
+    $display("cnt: decoded bits %0d, corrected bits %0d, UNCORR_POS %0d, RX_BLOCKS %0d",
+             apb.counter48(CNT_DEC_LO), apb.counter48(CNT_CORR_LO),
+             apb.counters[CNT_UNCORR_POS], apb.counters[CNT_RX_BLOCKS]);
+    check_snapshot_reads();
+    $display("cnt: %0d snapshot words compared, %0d differ", snap_compared, snap_differ);
   endtask
 
   // ==========================================================================
@@ -581,6 +594,10 @@ module tb_top;
              N_PROC, TX_PATH, HISTOGRAM);
     @(posedge clk);
     run_test(test_name);
+
+    // Snapshot reads of tests that do not check their counters themselves
+    if (rx_compare) match_blocks();
+    check_snapshot_reads();
 
     // Monitor findings count in every test
     if (tx_mismatch != 0 && errors == 0) fail("tx: line words differ from the model");
