@@ -56,7 +56,8 @@ test:
 	  "profiles:make -C sw check" \
 	  "model:make -C dv/model test" \
 	  $(foreach u,$(UNIT_BENCHES),"$(notdir $(patsubst %/,%,$(u))):make -C $(u) test") \
-	  "top-$(TB_BUILD):make --no-print-directory tb-test BUILD_NAME=$(TB_BUILD)"
+	  "top-$(TB_BUILD):make --no-print-directory tb-test BUILD_NAME=$(TB_BUILD)" \
+	  "top-z40p12_rxonly:make --no-print-directory tb-test BUILD_NAME=z40p12_rxonly"
 
 -include dv/tb/tests.mk
 

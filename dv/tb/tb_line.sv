@@ -37,7 +37,9 @@ module tb_line
   longint                          burst_tag = -1;
   int                              burst_kind = 0;
   int                              burst_words = 0;
+  real                             burst_ebn0 = 0.0;
   bit                              burst_done = 0;
+  int unsigned                     bursts = 0;
 
   // Generator of model-made line streams
   int                              gen = -1;
@@ -47,6 +49,7 @@ module tb_line
   longint                          gen_cycle = 0;
   bit                              gen_clients = 1;
   int unsigned                     gen_seq = 0;
+  longint                          gen_block_cycle                     [$];
   longint unsigned                 gen_state = 64'hD1B5_4A32_D192_ED03;
   block_scoreboard                 sb;
 
@@ -108,6 +111,7 @@ module tb_line
           data = make_block(gen_seq, gen_state);
           gen_seq++;
           scw_dpi_tx_block(gen, gen_cycle, data);
+          gen_block_cycle.push_back(gen_cycle);
           if (sb != null) sb.add_sent(data, cycle);
         end
       end
@@ -124,8 +128,9 @@ module tb_line
       bit [WORD_BITS-1:0] line_word;
       line_word = bit_offset == 0 ? word : shifted(word);
       if (tag == burst_tag && chan >= 0) begin
-        scw_dpi_chan_burst(chan, burst_kind, burst_words, 0.0);
+        scw_dpi_chan_burst(chan, burst_kind, burst_words, burst_ebn0);
         burst_done = 1;
+        bursts++;
       end
       if (noiseless || chan < 0) begin
         entry.llr   = clean_llr(line_word);

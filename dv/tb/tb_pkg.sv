@@ -87,6 +87,14 @@ package tb_pkg;
     output int chain_frames
   );
   import "DPI-C" function longint scw_dpi_tx_blocks(input int h);
+  import "DPI-C" function int scw_dpi_tx_in_use(
+    input int     h,
+    input longint cycle
+  );
+  import "DPI-C" function int scw_frame_last_slots(
+    input int k,
+    input int z
+  );
 
   import "DPI-C" function int scw_dpi_chan_new(
     input int z,

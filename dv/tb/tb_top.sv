@@ -109,6 +109,27 @@ module tb_top;
       .rx_valid(rx_valid)
   );
 
+  tb_cover coverage (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .paddr           (apb.paddr),
+      .psel            (apb.psel),
+      .penable         (apb.penable),
+      .pwrite          (apb.pwrite),
+      .pwdata          (apb.pwdata),
+      .pstrb           (apb.pstrb),
+      .prdata          (apb.prdata),
+      .pready          (apb.pready),
+      .pslverr         (apb.pslverr),
+      .s_axis_tready   (s_axis_tready),
+      .tx_data         (tx_data),
+      .tx_valid        (tx_valid),
+      .line_offset     (line.bit_offset),
+      .line_bursts     (line.bursts),
+      .line_burst_kind (line.burst_kind),
+      .line_burst_words(line.burst_words)
+  );
+
   // ==========================================================================
   // Test state
   // ==========================================================================
@@ -570,6 +591,7 @@ module tb_top;
   // Tests
   // ==========================================================================
   `include "tb_tests.svh"
+  `include "tb_feature_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -580,7 +602,12 @@ module tb_top;
     $display("test %s seed %0d Z %0d N_PROC %0d TX_PATH %0d HISTOGRAM %0d", test_name, seed, Z,
              N_PROC, TX_PATH, HISTOGRAM);
     @(posedge clk);
-    run_test(test_name);
+    begin
+      bit found;
+      read_args();
+      run_feature_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
 
     // Monitor findings count in every test
     if (tx_mismatch != 0 && errors == 0) fail("tx: line words differ from the model");

@@ -20,3 +20,6 @@ lint_off -rule DECLFILENAME -file "*dv/tb/tb_pkg.sv"
 
 // Testbench records start from a declared value and are then kept by monitors
 lint_off -rule PROCASSINIT -file "*dv/tb/*"
+
+// Each covergroup's sample arguments are declared twice by the tool itself
+lint_off -rule VARHIDDEN -file "*dv/tb/tb_cover.sv"

@@ -6,7 +6,7 @@
 TESTS     ?=
 VERILATOR ?= verilator
 TB_BUILD_JOBS ?= 2
-TB_NAME   := $(or $(BUILD_NAME),$(filter z40p12 z160p12 z40p3,$(BUILD)),z40p12)
+TB_NAME   := $(or $(BUILD_NAME),$(filter z40p12 z40p12_rxonly z160p12 z40p3,$(BUILD)),z40p12)
 
 TB_DIR       := dv/tb
 TB_OUT       := build/tb/$(TB_NAME)
@@ -16,10 +16,16 @@ TB_BIN       := $(TB_OUT)/obj/Vtb_top
 TB_FILES_z40p12  := rtl/scw_z40p12.f
 TB_FILES_z160p12 := rtl/scw_full.f
 TB_FILES_z40p3   := rtl/scw_reduced.f
+TB_FILES_z40p12_rxonly := rtl/scw_z40p12_rxonly.f
 TB_FILES         := $(TB_FILES_$(TB_NAME))
 
+# Top parameters of the builds that differ from the defaults
+TB_DEFS_z40p12_rxonly := +define+TB_TX_PATH=0
+TB_DEFS          := $(TB_DEFS_$(TB_NAME))
+
 TB_SV := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_apb_bfm.sv $(TB_DIR)/tb_client_src.sv \
-         $(TB_DIR)/tb_client_sink.sv $(TB_DIR)/tb_line.sv $(TB_DIR)/tb_top.sv
+         $(TB_DIR)/tb_client_sink.sv $(TB_DIR)/tb_line.sv $(TB_DIR)/tb_cover.sv \
+         $(TB_DIR)/tb_top.sv
 TB_MODEL_C := scw_chan.c scw_dpi.c scw_frame.c scw_ref.c scw_rx.c scw_tx.c scw_win.c
 TB_C       := $(TB_DIR)/tb_glue.c $(addprefix dv/model/,$(TB_MODEL_C))
 
@@ -37,11 +43,11 @@ TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SV) $(TB_DIR)/tb_tests.svh $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+$(TB_BIN): $(TB_SV) $(TB_DIR)/tb_tests.svh $(TB_DIR)/tb_feature_tests.svh $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 	@test -n "$(TB_FILES)" || { echo "tb: unknown build $(TB_NAME)"; exit 1; }
 	@test -f "$(TB_FILES)" || { echo "tb: file list $(TB_FILES) missing"; exit 1; }
 	mkdir -p $(TB_OUT)
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OUT)/obj -o Vtb_top \
+	$(VERILATOR) $(TB_VFLAGS) $(TB_DEFS) --Mdir $(TB_OUT)/obj -o Vtb_top \
 	  -f $(TB_FILES) $(TB_SV) $(abspath $(TB_C)) > $(TB_OUT)/build.log 2>&1 || \
 	  { grep -A3 "%Error" $(TB_OUT)/build.log | head -n 40; exit 1; }
 	@! grep -E "^%Warning.*dv/tb/" $(TB_OUT)/build.log || \
