@@ -84,11 +84,17 @@ marked as accepted.
        by two where the snapshot cuts the stream. The receive-path slot use
        is not modelled.
    * - 13
-     - Top-level gaps.
-     - Not run at the top level: a receive-only build, the slot claim against
-       a slot write, an arm in the commit cycle, most ``STATUS`` fields,
-       ``irq`` per bit, ``SNAP.CLEAR``, heavy-noise bursts, LLRs of -32 and
-       leads above 8. Several of these are covered by unit benches only.
+     - The tests ``slot_claim_write``, ``slot_claim_load`` and
+       ``exit_latency_unann`` fail.
+     - The lock-start frame claims slot 0 in the cycle before the first
+       ``STATUS`` read that shows ``RX_IN_USE``. A slot write or load command
+       whose setup cycle comes one or two cycles before that claim is
+       refused with ``ERR.SLOT_IN_USE``, although the claim would see the
+       slot invalid. Only a setup cycle that meets the claim may lose to it.
+       A claim and a write never both succeed. The test
+       ``exit_latency_unann`` fails for the reason of item 9: after a full
+       frame that is followed by a frame under a slot that is not valid, the
+       block holding the bits of position 10 never leaves.
    * - 14
      - The CI run takes longer than the ten-minute aim.
      - The top-level testbench build and the alignment sweep over every

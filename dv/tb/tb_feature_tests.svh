@@ -93,9 +93,10 @@ end
 // Latency over a run of frames
 // ----------------------------------------------------------------------------
 // Frames f = 0, 1, ... have word 0 at tag base + 72 f and their start 48
-// cycles earlier. Frames up to last_frame are under prof_before, the frame
-// last_frame being the chain's last, and later frames under prof_after. A
-// negative last_frame means no switch. Blocks are framed by the rule of the
+// cycles earlier. Frames up to last_frame are under prof_before and later
+// frames under prof_after. With last_short the frame last_frame is a
+// chain's last, with fewer block slots. A negative last_frame means no
+// switch. Blocks are framed by the rule of the
 // Interface Specification (section 3) from their take cycles. A position's
 // latency runs from its last LLR at rx_llr to the delivery of the block that
 // holds its last payload bit. Frames from the first delivered block on must
@@ -109,7 +110,7 @@ typedef struct {
 } latency_t;
 
 function automatic latency_t frame_latency(longint base, longint take[$], int frames, int last_frame,
-                                           int prof_before, int prof_after);
+                                           bit last_short, int prof_before, int prof_after);
   latency_t    result;
   int unsigned seq = 0;
   int unsigned first_seq;
@@ -136,7 +137,7 @@ function automatic latency_t frame_latency(longint base, longint take[$], int fr
     start = base + longint'(frame) * WORDS_PER_FRAME - TX_MAP_LEAD;
     prof  = (last_frame >= 0 && frame > last_frame) ? prof_after : prof_before;
     k     = info_columns(prof);
-    slots = frame == last_frame ? scw_frame_last_slots(k, Z) : slots_of(prof);
+    slots = frame == last_frame && last_short ? scw_frame_last_slots(k, Z) : slots_of(prof);
     while (seq + ready < take.size() && take[seq+ready] < start) ready++;
     blocks = ready < slots ? ready : slots;
     if (seq >= first_seq && blocks > 0) begin
@@ -952,6 +953,26 @@ function automatic bit delivered_between(longint unsigned from, longint unsigned
   return 0;
 endfunction
 
+// Called just after edge e, before a CTRL write whose access is at e + 2.
+// One more block is made ready between edges e + 1 and e + 2, so the client
+// offers a block in the first cycle after the write, whatever it took
+// before. The offer is read back at the falling edge of that cycle.
+bit offered_first = 0;
+
+task automatic offer_after_release();
+  offered_first = 0;
+  fork
+    begin
+      @(posedge clk);
+      @(negedge clk);
+      source.backlog++;
+      @(posedge clk);
+      @(negedge clk);
+      offered_first = s_axis_tvalid;
+    end
+  join_none
+endtask
+
 task automatic expect_state(logic [31:0] value, int tx_state, int rx_state, string what);
   int tx_seen, rx_seen;
   tx_seen = !value[ST_TX_RUN] ? 0 : value[ST_TX_PENDING] ? 2 : 1;
@@ -965,23 +986,21 @@ task automatic tx_reset_pulse(int tx_state, string what);
   bit              err;
   longint unsigned release_at;
   bit              enabled;
-  bit              offered;
   enabled = ctrl_q[CTRL_TX_EN];
   read_status(data);
   expect_state(data, tx_state, -1, what);
   sb.allow_gap();
   apb.ctrl_write(enabled, 1, 0, 1, 0);
   wait_cycles(40);
-  if (source.backlog == 0) source.backlog = 1;
+  offer_after_release();
   apb.ctrl_write(enabled, 1, 0, 0, 0);
   release_at = cycle;
-  offered = s_axis_tvalid;
   apb.apb_read(REG_STATUS, data, err);
   if (err) fail($sformatf("%s: STATUS read in the first cycle after the TX reset refused", what));
   if (data[ST_TX_PENDING]) fail($sformatf("%s: switch still pending after the TX reset", what));
   if (data[ST_TX_SLOT]) fail($sformatf("%s: TX path not back on CTRL.TX_SLOT", what));
   wait_cycles(2);
-  if (!offered) fail($sformatf("%s: no block offered in the first cycle after the TX reset", what));
+  if (!offered_first) fail($sformatf("%s: no block offered in the first cycle after the TX reset", what));
   if (enabled && !taken_at(release_at + 1))
     fail($sformatf("%s: block offered in the first cycle after the TX reset not taken", what));
   if (!enabled && taken_at(release_at + 1))
@@ -992,23 +1011,21 @@ endtask
 task automatic rx_reset_pulse(int rx_state, string what);
   logic [31:0]     data;
   bit              err;
-  bit              offered;
   longint unsigned release_at;
   read_status(data);
   expect_state(data, -1, rx_state, what);
   sb.allow_gap();
   apb.ctrl_write(ctrl_q[CTRL_TX_EN], 1, 0, 0, 1);
   wait_cycles(60);
-  if (source.backlog == 0) source.backlog = 1;
+  offer_after_release();
   apb.ctrl_write(ctrl_q[CTRL_TX_EN], 1, 0, 0, 0);
   release_at = cycle;
-  offered = s_axis_tvalid;
   apb.apb_read(REG_STATUS, data, err);
   if (err) fail($sformatf("%s: STATUS read in the first cycle after the RX reset refused", what));
   if (data[ST_RX_LOCK] || data[ST_RX_ARMED] || data[ST_RX_IN_USE+:2] != 0)
     fail($sformatf("%s: STATUS 0x%08h in the first cycle after the RX reset", what, data));
   wait_cycles(2);
-  if (!offered) fail($sformatf("%s: no block offered in the first cycle after the RX reset", what));
+  if (!offered_first) fail($sformatf("%s: no block offered in the first cycle after the RX reset", what));
   if (ctrl_q[CTRL_TX_EN] && !taken_at(release_at + 1))
     fail($sformatf("%s: block offered in the first cycle after the RX reset not taken", what));
   if (delivered_between(release_at - 60, release_at + 1))
@@ -1074,9 +1091,12 @@ task automatic test_reset_traffic();
     tx_reset_pulse(2, "with a switch pending");
     settle_traffic();
   end else if (arg_mode == "rx") begin
+    // Blocks start after the first reset, so that no delivery has begun
+    source.enable = 0;
     apb.ctrl_write(1, 1, 0, 0, 0);
     wait_frames(2);
     rx_reset_pulse(0, "in hunt");
+    source.enable = 1;
     wait_status(ST_RX_LOCK, 1, 8);
     wait_delivering(8);
     rx_reset_pulse(1, "in lock");
@@ -1115,9 +1135,12 @@ endtask
 // ============================================================================
 // exit_latency
 // ============================================================================
-// The far end switches to slot 1, which is not valid here, so the frames
-// after its last slot 0 frame enter invalid while lock holds. The blocks of
-// that last valid frame must still leave within the latency target.
+// The far end moves to slot 1, which is not valid here, so the frames after
+// its last slot 0 frame enter invalid while lock holds. The blocks of that
+// last valid frame must still leave within the latency target. The move is
+// an announced switch, whose last frame ends its blocks before position 10,
+// or with mode unannounced a restart after a full frame, whose last blocks
+// lie in position 10.
 task automatic test_exit_latency();
   int          lead = 8;
   longint      arm_cycle;
@@ -1125,6 +1148,8 @@ task automatic test_exit_latency();
   int          last_frame;
   logic [31:0] data;
   latency_t    figures;
+  bit          announced;
+  announced = arg_mode != "unannounced";
 
   bring_up(arg_prof, arg_ebn0, arg_iters);
   apb.write_ok(apb.entry_addr(1, 0, 0, 0), 32'(tb_prof_entry(other_prof(arg_prof), 0, 0, 0)));
@@ -1135,20 +1160,33 @@ task automatic test_exit_latency();
   wait_status(ST_RX_LOCK, 1, 8);
   wait_delivering(8);
 
-  generator_arm(1, lead, arm_cycle);
-  frame_taken = int'((arm_cycle + TX_MAP_LEAD) / WORDS_PER_FRAME) + 1;
-  last_frame  = frame_taken + lead - 1;
-  @(negedge clk);
-  while (line.gen_cycle < longint'(last_frame) * WORDS_PER_FRAME - TX_MAP_LEAD) @(negedge clk);
-  line.gen_clients = 0;
-  wait_frames(lead + 2 * N_PROC / 3 + 8);
+  if (announced) begin
+    generator_arm(1, lead, arm_cycle);
+    frame_taken = int'((arm_cycle + TX_MAP_LEAD) / WORDS_PER_FRAME) + 1;
+    last_frame  = frame_taken + lead - 1;
+    @(negedge clk);
+    while (line.gen_cycle < longint'(last_frame) * WORDS_PER_FRAME - TX_MAP_LEAD) @(negedge clk);
+    line.gen_clients = 0;
+    wait_frames(lead + 2 * N_PROC / 3 + 8);
+  end else begin
+    // Blocks stop at the start of the last frame, so none is framed into
+    // the frame that the restart drops
+    @(negedge clk);
+    last_frame = int'(line.gen_cycle / WORDS_PER_FRAME) + 2;
+    while (line.gen_cycle < longint'(last_frame) * WORDS_PER_FRAME - TX_MAP_LEAD) @(negedge clk);
+    line.gen_clients = 0;
+    while (line.gen_cycle != longint'(last_frame + 1) * WORDS_PER_FRAME) @(negedge clk);
+    scw_dpi_tx_reset(line.gen);
+    scw_dpi_tx_start(line.gen, longint'(last_frame + 1) * WORDS_PER_FRAME, 1);
+    wait_frames(2 * N_PROC / 3 + 8);
+  end
 
   read_status(data);
   if (!data[ST_RX_LOCK]) fail("lock lost on the invalid frames");
   apb.read_ok(REG_ERR, data);
   if (!data[ERR_RX_SLOT_INV]) fail("frames under the invalid slot did not set ERR.RX_SLOT_INV");
-  figures = frame_latency(0, line.gen_block_cycle, last_frame + 1, last_frame, arg_prof,
-                          other_prof(arg_prof));
+  figures = frame_latency(0, line.gen_block_cycle, last_frame + 1, last_frame, announced,
+                          arg_prof, other_prof(arg_prof));
   report_latency("exit", figures);
   if (figures.worst_last < 0) fail("no position of the last valid frame left");
   check_rx_figures(4 * slots_of(arg_prof));
@@ -1237,7 +1275,7 @@ task automatic test_perf_switch();
 
   drain();
   foreach (source.take_cycle[i]) take.push_back(longint'(source.take_cycle[i]));
-  figures = frame_latency(longint'(tx_first_word), take, int'(tb_synd_count(0)), last_frame,
+  figures = frame_latency(longint'(tx_first_word), take, int'(tb_synd_count(0)), last_frame, 1,
                           arg_prof, other_prof(arg_prof));
   report_latency("switch", figures);
   check_tx_figures();

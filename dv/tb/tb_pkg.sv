@@ -233,6 +233,7 @@ package tb_pkg;
     int unsigned     duplicated;
     int unsigned     corrupt_unmarked;
     int unsigned     corrupt_marked;
+    int unsigned     marked_credit;
     int unsigned     errors;
 
     function new();
@@ -248,6 +249,7 @@ package tb_pkg;
       duplicated = 0;
       corrupt_unmarked = 0;
       corrupt_marked = 0;
+      marked_credit = 0;
       errors = 0;
     endfunction
 
@@ -272,10 +274,13 @@ package tb_pkg;
       delivered++;
       if (tuser) marked++;
 
-      // Corrupt payload
+      // Corrupt payload. A marked block is taken for the next block, but it
+      // may also be an extra one that an untrusted valid map selected, so
+      // the next intact block may step back over it.
       if (!framed || !sent.exists(seq) || sent[seq] != data) begin
         if (tuser) begin
           corrupt_marked++;
+          marked_credit++;
           next_seq++;
         end else begin
           corrupt_unmarked++;
@@ -286,6 +291,8 @@ package tb_pkg;
       end
 
       // Order
+      if (started && seq < next_seq && next_seq - seq <= marked_credit) next_seq = seq;
+      marked_credit = 0;
       if (started && seq < next_seq) begin
         duplicated++;
         errors++;
