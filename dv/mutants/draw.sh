@@ -1,15 +1,22 @@
 #!/usr/bin/env bash
 # ============================================================================
-# draw.sh : draw one unit's mutant lines and faults
+# draw.sh : draw mutant lines and faults, and redraw lost rows
 # ============================================================================
-# Usage: draw.sh UNIT TEST CONTROL DATA FILE...
-# Appends CONTROL rows on control lines and DATA rows on data lines of FILE...
-# to mutants.tsv. Rows already in the table are never redrawn.
+# Usage: draw.sh UNIT CONTROL DATA
+#        draw.sh --refresh [RESULTS]
+# The first form appends CONTROL rows on control lines and DATA rows on data
+# lines of the unit's files (units.tsv) to mutants.tsv. The second moves each
+# row to its line's current number, moves rows whose line is gone, or that
+# RESULTS of run.sh lists as not built, to removed.tsv, and redraws their
+# share in the same unit and class. Rows already drawn are never redrawn.
 set -euo pipefail
 cd "$(dirname "$0")"
 table=mutants.tsv
-unit=$1 test=$2 control=$3 data=$4
-shift 4
+removed=removed.tsv
+header_table='id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver\ttext\n'
+header_removed='id\tunit\tfile\tline\tclass\told\tnew\ttest\treason\ttext\n'
+[ -f "$table" ] || printf "$header_table" > "$table"
+[ -f "$removed" ] || printf "$header_removed" > "$removed"
 
 # Fixed operator list: old text, new text
 operators=(
@@ -31,46 +38,75 @@ operators=(
 )
 control_words='valid|ready|state|phase|slot|count|cnt|pending|lock|busy|arm|start|enable|rst|hit|miss|frame|pos|idx|ptr|addr|sel|last|first|term|skip|mask|commit|done|claim|in_use|running|deliver|priming|chain'
 
-[ -f "$table" ] || printf 'id\tunit\tfile\tline\tclass\told\tnew\ttest\twaiver\n' > "$table"
 next_id() {
-  awk -F'\t' 'FNR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table" removed.tsv
+  awk -F'\t' 'FNR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 1 }' "$table" "$removed"
 }
-next=$(next_id)
 
-candidates=$(mktemp)
-trap 'rm -f "$candidates"' EXIT
-for file in "$@"; do
-  awk -v file="$file" '
-    /^[ \t]*\/\// { next }
-    /assert|assume|cover|\$display|\$error|localparam|parameter|typedef|import|input|output|for \(/ { next }
-    { print file "\t" FNR "\t" $0 }
-  ' "../../$file"
-done > "$candidates"
+# Lines taken: current lines of the table, and the text of removed rows
+taken() {
+  awk -F'\t' 'FNR > 1 && FILENAME == "'"$table"'" { print $3 "\t" $4 }
+              FNR > 1 && FILENAME == "'"$removed"'" { print $3 "\ttext\t" $10 }' "$table" "$removed"
+}
 
+# Append COUNT rows of CLASS for UNIT, drawn with shuf from a fixed seed
 pick() {
-  local class=$1 count=$2 seed=$3
-  local lines
+  local unit=$1 class=$2 count=$3 seed=$4 test files candidates lines next
+  test=$(awk -F'\t' -v unit="$unit" '$1 == unit { print $2 }' units.tsv)
+  files=$(awk -F'\t' -v unit="$unit" '$1 == unit { print $3 }' units.tsv)
+  [ -n "$test" ] || { echo "draw: unit $unit is not in units.tsv" >&2; exit 1; }
+  [ "$count" -gt 0 ] || return 0
+
+  candidates=$(mktemp)
+  (cd ../.. && for file in $files; do
+    [ -f "$file" ] || continue
+    awk -v file="$file" '
+      /^[ \t]*\/\// { next }
+      /assert|assume|cover|\$display|\$error|localparam|parameter|typedef|import|input|output|for \(/ { next }
+      { text = $0; sub(/^[ \t]+/, "", text); sub(/[ \t]+$/, "", text); gsub(/\t/, " ", text)
+        print file "\t" FNR "\t" text }
+    ' "$file"
+  done) > "$candidates"
+
   if [ "$class" = control ]; then
     lines=$(grep -E "$control_words" "$candidates" || true)
   else
     lines=$(grep -vE "$control_words" "$candidates" || true)
   fi
-  printf '%s\n' "$lines" | shuf --random-source=<(yes "$seed") | while IFS=$'\t' read -r file line text; do
+  rm -f "$candidates"
+  next=$(next_id)
+  local used
+  used=$(taken)
+  while IFS=$'\t' read -r file line text; do
     [ "$count" -gt 0 ] || break
-    grep -qP "\t$file\t$line\t" "$table" removed.tsv && continue
+    [ -n "$file" ] || continue
+    grep -qxF -e "$file"$'\t'"$line" <<< "$used" && continue
+    grep -qxF -e "$file"$'\ttext\t'"$text" <<< "$used" && continue
     for operator in $(printf '%s\n' "${!operators[@]}" | shuf --random-source=<(yes "$seed$line")); do
       old=${operators[$operator]%%||||*}
       new=${operators[$operator]##*||||}
       if [[ "$text" == *"$old"* ]]; then
-        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next" "$unit" "$file" "$line" "$class" "$old" "$new" "$test" >> "$table"
+        printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t\t%s\n' "M$next" "$unit" "$file" "$line" "$class" \
+          "$old" "$new" "$test" "$text" >> "$table"
+        echo "drawn M$next $file:$line ($class, '$old' -> '$new')"
         next=$((next + 1))
         count=$((count - 1))
         break
       fi
     done
-  done
+  done < <(printf '%s\n' "$lines" | shuf --random-source=<(yes "$seed"))
+  [ "$count" -eq 0 ] || echo "draw: $unit has too few $class lines, $count rows short" >&2
 }
 
-pick control "$control" "$unit-control"
-next=$(next_id)
-pick data "$data" "$unit-data"
+if [ "${1:-}" = --refresh ]; then
+  # Rows to redraw, one "unit class" line each
+  lost=$(python3 refresh.py "$table" "$removed" "${2:-}")
+  while read -r unit class count; do
+    [ -n "${unit:-}" ] || continue
+    pick "$unit" "$class" "$count" "$unit-$class-redraw-$(next_id)"
+  done <<< "$lost"
+  exit 0
+fi
+
+unit=$1 control=$2 data=$3
+pick "$unit" control "$control" "$unit-control"
+pick "$unit" data "$data" "$unit-data"

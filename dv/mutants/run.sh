@@ -3,13 +3,16 @@
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
 # Usage: run.sh TABLE [UNIT...]
-# A mutant is killed when its test fails after a clean build. A build error
-# is reported and never counts as a kill. Survivors fail the run unless the
-# table marks them waived. JOBS rows run at once.
+# A mutant is killed when its test fails after a clean build, the bench's
+# cycle watchdog included. A build error, a lint failure or a wall-clock
+# time-out is reported and never counts as a kill, and fails the run.
+# Survivors fail the run unless the table proves them equivalent or waives
+# them. MUTANT_JOBS rows run at once.
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 work=$root/build/mutants
+time_limit=${MUTANT_TIME_LIMIT:-1800}
 
 # One row, run by the loop below
 if [ "${1:-}" = --row ]; then
@@ -18,21 +21,46 @@ if [ "${1:-}" = --row ]; then
   rm -rf "$copy"
   mkdir -p "$copy"
   (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+
+  # Coverage of a faulted copy must not reach the data of make coverage.
+  # The first failing check of a bench is enough for a kill.
+  unset SCW_COVERAGE_DIR
+  export SUITE_FAIL_FAST=1
+
+  # Build and lint everything that the test target compiles or lints first,
+  # so that only a failure of the bench itself is a kill
+  case $test in
+    dv/unit/proc) steps=("build" "lint Z=40" "lint Z=160") ;;
+    dv/unit/regs) steps=("build" "lint") ;;
+    *) steps=("build") ;;
+  esac
+
+  started=$SECONDS
   if ! python3 "$here/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "broken $id $file:$line line gone"
-  elif ! make -s -C "$copy/$test" build > "$copy/build.log" 2>&1; then
+  elif ! (for step in "${steps[@]}"; do
+      # shellcheck disable=SC2086
+      timeout -k 30 "$time_limit" make -s -C "$copy/$test" $step || exit 1
+    done) > "$copy/build.log" 2>&1; then
     echo "broken $id $file:$line build error (not a kill)"
-  elif make -s -C "$copy/$test" test > "$copy/test.log" 2>&1; then
-    if [[ "$waiver" == equivalent:* ]]; then
-      echo "equivalent $id $file:$line survived, $waiver"
-    elif [ -n "$waiver" ]; then
-      echo "waived $id $file:$line survived, waived: $waiver"
-    else
-      echo "survived $id $file:$line ($old -> $new, $test)"
-    fi
   else
-    echo "killed $id $file:$line by $test"
-    rm -rf "$copy"
+    timeout -k 30 "$time_limit" make -s -C "$copy/$test" test > "$copy/test.log" 2>&1
+    status=$?
+    elapsed=$((SECONDS - started))
+    if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+      echo "timeout $id $file:$line after ${time_limit} s (not a kill)"
+    elif [ "$status" -eq 0 ]; then
+      if [[ "$waiver" == equivalent:* ]]; then
+        echo "equivalent $id $file:$line survived, $waiver"
+      elif [ -n "$waiver" ]; then
+        echo "waived $id $file:$line survived, waived: $waiver"
+      else
+        echo "survived $id $file:$line ($old -> $new, $test)"
+      fi
+    else
+      echo "killed $id $file:$line by $test in ${elapsed} s"
+      rm -rf "$copy"
+    fi
   fi
   exit 0
 fi
@@ -40,19 +68,30 @@ fi
 table=$(cd "$(dirname "$1")" && pwd)/$(basename "$1")
 shift
 units=" $* "
-jobs=${JOBS:-$(nproc)}
+jobs=${MUTANT_JOBS:-$(nproc)}
 mkdir -p "$work"
 results=$work/results.txt
+
+# The table must be committed before it is run
+if git -C "$root" rev-parse --git-dir > /dev/null 2>&1 &&
+    ! git -C "$root" diff --quiet HEAD -- "${table#"$root"/}" 2>/dev/null; then
+  echo "mutants: $table has changes that are not committed" >&2
+  exit 1
+fi
 
 awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " ")) {
   printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9 }' "$table" |
   tr '\n' '\0' | xargs -0 -P "$jobs" -n 1 bash "$0" --row | tee "$results"
 
 rows=$(wc -l < "$results")
+expected=$(awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " "))' "$table" | wc -l)
 killed=$(grep -c '^killed' "$results")
 survived=$(grep -c '^survived' "$results")
 waived=$(grep -c '^waived' "$results")
 broken=$(grep -c '^broken' "$results")
+timeouts=$(grep -c '^timeout' "$results")
 equivalent=$(grep -c '^equivalent' "$results")
-echo "mutants: $rows run, $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $broken not built"
-[ "$rows" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
+echo "mutants: $rows of $expected run, $killed killed, $equivalent proved equivalent, $survived survived," \
+  "$waived waived, $broken not built, $timeouts timed out"
+[ "$rows" -gt 0 ] && [ "$rows" -eq "$expected" ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] &&
+  [ "$timeouts" -eq 0 ] && [ "$waived" -le 2 ]
