@@ -9,6 +9,7 @@ JOBS        ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/synth.mk
+include dv/coverage/bench.mk
 
 # ----------------------------------------------------------------------------
 # Shipped builds: name, file list and top parameters
@@ -28,7 +29,7 @@ PARAM_reduced       := -GTX_PATH=1 -GHISTOGRAM=1
 VERILATOR_LINT := verilator --lint-only -Wall --top-module scw_top rtl/lint/waivers.vlt
 SLANG_LINT     := slang --top scw_top -Wextra
 
-.PHONY: all lint test elab coverage formal mutants mutants-ci model synth pnr clean
+.PHONY: all lint test test-top elab coverage formal mutants mutants-refresh model synth pnr clean
 
 all: lint test elab
 
@@ -51,12 +52,30 @@ $(shell mkdir -p $(BUILD))
 UNIT_BENCHES := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
 TB_BUILD     ?= z40p12
 
+# Every bench run leaves its coverage data here. The top-level tests take
+# longest, so they start first, and after their one build they run in JOBS
+# parts (every JOBS-th test of the list) beside the other checks.
+COVERAGE_DIR := $(abspath $(BUILD))/coverage
+export SCW_COVERAGE_DIR := $(COVERAGE_DIR)/data
+
+TOP_TESTS = $(shell awk -F'|' '!/^\#/ && NF >= 6 { gsub(/ /, "", $$1); gsub(/ /, "", $$5); \
+              if ($$5 == "$(TB_BUILD)") print $$1 }' $(TB_LIST))
+top_part  = $(foreach i,$(shell seq $(1) $(JOBS) $(words $(TOP_TESTS))),$(word $(i),$(TOP_TESTS)))
+
 test:
-	bash dv/suite.sh \
+	rm -rf $(SCW_COVERAGE_DIR)
+	mkdir -p $(SCW_COVERAGE_DIR)
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh \
+	  "top-$(TB_BUILD):make --no-print-directory test-top" \
 	  "profiles:make -C sw check" \
 	  "model:make -C dv/model test" \
-	  $(foreach u,$(UNIT_BENCHES),"$(notdir $(patsubst %/,%,$(u))):make -C $(u) test") \
-	  "top-$(TB_BUILD):make --no-print-directory tb-test BUILD_NAME=$(TB_BUILD)"
+	  $(foreach u,$(UNIT_BENCHES),"$(notdir $(patsubst %/,%,$(u))):make -C $(u) test")
+	touch $(SCW_COVERAGE_DIR)/complete
+
+test-top:
+	$(MAKE) --no-print-directory tb-build BUILD_NAME=$(TB_BUILD)
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(foreach p,$(shell seq 1 $(JOBS)),$(if $(call top_part,$(p)), \
+	  "part-$(p):$(MAKE) --no-print-directory tb-test BUILD_NAME=$(TB_BUILD) TESTS='$(strip $(call top_part,$(p)))'"))
 
 -include dv/tb/tests.mk
 
@@ -73,16 +92,45 @@ elab-%: tool-check-$(SYNTH_TOOL)
 	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(addprefix $(SYNTH_LINT_OURS) ,$(shell cat rtl/scw_macros.f)) -f $(BUILD)/elab-$*.f
 
 # ----------------------------------------------------------------------------
+# Coverage of the RTL
+# ----------------------------------------------------------------------------
+# The data come from the runs of make test, which run again only when a
+# source has changed since. Every program listed must have written data.
+COVERAGE_PROGRAMS := Vtb_top Vtb_enc Vtb_txfrm Vtb_ohp Vtb_proc tb_regs tb_ram \
+                     Vtb_rxalign Vtb_stat Vtb_wmem
+COVERAGE_INPUTS   := $(shell find rtl sw dv/tb dv/unit dv/sva dv/model dv/tests -type f) \
+                     dv/suite.sh dv/coverage/bench.mk dv/coverage/scw_coverage_file.cpp
+
+coverage:
+	$(MAKE) --no-print-directory $(SCW_COVERAGE_DIR)/complete
+	rm -f $(COVERAGE_DIR)/merged.dat
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(SCW_COVERAGE_DIR)/*.dat
+	python3 dv/coverage/report.py $(COVERAGE_DIR)/merged.dat --data $(SCW_COVERAGE_DIR) \
+	  --expect "$(COVERAGE_PROGRAMS)" --exclusions dv/coverage/exclusions.txt \
+	  --report $(COVERAGE_DIR)/report.txt
+
+$(SCW_COVERAGE_DIR)/complete: $(COVERAGE_INPUTS)
+	$(MAKE) --no-print-directory test
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+formal:
+	@echo "formal: no proof is defined" >&2
+	@exit 1
+
+# ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
-# Units whose own benches pass; their rows of the table run in CI
-MUTANT_UNITS := txfrm enc rxalign ohp stat perm cnp regs wmem wctl
-
 mutants:
-	bash dv/mutants/run.sh dv/mutants/mutants.tsv
+	MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
 
-mutants-ci:
-	bash dv/mutants/run.sh dv/mutants/mutants.tsv $(MUTANT_UNITS)
+# After an RTL change: follow every row to its line, move the rows whose line
+# is gone (or that did not build in RESULTS, a results.txt of make mutants)
+# to the removed list, and redraw their share. Commit the tables, then run
+# make mutants.
+mutants-refresh:
+	bash dv/mutants/draw.sh --refresh $(abspath $(RESULTS))
 
 # ----------------------------------------------------------------------------
 # Murphi models of the profile switch protocol, outside CI

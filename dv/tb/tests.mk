@@ -5,8 +5,9 @@
 # The build is named by BUILD_NAME, or by BUILD when this file runs alone
 TESTS     ?=
 VERILATOR ?= verilator
-TB_BUILD_JOBS ?= 2
 TB_NAME   := $(or $(BUILD_NAME),$(filter z40p12 z160p12 z40p3,$(BUILD)),z40p12)
+
+include $(dir $(lastword $(MAKEFILE_LIST)))../coverage/bench.mk
 
 TB_DIR       := dv/tb
 TB_OUT       := build/tb/$(TB_NAME)
@@ -27,17 +28,21 @@ TB_C       := $(TB_DIR)/tb_glue.c $(addprefix dv/model/,$(TB_MODEL_C))
 # options that the runner passes. Never -march=native, which some hosts
 # miscompile. Warnings in the design belong to the lint target, so they do
 # not stop this build, but a warning in a testbench file does.
+# The generated code is tens of megabytes, so its compile time outweighs the
+# run time of the tests. The code that runs once at start-up is compiled
+# without optimization and the rest at -O1.
 TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
              --x-assign unique --x-initial unique \
-             --build-jobs $(TB_BUILD_JOBS) -O2 --timescale 1ps/1ps \
-             -CFLAGS "-O2 -I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
+             $(SCW_BENCH_FLAGS) -O2 --timescale 1ps/1ps \
+             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+             -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
              +incdir+$(TB_DIR) $(TB_DIR)/tb_waivers.vlt
 
 .PHONY: tb-build tb-test
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SV) $(TB_DIR)/tb_tests.svh $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+$(TB_BIN): $(TB_SV) $(TB_DIR)/tb_tests.svh $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 	@test -n "$(TB_FILES)" || { echo "tb: unknown build $(TB_NAME)"; exit 1; }
 	@test -f "$(TB_FILES)" || { echo "tb: file list $(TB_FILES) missing"; exit 1; }
 	mkdir -p $(TB_OUT)

@@ -23,6 +23,9 @@ VFLAGS  := --binary --timing --assert -Wall -O2 \
            -Wno-UNUSEDPARAM -Wno-UNUSEDSIGNAL -Wno-UNDRIVEN \
            --top-module tb_enc -CFLAGS "$(CFLAGS)"
 
+include $(ROOT)/dv/coverage/bench.mk
+VFLAGS += $(SCW_BENCH_FLAGS)
+
 .PHONY: build test test-full clean
 
 # The full-size run builds for about a minute more, so it is kept out of test.

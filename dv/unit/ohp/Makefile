@@ -35,6 +35,9 @@ VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -W
           -CFLAGS "-O1 -DTB_Z=$(Z) -I$(abspath $(MODEL_DIR)) -I$(abspath $(ROOT)/sw)" \
           --top-module tb_ohp
 
+include $(ROOT)/dv/coverage/bench.mk
+VFLAGS += $(SCW_BENCH_FLAGS)
+
 .PHONY: build test test-full clean
 
 build: $(BUILD)/z$(Z)/Vtb_ohp

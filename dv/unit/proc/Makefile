@@ -27,6 +27,9 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall \
                    -CFLAGS -O1 -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/sw \
                    --top-module tb_proc
 
+include $(ROOT)/dv/coverage/bench.mk
+VERILATOR_FLAGS += $(SCW_BENCH_FLAGS)
+
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
@@ -34,6 +37,7 @@ VERILATOR_FLAGS := --binary --timing --assert -Wall \
 
 build:
 	$(MAKE) --no-print-directory $(BUILD)/z40/Vtb_proc Z=40 SLOTS=$(SLOTS_40)
+	$(MAKE) --no-print-directory $(BUILD)/z160/Vtb_proc Z=160 SLOTS=$(SLOTS_160)
 
 test:
 	bash $(ROOT)/dv/suite.sh \

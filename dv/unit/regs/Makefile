@@ -28,6 +28,9 @@ SLANG   := slang -Weverything -Wno-unused-but-set-variable -Wno-unused-package-p
 BUILDS  := full40:40:1:1:1 rxonly40:40:0:0:3
 EXTRA   := full160:160:1:1:2
 
+include $(ROOT)/dv/coverage/bench.mk
+VFLAGS += $(SCW_BENCH_FLAGS)
+
 .PHONY: build test test-z160 lint clean
 
 build: $(foreach b,$(BUILDS),$(BUILD)/$(word 1,$(subst :, ,$(b)))/tb_regs) $(BUILD)/ram/tb_ram

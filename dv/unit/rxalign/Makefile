@@ -26,6 +26,9 @@ VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -W
           -CFLAGS "-O1 -DTB_Z=$(Z) -DTB_SWEEP_STEP=$(SWEEP) -I$(abspath $(MODEL_DIR))" \
           --top-module tb_rxalign
 
+include $(ROOT)/dv/coverage/bench.mk
+VFLAGS += $(SCW_BENCH_FLAGS)
+
 .PHONY: build test test-full run clean
 
 build:

@@ -28,6 +28,9 @@ VFLAGS := --binary --timing --assert -Wall -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -W
           -CFLAGS "-O1 -DTB_Z=$(Z) -DTB_N_PROC=12" \
           --top-module tb_stat
 
+include $(ROOT)/dv/coverage/bench.mk
+VFLAGS += $(SCW_BENCH_FLAGS)
+
 .PHONY: build build-one test run clean
 
 build:

@@ -30,6 +30,9 @@ VFLAGS  := --binary --timing --assert -Wall -O2 \
 # 48-cycle $$past is the frame-start rule itself.
 VFLAGS  += -Wno-BLKSEQ -Wno-TICKCOUNT
 
+include $(ROOT)/dv/coverage/bench.mk
+VFLAGS += $(SCW_BENCH_FLAGS)
+
 .PHONY: build test test-full clean
 
 # The full-size run builds for about a minute more, so it is kept out of test.

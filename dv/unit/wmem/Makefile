@@ -39,6 +39,9 @@ VFLAGS = --binary --timing --assert -O1 -Wall \
 
 BUILDS = z40_p12 z40_p3
 
+include $(ROOT)/dv/coverage/bench.mk
+VFLAGS += $(SCW_BENCH_FLAGS)
+
 .PHONY: build test lint clean
 
 build: $(foreach b,$(BUILDS),$(WMEM_BUILD)/$(b)/Vtb_wmem)

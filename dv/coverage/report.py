@@ -1,0 +1,288 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : line, branch and cover-point report of merged coverage
+# ============================================================================
+"""Reads the merged coverage data, prints the figures of rtl/ and every cover
+point, and fails under the targets, on a bin never hit, or on data that is
+missing or cannot be parsed."""
+
+import argparse
+import fnmatch
+import glob
+import os
+import re
+import sys
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+HOLES_PER_UNIT = 4
+
+
+def fail(message):
+    print("coverage: " + message, file=sys.stderr)
+    sys.exit(1)
+
+
+# ----------------------------------------------------------------------------
+# Input files
+# ----------------------------------------------------------------------------
+def read_exclusions(path):
+    exclusions = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 1)
+            if len(fields) < 2 or len(fields[1].strip()) < 10:
+                fail("%s:%d: every exclusion needs a reason" % (path, number))
+            match = re.fullmatch(r"(rtl/[^:\s]+)(?::(\d+)-(\d+)|:(\w+)\(\))?", fields[0])
+            if not match:
+                fail("%s:%d: cannot parse %r" % (path, number, fields[0]))
+            first = int(match.group(2)) if match.group(2) else None
+            last = int(match.group(3)) if match.group(3) else None
+            if match.group(4):
+                first, last = function_lines(match.group(1), match.group(4), path, number)
+            exclusions.append({"pattern": match.group(1), "first": first, "last": last,
+                               "function": match.group(4),
+                               "reason": fields[1].strip(), "used": 0})
+    return exclusions
+
+
+def function_lines(source, name, path, number):
+    """First and last line of function NAME in SOURCE."""
+    try:
+        lines = open(source).read().split("\n")
+    except OSError:
+        fail("%s:%d: %s cannot be read" % (path, number, source))
+    for index, text in enumerate(lines):
+        if re.match(r"\s*function\b.*\b%s\s*\(" % re.escape(name), text):
+            for end in range(index, len(lines)):
+                if re.match(r"\s*endfunction\b", lines[end]):
+                    return index + 1, end + 1
+    fail("%s:%d: function %s not found in %s" % (path, number, name, source))
+
+
+def parse_key(key):
+    fields = {}
+    for item in key.split("\x01")[1:]:
+        if "\x02" not in item:
+            return None
+        name, value = item.split("\x02", 1)
+        fields[name] = value
+    return fields
+
+
+def read_points(path):
+    points = []
+    with open(path, errors="replace") as handle:
+        header = handle.readline()
+        if not header.startswith("# SystemC::Coverage-3"):
+            fail("%s has no coverage header" % path)
+        for number, text in enumerate(handle, 2):
+            match = re.fullmatch(r"C '(.*)' (\d+)\n?", text)
+            if not match:
+                fail("%s:%d: cannot parse the line" % (path, number))
+            fields = parse_key(match.group(1))
+            if fields is None or "t" not in fields:
+                fail("%s:%d: cannot parse the point" % (path, number))
+            fields["count"] = int(match.group(2))
+            points.append(fields)
+    return points
+
+
+def tree_path(name, folder):
+    """Path from FOLDER of the tree on, or None for files outside it."""
+    parts = os.path.normpath(name).split(os.sep)
+    if folder not in parts:
+        return None
+    index = len(parts) - 1 - parts[::-1].index(folder)
+    return "/".join(parts[index:])
+
+
+def line_list(text, default):
+    lines = set()
+    for item in (text or default).split(","):
+        if not item:
+            continue
+        if "-" in item:
+            first, last = item.split("-")
+            lines.update(range(int(first), int(last) + 1))
+        else:
+            lines.add(int(item))
+    return lines
+
+
+def unit_of(path):
+    name = os.path.basename(path)[:-3]
+    parts = name.split("_")
+    return parts[1] if len(parts) > 1 and parts[0] == "scw" else name
+
+
+def ranges(lines):
+    result = []
+    for line in sorted(lines):
+        if result and line == result[-1][1] + 1:
+            result[-1][1] = line
+        else:
+            result.append([line, line])
+    return result
+
+
+# ----------------------------------------------------------------------------
+# Report
+# ----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("merged")
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--expect", default="")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--report", required=True)
+    args = parser.parse_args()
+
+    # Every bench must have written data
+    for program in args.expect.split():
+        if not glob.glob(os.path.join(args.data, program + "-*.dat")):
+            fail("no coverage data from %s in %s" % (program, args.data))
+    if not os.path.isfile(args.merged):
+        fail("merged data %s missing" % args.merged)
+
+    exclusions = read_exclusions(args.exclusions)
+    points = read_points(args.merged)
+
+    # Gather points of rtl/ and cover points
+    line_hits = {}
+    branches = {}
+    bins = {}
+    covers = {}
+    for point in points:
+        kind = point["t"]
+        if kind == "covergroup":
+            name = point.get("h", "?")
+            bins[name] = bins.get(name, 0) + point["count"]
+            continue
+        if kind == "user":
+            name = "%s:%s" % (tree_path(point.get("f", "?"), "dv") or point.get("f", "?"),
+                              point.get("l", "?"))
+            covers[name] = covers.get(name, 0) + point["count"]
+            continue
+        if kind not in ("line", "branch"):
+            fail("unexpected point type %r" % kind)
+        path = tree_path(point.get("f", ""), "rtl")
+        if path is None:
+            continue
+        line = int(point["l"])
+        excluded = False
+        for exclusion in exclusions:
+            if fnmatch.fnmatch(path, exclusion["pattern"]) and (
+                    exclusion["first"] is None or exclusion["first"] <= line <= exclusion["last"]):
+                exclusion["used"] += 1
+                excluded = True
+        if excluded:
+            continue
+        if kind == "line":
+            for number in line_list(point.get("S"), point["l"]):
+                key = (path, number)
+                line_hits[key] = line_hits.get(key, 0) + point["count"]
+        if kind == "branch" or point.get("o") == "case":
+            key = (path, line, point.get("n"), point.get("o"))
+            branches[key] = branches.get(key, 0) + point["count"]
+
+    for exclusion in exclusions:
+        if exclusion["used"] == 0:
+            fail("exclusion %s matches nothing" % exclusion["pattern"])
+    if not line_hits:
+        fail("no line of rtl/ in the data")
+
+    # Figures per file
+    files = sorted({path for path, _ in line_hits} | {key[0] for key in branches})
+    rows = []
+    missed = {}
+    for path in files:
+        lines = [count for (name, _), count in line_hits.items() if name == path]
+        arms = [count for key, count in branches.items() if key[0] == path]
+        rows.append((path, sum(1 for c in lines if c), len(lines),
+                     sum(1 for c in arms if c), len(arms)))
+        missed[path] = {number for (name, number), count in line_hits.items()
+                        if name == path and count == 0}
+        missed[path] |= {key[1] for key, count in branches.items() if key[0] == path and count == 0}
+
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    out = []
+    out.append("Line and branch coverage of rtl/")
+    out.append("")
+    out.append("%-28s %6s %6s %7s %8s %6s %7s" % ("file", "lines", "hit", "%", "branches", "hit", "%"))
+    for path, lhit, ltotal, bhit, btotal in rows:
+        out.append("%-28s %6d %6d %6.1f%% %8d %6d %6.1f%%" % (
+            os.path.basename(path), ltotal, lhit, percent(lhit, ltotal), btotal, bhit,
+            percent(bhit, btotal)))
+    line_hit = sum(row[1] for row in rows)
+    line_total = sum(row[2] for row in rows)
+    branch_hit = sum(row[3] for row in rows)
+    branch_total = sum(row[4] for row in rows)
+    line_percent = percent(line_hit, line_total)
+    branch_percent = percent(branch_hit, branch_total)
+    out.append("%-28s %6d %6d %6.1f%% %8d %6d %6.1f%%" % (
+        "total", line_total, line_hit, line_percent, branch_total, branch_hit, branch_percent))
+
+    # Exclusions
+    out.append("")
+    out.append("Exclusions")
+    for exclusion in exclusions:
+        where = exclusion["pattern"]
+        if exclusion["function"]:
+            where += ":%s()" % exclusion["function"]
+        elif exclusion["first"] is not None:
+            where += ":%d-%d" % (exclusion["first"], exclusion["last"])
+        out.append("  %-44s %5d points  %s" % (where, exclusion["used"], exclusion["reason"]))
+
+    # Largest holes by unit
+    out.append("")
+    out.append("Largest holes by unit (missed lines and branch arms)")
+    units = {}
+    for path, lines in missed.items():
+        for first, last in ranges(lines):
+            units.setdefault(unit_of(path), []).append((last - first + 1, path, first, last))
+    for unit in sorted(units, key=lambda u: -sum(h[0] for h in units[u])):
+        holes = sorted(units[unit], key=lambda h: (-h[0], h[1], h[2]))
+        total = sum(h[0] for h in holes)
+        listed = ", ".join("%s:%d-%d" % (os.path.basename(p), a, b) if a != b else
+                           "%s:%d" % (os.path.basename(p), a) for _, p, a, b in holes[:HOLES_PER_UNIT])
+        out.append("  %-8s %4d lines  %s" % (unit, total, listed))
+
+    # Cover points
+    out.append("")
+    out.append("Cover points")
+    for name in sorted(bins):
+        out.append("  %-60s %10d%s" % (name, bins[name], "" if bins[name] else "  NEVER HIT"))
+    for name in sorted(covers):
+        out.append("  cover property %-45s %10d%s" % (name, covers[name],
+                                                        "" if covers[name] else "  NEVER HIT"))
+
+    # Verdict
+    problems = []
+    if line_percent < LINE_TARGET:
+        problems.append("lines %.1f%% under %.0f%%" % (line_percent, LINE_TARGET))
+    if branch_percent < BRANCH_TARGET:
+        problems.append("branches %.1f%% under %.0f%%" % (branch_percent, BRANCH_TARGET))
+    if not bins:
+        problems.append("no covergroup bin in the data")
+    never = [name for name in bins if not bins[name]] + [name for name in covers if not covers[name]]
+    if never:
+        problems.append("%d cover points never hit" % len(never))
+    out.append("")
+    out.append("lines %.1f%%, branches %.1f%%, %d cover points, %d never hit" % (
+        line_percent, branch_percent, len(bins) + len(covers), len(never)))
+    out.append("FAIL: " + "; ".join(problems) if problems else "PASS")
+
+    with open(args.report, "w") as handle:
+        handle.write("\n".join(out) + "\n")
+    print("\n".join(out))
+    sys.exit(1 if problems else 0)
+
+
+if __name__ == "__main__":
+    main()
