@@ -6,8 +6,8 @@
 # A mutant is killed when its test fails after a clean build, the bench's
 # cycle watchdog included. A build error, a lint failure or a wall-clock
 # time-out is reported and never counts as a kill, and fails the run.
-# Survivors fail the run unless the table proves them equivalent or waives
-# them. MUTANT_JOBS rows run at once.
+# Survivors fail the run unless the table proves them equivalent, and the
+# proof holds again, or waives them. MUTANT_JOBS rows run at once.
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -83,6 +83,16 @@ awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " 
   printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9 }' "$table" |
   tr '\n' '\0' | xargs -0 -P "$jobs" -n 1 bash "$0" --row | tee "$results"
 
+# A survivor counts as equivalent only while its proof still holds, so the
+# proofs of this run's equivalent survivors run again on the current RTL,
+# with the control fault of the eqy flow
+proved=$(awk '$1 == "equivalent" { print $2 }' "$results" | tr '\n' ' ')
+proofs_failed=0
+if [ -n "$proved" ]; then
+  echo "mutants: proving $proved again"
+  EQY_BUILD=$work/eqy bash "$here/eqy/prove.sh" $proved control || proofs_failed=1
+fi
+
 rows=$(wc -l < "$results")
 expected=$(awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " "))' "$table" | wc -l)
 killed=$(grep -c '^killed' "$results")
@@ -93,5 +103,6 @@ timeouts=$(grep -c '^timeout' "$results")
 equivalent=$(grep -c '^equivalent' "$results")
 echo "mutants: $rows of $expected run, $killed killed, $equivalent proved equivalent, $survived survived," \
   "$waived waived, $broken not built, $timeouts timed out"
+[ "$proofs_failed" -eq 0 ] || echo "mutants: a proof of equivalence no longer holds"
 [ "$rows" -gt 0 ] && [ "$rows" -eq "$expected" ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] &&
-  [ "$timeouts" -eq 0 ] && [ "$waived" -le 2 ]
+  [ "$timeouts" -eq 0 ] && [ "$waived" -le 2 ] && [ "$proofs_failed" -eq 0 ]
