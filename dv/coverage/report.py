@@ -155,12 +155,17 @@ def main():
     line_hits = {}
     branches = {}
     bins = {}
+    special = {}
     covers = {}
     for point in points:
         kind = point["t"]
         if kind == "covergroup":
             name = point.get("h", "?")
-            bins[name] = bins.get(name, 0) + point["count"]
+            if point.get("bin_type") in ("ignore", "illegal"):
+                name += " (%s)" % point["bin_type"]
+                special[name] = special.get(name, 0) + point["count"]
+            else:
+                bins[name] = bins.get(name, 0) + point["count"]
             continue
         if kind == "user":
             name = "%s:%s" % (tree_path(point.get("f", "?"), "dv") or point.get("f", "?"),
@@ -258,6 +263,9 @@ def main():
     out.append("Cover points")
     for name in sorted(bins):
         out.append("  %-60s %10d%s" % (name, bins[name], "" if bins[name] else "  NEVER HIT"))
+    for name in sorted(special):
+        illegal = name.endswith("(illegal)") and special[name]
+        out.append("  %-60s %10d%s" % (name, special[name], "  ILLEGAL BIN HIT" if illegal else ""))
     for name in sorted(covers):
         out.append("  cover property %-45s %10d%s" % (name, covers[name],
                                                         "" if covers[name] else "  NEVER HIT"))
@@ -273,6 +281,9 @@ def main():
     never = [name for name in bins if not bins[name]] + [name for name in covers if not covers[name]]
     if never:
         problems.append("%d cover points never hit" % len(never))
+    illegal = [name for name in special if name.endswith("(illegal)") and special[name]]
+    if illegal:
+        problems.append("%d illegal bins hit" % len(illegal))
     out.append("")
     out.append("lines %.1f%%, branches %.1f%%, %d cover points, %d never hit" % (
         line_percent, branch_percent, len(bins) + len(covers), len(never)))
