@@ -15,12 +15,12 @@ passed=0
 failed=0
 failures=()
 index=0
-declare -A names logfiles
+declare -A names logfiles starts
 
 # Print and count one finished check
 collect() {
   local pid=$1 status=$2 name=${names[$1]}
-  echo "== $name"
+  echo "== $name ($((SECONDS - ${starts[$pid]})) s)"
   cat "${logfiles[$pid]}"
   if [ "$status" -eq 0 ]; then
     passed=$((passed + 1))
@@ -28,7 +28,7 @@ collect() {
     failed=$((failed + 1))
     failures+=("$name")
   fi
-  unset "names[$pid]" "logfiles[$pid]"
+  unset "names[$pid]" "logfiles[$pid]" "starts[$pid]"
 }
 
 for item in "$@"; do
@@ -47,6 +47,7 @@ for item in "$@"; do
   bash -c "$command" > "$logs/$index.log" 2>&1 &
   names[$!]=$name
   logfiles[$!]=$logs/$index.log
+  starts[$!]=$SECONDS
 done
 while [ "${#names[@]}" -gt 0 ]; do
   wait -n -p done_pid
