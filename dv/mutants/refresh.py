@@ -31,12 +31,12 @@ table_header, table = read(table_path)
 removed_header, removed = read(removed_path)
 
 # Rows that run.sh reported as not built
-not_built = set()
+not_built = {}
 if results_path:
     for text in open(results_path):
         fields = text.split()
         if len(fields) > 1 and fields[0] == "broken" and "build error" in text:
-            not_built.add(fields[1])
+            not_built[fields[1]] = "does not build" + (" (lint)" if "make lint" in text else "")
 
 kept = []
 lost = collections.Counter()
@@ -48,7 +48,7 @@ for row in table:
         source = []
     places = [index + 1 for index, text in enumerate(source) if text == row["text"]]
     if row["id"] in not_built:
-        reason = "does not build"
+        reason = not_built[row["id"]]
     elif not places or row["old"] not in row["text"]:
         reason = "line gone"
     else:
