@@ -6,8 +6,9 @@
 # A mutant is killed when its test fails after a clean build, the bench's
 # cycle watchdog included. A build error, a lint failure or a wall-clock
 # time-out is reported and never counts as a kill, and fails the run.
-# Survivors fail the run unless the table proves them equivalent, and the
-# proof holds again, or waives them. MUTANT_JOBS rows run at once.
+# Survivors fail the run unless the table proves them equivalent, with a
+# proof recorded for the current inputs, or waives them. MUTANT_JOBS rows run
+# at once.
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -38,11 +39,12 @@ if [ "${1:-}" = --row ]; then
   started=$SECONDS
   if ! python3 "$here/apply.py" "$copy/$file" "$line" "$old" "$new"; then
     echo "broken $id $file:$line line gone"
-  elif ! (for step in "${steps[@]}"; do
+  elif ! failed_step=$(for step in "${steps[@]}"; do
       # shellcheck disable=SC2086
-      timeout -k 30 "$time_limit" make -s -C "$copy/$test" $step || exit 1
-    done) > "$copy/build.log" 2>&1; then
-    echo "broken $id $file:$line build error (not a kill)"
+      timeout -k 30 "$time_limit" make -s -C "$copy/$test" $step >> "$copy/build.log" 2>&1 ||
+        { echo "$step"; exit 1; }
+    done); then
+    echo "broken $id $file:$line build error in make $failed_step (not a kill)"
   else
     timeout -k 30 "$time_limit" make -s -C "$copy/$test" test > "$copy/test.log" 2>&1
     status=$?
@@ -83,14 +85,19 @@ awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " 
   printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9 }' "$table" |
   tr '\n' '\0' | xargs -0 -P "$jobs" -n 1 bash "$0" --row | tee "$results"
 
-# A survivor counts as equivalent only while its proof still holds, so the
-# proofs of this run's equivalent survivors run again on the current RTL,
-# with the control fault of the eqy flow
+# A survivor counts as equivalent only while its proof holds. A proof whose
+# inputs (row, RTL files, proof files) differ from those of its recorded run
+# runs again here, with the control fault of the eqy flow.
 proved=$(awk '$1 == "equivalent" { print $2 }' "$results" | tr '\n' ' ')
 proofs_failed=0
 if [ -n "$proved" ]; then
-  echo "mutants: proving $proved again"
-  EQY_BUILD=$work/eqy bash "$here/eqy/prove.sh" $proved control || proofs_failed=1
+  # shellcheck disable=SC2086
+  stale=$(bash "$here/eqy/prove.sh" --stale $proved | tr '\n' ' ')
+  echo "mutants: proofs of $proved; inputs changed since the recorded proof: ${stale:-none}"
+  if [ -n "$stale" ]; then
+    # shellcheck disable=SC2086
+    EQY_BUILD=$work/eqy bash "$here/eqy/prove.sh" $stale control || proofs_failed=1
+  fi
 fi
 
 rows=$(wc -l < "$results")

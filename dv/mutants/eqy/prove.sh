@@ -3,13 +3,17 @@
 # prove.sh : equivalence proofs of the surviving mutants
 # ============================================================================
 # Usage: prove.sh [ID...]
+#        prove.sh --stale ID...
+# A proof that ends as expected records the digest of its inputs in
+# proofs.tsv. The second form lists the IDs whose record is missing or no
+# longer matches their inputs.
 set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
+records=$here/proofs.tsv
 build=${EQY_BUILD:-$root/build/eqy}
 jobs=$(nproc)
-ids=${*:-M17 M18 M19 M20 M9 M12 M30 M31 control}
 
 # Copy FILE to DEST with the row's fault, or with OLD -> NEW when given
 apply_fault() {
@@ -130,11 +134,43 @@ run_m31() {
   return 1
 }
 
+# Digest of all that one proof reads: its row, the RTL and the proof files
+digest() {
+  local id=$1 file
+  file=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$table")
+  [ -n "$file" ] || { echo none; return; }
+  {
+    awk -F'\t' -v id="$id" '$1 == id { print $3, $4, $6, $7, $10 }' "$table"
+    (cd "$root" && cat rtl/scw_pkg.sv "$file" $(extra_files "$id"))
+    cat "$here/prove.sh" "$here/$id".* "$here/m${id#M}_miter.sv" 2> /dev/null
+  } | sha256sum | cut -c1-16
+}
+
+record() {
+  local id=$1 value
+  value=$(digest "$id")
+  [ -f "$records" ] || printf 'id\tdigest\n' > "$records"
+  awk -F'\t' -v id="$id" '$1 != id' "$records" > "$records.new"
+  printf '%s\t%s\n' "$id" "$value" >> "$records.new"
+  mv "$records.new" "$records"
+}
+
+if [ "${1:-}" = --stale ]; then
+  shift
+  for id in "$@"; do
+    recorded=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$records" 2> /dev/null)
+    [ "$recorded" = "$(digest "$id")" ] || echo "$id"
+  done
+  exit 0
+fi
+ids=${*:-M17 M18 M19 M20 M9 M12 M30 M31 control}
+
 # --------------------------------------------------------------------------
 # Proofs
 # --------------------------------------------------------------------------
 failed=0
 for id in $ids; do
+  before=$failed
   case $id in
     M17 | M18) run_eqy "$id" "$id" scw_perm.sv PASS || failed=$((failed + 1)) ;;
     M20) run_eqy M20 M20 scw_cnp.sv PASS || failed=$((failed + 1)) ;;
@@ -158,6 +194,7 @@ for id in $ids; do
       ;;
     *) echo "$id has no proof here"; failed=$((failed + 1)) ;;
   esac
+  [ "$failed" -eq "$before" ] && [ "$id" != control ] && record "$id"
 done
 
 echo "proofs: $failed failed"
