@@ -17,9 +17,16 @@ marked as accepted.
      - Item
      - Reason
    * - 1
-     - ``make coverage`` is not built.
-     - Line, branch and cover-point coverage of the testbench has not been
-       measured, so the 90% target is unverified.
+     - ``make coverage`` fails because the test plan's cover points are not
+       in the testbench yet.
+     - The report fails on data without covergroup bins. The unit benches
+       and the top-level tests at Z = 40 with 12 processors hit 100.0% of the
+       RTL's lines and 99.5% of its branch arms (``make coverage``). The three
+       arms never taken are at ``scw_perm.sv`` line 39, ``scw_regs_load.sv``
+       line 207 and ``scw_wmem.sv`` line 233. Verilator counts the statements
+       of procedural blocks and the arms of if and case statements, not
+       continuous assignments or the terms of an expression, and code that no
+       bench elaborates is not counted.
    * - 2
      - ``make formal`` is not built.
      - The SymbiYosys proofs on ``scw_wctl`` (every position decoded under
@@ -90,9 +97,13 @@ marked as accepted.
        ``irq`` per bit, ``SNAP.CLEAR``, heavy-noise bursts, LLRs of -32 and
        leads above 8. Several of these are covered by unit benches only.
    * - 14
-     - The CI run takes longer than the ten-minute aim.
-     - The top-level testbench build and the alignment sweep over every
-       offset take most of it.
+     - The CI run takes longer than the half-hour aim on two cores.
+     - On two shared cores under load, ``make test`` took 2,350 s and
+       ``make mutants`` 1,400 s. The top-level tests run at about 60 cycles
+       a second there, and ``align_offsets`` was cut by the runner's 900 s
+       wall-clock limit after 330 s of processor time. A proof of
+       equivalence runs again in ``make mutants`` when its inputs change,
+       and the one of M9 alone takes longer than the aim.
    * - 15
      - The proof of mutant M19 holds under the processor's slot timing only.
      - A slot cut short by a window flush is outside the proof. Its row block

@@ -44,10 +44,15 @@ iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
 
 ## Build and test
 
-The CI entry point is `.ci/run`, which runs
+The CI entry point is `.ci/run`. It installs the Debian packages that the
+checks use (ccache among them), stops if a tool of the machine image is
+missing, and then runs the equivalent of `make lint test elab coverage formal
+mutants` in two steps, so that the independent reads of lint and elab share
+the cores:
 
 ```
-make lint test elab mutants-ci
+make -j$(nproc) --output-sync=target lint elab
+make test coverage formal mutants
 ```
 
 | Target | What it runs |
@@ -55,10 +60,28 @@ make lint test elab mutants-ci
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors |
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
-| `make mutants-ci` | the mutant table rows of units whose benches pass |
-| `make mutants` | every row of the mutant table |
+| `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test` (which runs again only if a source changed); fails under 90% of lines or branches, on a bin never hit, or on missing data |
+| `make formal` | the formal proofs |
+| `make mutants` | every row of the mutant table, as many at once as there are cores |
+| `make mutants-refresh` | after an RTL change, follows the mutant rows to their lines and redraws the rows whose line is gone (`dv/mutants/README.rst`) |
 | `make model` | Murphi models of the profile switch protocol (needs the Debian package rumur) |
 | `make tb-test BUILD_NAME=z160p12` | top-level smoke, throughput and latency at full size |
+
+Every bench is built once, with line, branch and cover-point counting, and
+that build serves both `make test` and `make coverage`. Parallel jobs follow
+`nproc` (`JOBS` overrides them), and the C++ objects of the benches go through
+ccache in `build/ccache`, so that the mutant copies reuse the objects of the
+unchanged units. The coverage report is written to `build/coverage/report.txt`
+and the exclusions, each with its reason, are listed in
+`dv/coverage/exclusions.txt`.
+
+The CI time was measured with the work held to two cores of a shared
+machine that other jobs loaded (load average 15 to 20 on eight cores):
+`make lint elab` with two jobs took 269 s, `make test` 2,350 s (445 s of it
+the top-level testbench build), `make coverage` 2 s and `make mutants`
+1,400 s for its 30 rows, about 67 minutes in all against the half-hour aim.
+`make formal` was not part of that run. The Known Issues document lists the
+causes.
 
 The tools that run each step are named in `tools/README.rst`. The register
 header is `sw/scw_regs.h` and the reference profiles are in
@@ -73,7 +96,7 @@ header is `sw/scw_regs.h` and the reference profiles are in
 | Throughput at 12 iterations, full build | one position per 6 cycles | 0.9986 positions per 6 cycles over a window that cuts frames | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
 | Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
 | Top-level tests at Z = 40, 12 processors | all pass | 21 of 23 pass, 2 listed as known issues | `make tb-test BUILD_NAME=z40p12` |
-| Mutants | none survives untested | 23 killed, 7 proved equivalent | `make mutants`, `make -C dv/mutants/eqy prove` |
+| Mutants | none survives untested | 23 killed, 7 survive and are marked equivalent, with proofs not yet recorded for the current RTL, 1 row moved out for a lint failure | `make mutants`, `make -C dv/mutants/eqy prove` |
 | Reduced build size and timing | 384 MHz | 2.4 million cells, -3.4 ps on one port-to-port path | `make synth-reduced` |
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
