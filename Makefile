@@ -50,11 +50,13 @@ $(shell mkdir -p $(BUILD))
 # Tests: profiles, model, unit benches, top-level testbench
 # ----------------------------------------------------------------------------
 UNIT_BENCHES := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
-TB_BUILD     ?= z40p12
+TB_BUILDS    ?= z40p12
+TB_BUILD     ?= $(firstword $(TB_BUILDS))
 
-# Every bench run leaves its coverage data here. The top-level tests take
-# longest, so they start first, and after their one build they run in JOBS
-# parts (every JOBS-th test of the list) beside the other checks.
+# Every bench run leaves its coverage data here. The top-level tests of each
+# build in TB_BUILDS take longest, so they start first, and after their one
+# build they run in JOBS parts (every JOBS-th test of the list) beside the
+# other checks.
 COVERAGE_DIR := $(abspath $(BUILD))/coverage
 export SCW_COVERAGE_DIR := $(COVERAGE_DIR)/data
 
@@ -66,7 +68,7 @@ test:
 	rm -rf $(SCW_COVERAGE_DIR)
 	mkdir -p $(SCW_COVERAGE_DIR)
 	SUITE_JOBS=$(JOBS) bash dv/suite.sh \
-	  "top-$(TB_BUILD):make --no-print-directory test-top" \
+	  $(foreach b,$(TB_BUILDS),"top-$(b):make --no-print-directory test-top TB_BUILD=$(b)") \
 	  "profiles:make -C sw check" \
 	  "model:make -C dv/model test" \
 	  $(foreach u,$(UNIT_BENCHES),"$(notdir $(patsubst %/,%,$(u))):make -C $(u) test")
