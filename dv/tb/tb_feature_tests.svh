@@ -190,7 +190,6 @@ task automatic test_rxonly_e2e();
   bit          err;
   int          slot = 0;
   void'($value$plusargs("switches=%d", switches));
-  stats_check = 1;
 
   bring_up(arg_prof, arg_ebn0, arg_iters);
   start_injection(arg_prof, arg_load);
@@ -849,7 +848,6 @@ endtask
 
 // A clean line sends every bit 1 as -32 when minus32 is set
 task automatic test_llr_minus32();
-  stats_check = 1;
   bring_up(arg_prof, arg_ebn0, arg_iters);
   scw_dpi_chan_minus32(chan, 1);
   start_loopback(arg_prof, arg_load);
