@@ -75,10 +75,18 @@ The edges of a profile are numbered in the order of column c = 0 to 23, then
 matrix m = 0 to 2, then row j = 0 to R-1. The edge index runs from 0 to at most
 79.
 
-Column group k (k = 0 to 5) holds columns 4k to 4k+3. Lane l = 4a + e of
-group k carries the e-th edge, in edge order, of column 4k + a. A lane holds a
-valid bit, the matrix, the row, the shift and the edge index. The lane tables
-of both slots are derived when a slot is loaded.
+Column group k (k = 0 to 5) holds columns 4k to 4k+3 and is read in phase k.
+Lane l = 4a + e of group k carries the e-th edge, in edge order, of column
+4k + a, and the place of that edge is 16k + l. A lane holds a valid bit, the
+matrix, the row, the shift and the edge index. The lane tables of both slots
+are derived when a slot is loaded. The check processors use the valid bit,
+the matrix, the row and the low ceil(log2 Z) bits of the shift, which hold
+every legal shift.
+
+Places run from 0 to 95. They follow edge order, and the places of empty
+lanes hold no edge, so the lowest place among a set of edges belongs to the
+lowest edge index. Check states (section 5.3) name an edge by its place, and
+127 names none.
 
 2.3 Chains and termination
 --------------------------
@@ -298,17 +306,18 @@ shift p) and every check z:
 * |Q| is limited to 15, and the sign bit of Q is 1 when Q is negative.
 
 For each row j and check z the new state holds min1, the smallest limited
-magnitude over the unmasked edges of the row, idx, the lowest edge index that
-has it, and min2, the smallest magnitude over the other edges. Both minima
-start at 15 and idx starts at 127, so a row whose magnitudes are all 15 keeps
-idx 127. The state also holds the sign bit of every edge (0 for a masked edge)
+magnitude over the unmasked edges of the row, idx, the lowest place (section
+2.2) that has it, and min2, the smallest magnitude over the other edges. Both
+minima start at 15 and idx starts at 127, so a row whose magnitudes are all 15
+keeps idx 127. When two edges share min1, min2 equals min1. The state also
+holds the sign bit of every place (0 for a masked edge and for an empty lane)
 and the XOR of the sign bits of each row.
 
 The message of a state S to edge e of row j at check z is
 
   msg(S, e) = (-1)^(parity_j xor sign_e) x max(M - f, 0)
 
-where M is min2 when idx equals e and min1 otherwise. Messages are 5-bit,
+where M is min2 when idx equals the place of e and min1 otherwise. Messages are 5-bit,
 between -15 and 15.
 
 The write-back to bit b of column c of position r - m is the sum over the
@@ -386,6 +395,73 @@ section 5.3.
 
 6.1 Check processors
 --------------------
+
+A check processor keeps the check state of a row block in two parts. The row
+part holds min1, min2, idx and parity of the four rows, 64 bits per check. The
+sign part holds the 96 sign bits of one check, one per place, and travels as
+16 bits per check and phase. Times below are in cycles from phase 0 of slot u,
+in which processor i reads row block r. The messages of its write-back of
+word k are formed in cycle k + 11 and the write-back leaves in cycle k + 16.
+Processor i+1 reads the same row block in slot u+3 (cycles 18 to 23) and forms
+the messages of its write-back in cycles k + 29.
+
+The row part is formed phase by phase in the accumulator and copied along the
+registers below. Each copy is loaded once per slot and holds one row block.
+Four row blocks are live at the same time (the own write-back, the next read,
+one waiting between them and the next write-back), besides the one being
+accumulated.
+
+============  =========  ==========================  ========  ====================================
+Register      Processor  Contents                    Cycles    Read by
+============  =========  ==========================  ========  ====================================
+Accumulator   i          rows being updated          6 to 11   own write-back of word 0 (cycle 11)
+Outgoing      i          new rows, or received rows  12 to 17  own write-back of words 1 to 5
+                         when the update is skipped
+Link          i          copy of the outgoing rows   18 to 23  read of processor i+1
+Held          i+1        copy of the link            24 to 29  old register
+Old           i+1        copy of the held rows       29 to 34  write-back of processor i+1
+============  =========  ==========================  ========  ====================================
+
+The signs of phase k are formed in cycle k + 4, as the sign bits of Q of the
+16 lanes, or as the received signs of the same phase when the processor does
+not update. They then pass along a delay line that shifts every cycle, so
+that the sign of lane l of phase k always sits at the same bit and no lane
+selects among places. The delay line has the taps listed below.
+
+======================  =========  ===============================================
+Cycle                   Processor  Use
+======================  =========  ===============================================
+k + 4                   i          signs formed, new or passed on
+k + 11                  i          new messages of the own write-back
+k + 18 (k at i+1)       i+1        old messages of the read, signs passed on
+k + 29 (k + 11 at i+1)  i+1        old messages of the write-back of processor i+1
+======================  =========  ===============================================
+
+Processor i holds the line from cycle k + 5 to k + 18, 14 stages of 16Z bits,
+and processor i+1 keeps the received signs for 11 more stages. Empty lanes
+and masked edges carry the sign 0.
+
+Each processor passes the row part and the signs directly to the next one
+through the link signals listed below. The link of the last processor is not
+used. Processor 0 starts every update from the zero state (all minima and
+parities 0, idx 127 and all signs 0). Its old messages are all zero, so it has
+no receive side, held or old register, or old-message logic.
+
+=========  ======  ==============================================================
+Signal     Width   Meaning
+=========  ======  ==============================================================
+``rows``   64Z     Row part, held over the whole read slot of processor i+1
+``signs``  16Z     Signs of phase k, in the cycle of the read of phase k
+=========  ======  ==============================================================
+
+Check states stay in registers although the requirements place the
+compressed check messages in SRAM macros, because their access pattern does
+not suit a macro with one read and one write port. A sign section moves 16Z
+bits every cycle through its one read port, so it would take 16Z/46 macros of
+32 words (14 at Z = 40, 56 at Z = 160), each filled to its delay of 11 or 14
+words. The row part is read whole, 64Z bits, by every lane in every phase, so
+each copy would take Z macros of 64 bits, each holding one word. The
+posteriors and channel LLRs keep the macros of section 6.2.
 
 6.2 Window memory and entry delay
 ---------------------------------
