@@ -465,3 +465,96 @@ posteriors and channel LLRs keep the macros of section 6.2.
 
 6.2 Window memory and entry delay
 ---------------------------------
+
+The posteriors of the window sit on a conveyor of registers that advances one
+word every cycle. Each cell of the conveyor holds one word of 4Z posteriors.
+The word entering stage 0 in cycle t0 is in cell t - t0 - 1 at cycle t, so
+stage b of section 5.2 is made of cells 6b to 6b+5, and a word leaves stage b
+from cell 6b+5. The conveyor does not use the slot timer. Because word k of
+position p enters in cycle 6p + k of the schedule, every read, write-back and
+exit of section 5.3 and 5.4 falls at a fixed cell.
+
+The fixed cells are listed below, for processor i (0 to N_PROC-1) and matrix m
+(0 to 2).
+
+==================  ===============  ==============================================
+Access              Cell             Schedule
+==================  ===============  ==============================================
+Read of Bm          18i + 6m + 5     word leaving stage 3i+m at its phase
+Write-back of Bm    18i + 6m + 22    stage 3i+3+m, WB_LAG cycles after arrival
+Exit                18 N_PROC + 16   word k of stage 3 N_PROC + 2 at phase k-1
+==================  ===============  ==============================================
+
+A write-back tap is a saturating adder in front of the cell named above, whose
+other input is the cell before it. The tap cell takes the sum of the word and
+the write-back, limited to -127 to 127, when the processor's write-back is
+valid, and the word unchanged when it is not. Only the 3 N_PROC write-back
+taps carry an adder, and every other cell is a plain register. The write-back
+phase that the processor sends selects nothing, because the tap cell already
+holds the right word. It must equal the timer phase less WB_LAG, modulo 6, and
+an assertion checks it.
+
+The processor's read ports are driven straight from the read cells. The last
+write-back of processor N_PROC-1 lands in cell 18 N_PROC + 16, the exit cell.
+The hard decision and zero flag of that cell are registered, so they are seen
+at the exit in the cycle in which the word leaves the window. The conveyor
+therefore ends at the exit cell and holds 18 N_PROC + 17 words.
+
+The window memory is split into N_PROC + 1 segments. Segment j holds cells 18j
+to 18j + 17, which make stages 3j to 3j+2. Within a segment the read cells are
+5, 11 and 17, and processor j-1 writes back between cells 3 and 4, 9 and 10,
+and 15 and 16. Segment 0 takes no write-back, and segment N_PROC has no reader
+and ends at cell 16.
+
+Tags, descriptors and histogram bins move once per slot, at phase 5, through
+three record stages per segment, and the histogram bin is set as a row block's
+record enters a segment, as in section 5.3. In slot u record stage b holds the
+records of position u - b - 1, whose word k leaves stage b at phase k of that
+slot.
+
+Channel signs are kept apart from the posteriors, in a RAM of 6 (3 N_PROC + 3)
+words of 4Z bits. The entering word's signs are written every cycle, and the
+read address runs one word ahead of the write address. Each sign word is
+therefore read 6 (3 N_PROC + 3) - 1 cycles after it was written and comes out
+of the read register together with the exit word of the same position and
+phase. The RAM never reads and writes the same address in one cycle.
+
+The entry delay of section 5.2 is a shift of 12 registers, each holding the 4Z
+channel LLRs of a word with its word index, AW result and lock-start flag. The
+valid flag of every entry is cleared by a flush.
+
+The storage of the window is listed below with its size in the full build
+(Z = 160, N_PROC = 12) and the reduced build (Z = 40, N_PROC = 3).
+
+====================  ==================  ===============  ===============
+Store                 Form                Full build       Reduced build
+====================  ==================  ===============  ===============
+Posteriors            registers           233 x 5,120 bit  71 x 1,280 bit
+Records               registers           39 per kind      12 per kind
+Channel signs         RAM macros          234 x 640 bit    72 x 160 bit
+Entry delay           registers           12 x 3,840 bit   12 x 960 bit
+====================  ==================  ===============  ===============
+
+A register file macro moves at most 46 or 64 bits a cycle through each port.
+Every segment reads three words of 32Z bits and writes back three every cycle,
+and each of those streams would need Z/2 macros (80 at Z = 160), each filled
+to 6 of 32 words. The entry delay of 24Z bits a cycle would take 84 macros at
+Z = 160, each filled to 12 of 32 words. Both would spend more area on macro
+periphery than registers take, and neither floorplan would hold such rows of
+nearly empty macros, so both stay in registers. The channel sign store reads
+and writes one word a cycle over a depth of 234, and its macros are filled to
+234 of 256 words.
+
+The slot timer moves records but not words. A record and the words of its
+position agree as long as the timer steps by one every cycle from the
+position's entry to its exit. The timer changes its step only at a resync, on
+a valid aligned word whose phase differs from the timer. The aligner delivers
+consecutive words while its valid is held, and the timer follows them, so a
+resync can only come with the first word after a gap (a lock start, or words
+that resume after a dropped word). An assertion checks that no word was
+delivered in the cycle before a resync. The first cycle of every gap is a
+flush, which clears every record in the window and the valid flag of every
+word in the entry delay, and reset clears them before the first lock. No valid record is in the window at a resync, and
+every valid position is timed by one phase from entry to exit. Words that were
+on the conveyor at the flush keep moving under invalid records and their
+values are undefined.
