@@ -551,10 +551,12 @@ position's entry to its exit. The timer changes its step only at a resync, on
 a valid aligned word whose phase differs from the timer. The aligner delivers
 consecutive words while its valid is held, and the timer follows them, so a
 resync can only come with the first word after a gap (a lock start, or words
-that resume after a dropped word). An assertion checks that no word was
-delivered in the cycle before a resync. The first cycle of every gap is a
-flush, which clears every record in the window and the valid flag of every
-word in the entry delay, and reset clears them before the first lock. No valid record is in the window at a resync, and
-every valid position is timed by one phase from entry to exit. Words that were
-on the conveyor at the flush keep moving under invalid records and their
-values are undefined.
+that resume after a dropped word). The timer flags a resync once more in the
+cycle after such a word, while its registered phase catches up, and that
+second resync leaves the step unchanged. An assertion checks that every resync
+in the cycle after a delivered word leaves the step unchanged. The first cycle
+of every gap is a flush, which clears every record in the window and the valid
+flag of every word in the entry delay, and reset clears them before the first
+lock. No valid record is in the window at a resync, and every valid position
+is timed by one phase from entry to exit. Words that were on the conveyor at
+the flush keep moving under invalid records and their values are undefined.
