@@ -9,11 +9,15 @@ The architecture was reviewed before any design work by readers who had only
 the requirements and the plan. They worked concrete cases through it step by
 step (operations that meet on the same state, full queues, errors and resets
 in mid-operation) and recomputed its budgets. A second reading of the plan
-added cases 10 to 14. Every finding below comes with the case that shows it,
-its severity, the fix now in the specification or the reason for none, and
-the test or run that covers it. Where the covering test does not exist yet or
-does not pass yet, the table says so, and the Known Issues section of the
-datasheet lists it.
+added cases 10 to 14. The revised decoder storage (specification 6, with the
+place numbering of 2.2 and the entry and schedule rules of 5.2 and 5.3) was
+read the same way, by a reader who had no part in it and had only the
+requirements and the specification, and that reading added cases 15 to 19,
+whose fixes the specification does not carry yet. Every finding below comes
+with the case that shows it, its severity, the fix now in the specification
+or the reason for none, and the test or run that covers it. Where the
+covering test does not exist yet or does not pass yet, the table says so, and
+the Known Issues section of the datasheet lists it.
 
 2 Findings
 ==========
@@ -151,3 +155,77 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        The TX path restarts under ``CTRL.TX_SLOT`` at frame count zero
        (Interface Specification 4).
      - ``resets_tx_srst``
+   * - 15
+     - Lock is lost at the fourth missed AW, so the flush falls in the cycle
+       in which word 0 of position 10 of the previous frame leaves the entry
+       delay. The text does not say whether that word enters valid, and the
+       position's tag, made as word 0 enters and held until record stage 0
+       takes it at phase 5, is not among the records that the flush clears.
+       The position can then enter valid with words 1 to 5 invalid and leave
+       the window 3 N_PROC + 3 slots later, where it moves the decoded-bit
+       counter and the histogram for a frame that must not be delivered.
+     - counter error
+     - The flush also clears the tag of the position that is entering, and
+       the word that leaves the entry delay in the flush cycle enters
+       invalid. A position's record is valid only when all six of its words
+       entered valid (specification 6.2).
+     - ``wmem`` unit bench, a new case with a flush in each phase of a slot,
+       not yet written. The top-level counter check allows four positions
+       (Known Issues).
+   * - 16
+     - The iteration count is lowered to 4 with the window full, so processor
+       4 updates row block r and skips r+1 onwards. Its write-back of r
+       leaves in cycles 16 to 21 (counted as in specification 6.1), in slots
+       u+2 and u+3, when the record at its read stage is that of r+2 or r+3.
+       The processor storage keeps the row part and the signs of r but no
+       copy of its update flag, slot, masks or offset, so a write-back taken
+       under the current record is dropped. Raising the count again gives the
+       reverse, a write-back of a skipped row block made from stale state.
+       At a chain start the same write-back of row block 0 of the new
+       chain would go unmasked through B1 and B2 into the old chain's
+       termination positions, and processor i+1 would form its old messages
+       of cycles 29 to 34 with the offset of a later row block.
+     - data corruption
+     - The update flag, slot, both masks and offset of a row block are copied
+       with its row part through the accumulator, outgoing, link, held and
+       old registers, and every write-back and old message uses the copy of
+       its own row block (specification 6.1).
+     - ``proc`` unit bench, a new case with a masked row block followed by
+       unmasked ones and an update followed by skips and the reverse, not
+       yet written. ``iter_change`` and ``switch`` at the top level.
+   * - 17
+     - A termination information bit received as -20 enters the window as
+       +127. The channel sign RAM is written with the signs of the entering
+       word, which are 0 for every termination information bit, so the
+       corrected-bit counter misses a bit that specification 5.7 counts.
+     - counter error
+     - The sign RAM takes the sign of the descrambled channel LLR before a
+       termination bit is replaced by +127 (specification 6.2).
+     - ``wmem`` unit bench, a new case with negative received information
+       LLRs in a termination position, not yet written. The top-level check
+       of the corrected-bit counter allows four positions (Known Issues).
+   * - 18
+     - Specification 6.1 says that the posteriors and channel LLRs keep the
+       macros of 6.2, but 6.2 keeps the posteriors on a register conveyor
+       and the channel LLRs in a register entry delay, and only the channel
+       signs in macros. Finding 6 still says that the channel LLRs stay in
+       SRAM macros. The requirements place channel LLRs, posteriors and
+       compressed check messages in banked SRAM macros, and now none of the
+       three is.
+     - minor
+     - 6.1 refers to 6.2 for the posteriors and names the channel sign RAM as
+       the only macro store of the window. The departure from the
+       requirements is listed in Known Issues with the reasons of 6.1 and
+       6.2.
+     - No test, the fault is in the text.
+   * - 19
+     - Specification 6.2 sizes each posterior stream of a segment as Z/2
+       macros (80 at Z = 160) filled to 6 of 32 words. The 64-bit macros
+       (64x64 and 128x64) hold 64 or 128 words and the 32-word macro (32x46)
+       is 46 bits wide, so a stream takes 80 macros filled to 6 of 64 words
+       or 112 filled to 6 of 32.
+     - minor
+     - The figure names one macro, for example 80 of 64x64 filled to 6 of 64
+       words. The conclusion that the posteriors stay in registers holds
+       with either macro.
+     - No test, the fault is in the text.
