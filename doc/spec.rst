@@ -421,6 +421,13 @@ registers below. Each copy is loaded once per slot and holds one row block for
 six cycles. Five row blocks are live at the same time besides the one being
 accumulated.
 
+The descriptor of the row block (valid, skip, iteration count, slot, masks and
+offset) moves along the processor pipeline with its words, so every update
+decision, lane table look-up and offset is taken from the row block whose
+state is being used, never from the record that sits at the read stage in
+that cycle. Processor i+1 uses the descriptor of the same row block from its
+own read stage, which carries the same values.
+
 ============  =========  ==========================  ========  ======================================
 Register      Processor  Contents                    Cycles    Read by
 ============  =========  ==========================  ========  ======================================
