@@ -52,7 +52,9 @@ a word of zero LLRs, so the receive timing never slips on a gap.
 
 ``tx_valid`` is high on every cycle while the TX path runs, including frames
 that carry no client block. It is low while the TX path is disabled, in reset
-or refused its start slot.
+or refused its start slot. ``tx_data`` is zero in every cycle with ``tx_valid``
+low, except the first cycle of a TX reset, in which it may still hold the last
+word.
 
 1.2 Client ports
 ----------------

@@ -109,8 +109,11 @@ module scw_top
     logic [WORD_BITS-1:0] tx_line_data;
     logic                 tx_line_valid;
 
+    // The line word comes zeroed from a register whenever it is not valid, so
+    // only the valid is gated by reset. Gating the data too put a path from
+    // rst_n through 4Z output bits.
     assign tx_valid = tx_line_valid & ~tx_rst;
-    assign tx_data  = tx_valid ? tx_line_data : '0;
+    assign tx_data  = tx_line_data;
 
     scw_txfrm u_txfrm (
         .clk     (clk),
