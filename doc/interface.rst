@@ -53,8 +53,8 @@ a word of zero LLRs, so the receive timing never slips on a gap.
 ``tx_valid`` is high on every cycle while the TX path runs, including frames
 that carry no client block. It is low while the TX path is disabled, in reset
 or refused its start slot. ``tx_data`` is zero in every cycle with ``tx_valid``
-low, except the first cycle of a TX reset, in which it may still hold the last
-word.
+low, except the first two cycles of a TX reset (``rst_n`` or ``CTRL.TX_SRST``),
+in which it may still hold the last words.
 
 1.2 Client ports
 ----------------
