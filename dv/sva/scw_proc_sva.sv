@@ -152,6 +152,14 @@ module scw_proc_sva
   // A processor that does not update passes on what it received, three
   // slots later. The last processor passes nothing on.
   if (PROC_INDEX != N_PROC - 1) begin : g_link
+    // Expected link contents, held in signals because Verilator warns on a
+    // function call inside a delayed property
+    rb_rows_t     passed_rows;
+    phase_signs_t passed_signs;
+
+    assign passed_rows  = (PROC_INDEX == 0) ? zero_rows() : rows_line[LINK_STAGE-1];
+    assign passed_signs = (PROC_INDEX == 0) ? '0 : signs_line[LINK_STAGE-1];
+
     a_link_rows_stable :
     assert property (@(posedge clk) disable iff (rst)
         settled >= LINK_STAGE && !link_load |=> $stable(
@@ -161,12 +169,12 @@ module scw_proc_sva
     a_rows_passthrough :
     assert property (@(posedge clk) disable iff (rst)
         passthrough && rd_phase == '0 |-> ##(LINK_STAGE + 1)
-        next_rows == ((PROC_INDEX == 0) ? zero_rows() : rows_line[LINK_STAGE-1]));
+        next_rows == passed_rows);
 
     a_signs_passthrough :
     assert property (@(posedge clk) disable iff (rst)
         passthrough |-> ##LINK_STAGE
-        next_signs == ((PROC_INDEX == 0) ? '0 : signs_line[LINK_STAGE-1]));
+        next_signs == passed_signs);
   end
 
   // --------------------------------------------------------------------------

@@ -22,11 +22,9 @@ module wmem_top
     output logic        [      PHASE_W-1:0]   rd_phase[N_PROC],
     output post_word_t  [     NUM_MATS-1:0]   rd_post [N_PROC],
     output rb_desc_t                          rd_desc [N_PROC],
-    output rb_state_t                         st_in   [N_PROC],
     input  logic                              wb_valid[N_PROC],
     input  logic        [      PHASE_W-1:0]   wb_phase[N_PROC],
     input  delta_word_t [     NUM_MATS-1:0]   wb_delta[N_PROC],
-    input  rb_state_t                         st_out  [N_PROC],
     input  logic                              sat     [N_PROC],
 
     // Exit
@@ -84,11 +82,9 @@ module wmem_top
       .rd_phase(rd_phase),
       .rd_post (rd_post),
       .rd_desc (rd_desc),
-      .st_in   (st_in),
       .wb_valid(wb_valid),
       .wb_phase(wb_phase),
       .wb_delta(wb_delta),
-      .st_out  (st_out),
       .sat     (sat),
       .exitp   (exitp.mem),
       .ev_exit (ev.exitp)
