@@ -1250,7 +1250,10 @@ task automatic test_perf_switch();
   start_loopback(arg_prof, arg_load);
   if (arg_load == 0) source.rate_num = 0;
   wait_status(ST_RX_LOCK, 1, 8);
-  wait_frames(3);
+
+  // The window is full once blocks leave, and only then does the count
+  // of positions leaving it measure the throughput
+  wait_delivering(8);
   apb.scw_status();
   dec_start   = longint'(apb.counter48(CNT_DEC_LO));
   cycle_start = cycle;
