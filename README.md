@@ -74,6 +74,9 @@ header is `sw/scw_regs.h` and the reference profiles are in
 | Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
 | Throughput at 12 iterations, rate 7/8, full build | one position per 6 cycles | 1.0003 positions per 6 cycles from delivered blocks, 0.9967 from the decoded-bit counter | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full_78` |
 | Latency, rate 7/8, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full_78` |
+| Throughput across a profile switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles from the decoded-bit counter (290 positions in 290 slots) | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
+| Latency across a profile switch, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
+| Profile switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Top-level tests at Z = 40, 12 processors | all pass | 21 of 23 pass, 2 listed as known issues | `make tb-test BUILD_NAME=z40p12` |
 | Mutants | none survives untested | 23 killed, 7 proved equivalent | `make mutants`, `make -C dv/mutants/eqy prove` |
 | Reduced build size and timing | 384 MHz | 2.4 million cells, -3.4 ps on one port-to-port path | `make synth-reduced` |
