@@ -531,8 +531,10 @@ records of position u - b - 1, whose word k leaves stage b at phase k of that
 slot.
 
 Channel signs are kept apart from the posteriors, in a RAM of 6 (3 N_PROC + 3)
-words of 4Z bits. The entering word's signs are written every cycle, and the
-read address runs one word ahead of the write address. Each sign word is
+words of 4Z bits. The sign bits of the entering word's descrambled channel
+LLRs are written every cycle, taken before the information bits of a
+termination position are replaced by +127, and the read address runs one word
+ahead of the write address. Each sign word is
 therefore read 6 (3 N_PROC + 3) - 1 cycles after it was written and comes out
 of the read register together with the exit word of the same position and
 phase. The RAM never reads and writes the same address in one cycle.
@@ -555,8 +557,9 @@ Entry delay           registers           12 x 3,840 bit   12 x 960 bit
 
 A register file macro moves at most 46 or 64 bits a cycle through each port.
 Every segment reads three words of 32Z bits and writes back three every cycle,
-and each of those streams would need Z/2 macros (80 at Z = 160), each filled
-to 6 of 32 words. The entry delay of 24Z bits a cycle would take 84 macros at
+and each of those streams would need 80 macros of 64 words by 64 bits at
+Z = 160, each filled to 6 of its 64 words, or 112 macros of 32 words by 46
+bits, each filled to 6 of 32. The entry delay of 24Z bits a cycle would take 84 macros at
 Z = 160, each filled to 12 of 32 words. Both would spend more area on macro
 periphery than registers take, and neither floorplan would hold such rows of
 nearly empty macros, so both stay in registers. The channel sign store reads
@@ -573,8 +576,9 @@ that resume after a dropped word). The timer flags a resync once more in the
 cycle after such a word, while its registered phase catches up, and that
 second resync leaves the step unchanged. An assertion checks that every resync
 in the cycle after a delivered word leaves the step unchanged. The first cycle
-of every gap is a flush, which clears every record in the window and the valid
-flag of every word in the entry delay, and reset clears them before the first
-lock. No valid record is in the window at a resync, and every valid position
+of every gap is a flush, which clears every record in the window, the tag and
+descriptor of the position that is entering, and the valid flag of every word
+in the entry delay. The word that leaves the entry delay in the flush cycle
+enters invalid, and reset clears all of them before the first lock. No valid record is in the window at a resync, and every valid position
 is timed by one phase from entry to exit. Words that were on the conveyor at
 the flush keep moving under invalid records and their values are undefined.
