@@ -13,7 +13,7 @@ added cases 10 to 14. The revised decoder storage (specification 6, with the
 place numbering of 2.2 and the entry and schedule rules of 5.2 and 5.3) was
 read the same way, by a reader who had no part in it and had only the
 requirements and the specification, and that reading added cases 15 to 19,
-whose fixes the specification does not carry yet. Every finding below comes
+whose fixes the specification now carries. Every finding below comes
 with the case that shows it, its severity, the fix now in the specification
 or the reason for none, and the test or run that covers it. Where the
 covering test does not exist yet or does not pass yet, the table says so, and
@@ -165,13 +165,15 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        the window 3 N_PROC + 3 slots later, where it moves the decoded-bit
        counter and the histogram for a frame that must not be delivered.
      - counter error
-     - The flush also clears the tag of the position that is entering, and
-       the word that leaves the entry delay in the flush cycle enters
-       invalid. A position's record is valid only when all six of its words
-       entered valid (specification 6.2).
-     - ``wmem`` unit bench, a new case with a flush in each phase of a slot,
-       not yet written. The top-level counter check allows four positions
-       (Known Issues).
+     - The flush clears the tag and descriptor of the entering position, and
+       the word that leaves the entry delay in the flush cycle enters invalid
+       (specification 6.2). The window control already worked this way, and
+       the text now says so.
+     - ``relock``, ``resets_rx_srst`` and ``switch_lost_lock``, which compare
+       every counter and histogram bin exactly with the model, and the window
+       proof of ``make formal`` (nothing leaves after a loss of lock). A
+       window bench case with a flush in each phase of a slot is not
+       written.
    * - 16
      - The iteration count is lowered to 4 with the window full, so processor
        4 updates row block r and skips r+1 onwards. Its write-back of r
@@ -186,13 +188,14 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        termination positions, and processor i+1 would form its old messages
        of cycles 29 to 34 with the offset of a later row block.
      - data corruption
-     - The update flag, slot, both masks and offset of a row block are copied
-       with its row part through the accumulator, outgoing, link, held and
-       old registers, and every write-back and old message uses the copy of
-       its own row block (specification 6.1).
-     - ``proc`` unit bench, a new case with a masked row block followed by
-       unmasked ones and an update followed by skips and the reverse, not
-       yet written. ``iter_change`` and ``switch`` at the top level.
+     - The descriptor of a row block moves along the processor pipeline with
+       its state, and every update decision, lane table look-up and offset is
+       taken from it (specification 6.1). The processor already carried it,
+       and the text now says so.
+     - ``iter_change``, ``iter_sweep``, ``switch`` and ``switch_min`` at the
+       top level, and the processor bench, which compares write-backs and the
+       link with the model over updates and pass-throughs. A bench case with
+       a masked row block followed by unmasked ones is not written.
    * - 17
      - A termination information bit received as -20 enters the window as
        +127. The channel sign RAM is written with the signs of the entering
@@ -200,10 +203,10 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        corrected-bit counter misses a bit that specification 5.7 counts.
      - counter error
      - The sign RAM takes the sign of the descrambled channel LLR before a
-       termination bit is replaced by +127 (specification 6.2).
-     - ``wmem`` unit bench, a new case with negative received information
-       LLRs in a termination position, not yet written. The top-level check
-       of the corrected-bit counter allows four positions (Known Issues).
+       termination bit is replaced by +127 (specification 6.2). The window
+       control already did so, and the text now says so.
+     - ``switch`` and ``switch_min``, which compare the corrected-bit counter
+       exactly with the model across chain ends.
    * - 18
      - Specification 6.1 says that the posteriors and channel LLRs keep the
        macros of 6.2, but 6.2 keeps the posteriors on a register conveyor
@@ -213,9 +216,9 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        compressed check messages in banked SRAM macros, and now none of the
        three is.
      - minor
-     - 6.1 refers to 6.2 for the posteriors and names the channel sign RAM as
-       the only macro store of the window. The departure from the
-       requirements is listed in Known Issues with the reasons of 6.1 and
+     - 6.1 no longer refers to 6.2 for the posteriors, and 6.2 names the
+       channel sign RAM as the window's only macro store. The departure from
+       the requirements is listed in Known Issues with the reasons of 6.1 and
        6.2.
      - No test, the fault is in the text.
    * - 19
@@ -225,7 +228,6 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        is 46 bits wide, so a stream takes 80 macros filled to 6 of 64 words
        or 112 filled to 6 of 32.
      - minor
-     - The figure names one macro, for example 80 of 64x64 filled to 6 of 64
-       words. The conclusion that the posteriors stay in registers holds
-       with either macro.
+     - The figure now names both macros, 80 of 64 words by 64 bits or 112 of
+       32 words by 46 bits (specification 6.2).
      - No test, the fault is in the text.
