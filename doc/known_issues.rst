@@ -39,16 +39,26 @@ marked as accepted.
      - No layout, routing, DRC, corner timing, equivalence of a routed
        netlist or netlist simulation from unknown state has been run.
    * - 4
-     - The reduced build is 2.4 million cells (``make synth-reduced``).
-     - One check processor at Z = 40 is about 670,000 cells, a quarter of it
-       the edge-indexed sign lookups. The layout plan of the design review
-       (finding 6) assumed 230,000 to 300,000 cells for the whole reduced
-       build and must be reviewed again.
+     - The reduced build is 1,421,012 cells by the sum of its units, against a
+       budget of 1,200,000 (``make synth-units``).
+     - Every unit is below the 400,000-cell limit for a layout alone and has
+       positive slack at 384 MHz. The largest are check processors 1 and 2
+       (355,737 cells each), processor 0 (255,284) and the window memory
+       (233,736). The processor was reworked twice (place-ordered signs and
+       lane tables, then shorter pipelines with the sign delay lines in
+       macros) and came down from about 535,000 cells. Its minimum trees, the
+       three message look-ups, the shifters and the registers (a flip-flop and
+       an inverter each) make most of the rest. The budget is missed.
    * - 5
-     - ``make synth`` of the full build does not finish.
-     - It needs far more than the 24 GB of the machine (about 39 million
-       cells). The full-size units are synthesized one by one instead
-       (``make synth-units-full``).
+     - ``make synth`` of the full build has no complete sum on the released RTL.
+     - The full build cannot be flattened in 24 GB, so ``make synth`` sums the
+       distinct full-size units. The window, control, framing and statistics
+       units were run (4,787,541 cells together, worst slack 7.1 ps), but the
+       full-size processors need about 11.5 GB each and were only run on a
+       trial copy of the processor before its last changes (1,283,704 cells
+       for processor 0 and 1,822,239 for a later one), which puts the lane at
+       about 25 million cells. That figure is an estimate, not a result of the
+       target.
    * - 6
      - Closed. ``pslverr`` missed 2,604 ps by 3.4 ps in the reduced build.
      - The refusal is now decided in the setup phase and ``pslverr`` comes
@@ -67,17 +77,16 @@ marked as accepted.
        blocks.
      - With an untrusted overhead a slot is now selected when its valid-map
        bit left the window as a one or as a zero bit, and every selected
-       block is delivered and marked. The deframer bench covers it. The
-       top-level tests ``zero_burst_pos0`` and ``zero_burst_frame`` fail until
-       the C model and the block scoreboard follow the same rule, because the
-       idle slots of an erased frame now leave, marked.
+       block is delivered and marked. ``zero_burst_pos0``, ``zero_burst_frame``
+       and ``zero_burst_pos0to1`` pass with no allowance.
    * - 9
-     - Closed. After a valid frame followed by an invalid one without loss of
-       lock, the last blocks of the valid frame waited for the next valid
-       positions.
-     - The deframer now judges every exit slot, valid or not, so a position
-       is judged two slots after it leaves whatever follows it. The deframer
-       bench checks the verdict cycle of every uncorrectable position.
+     - Closed for a frame followed by an invalid one. After a valid frame and an
+       invalid one without loss of lock, the last blocks of the valid frame
+       waited for the next valid positions.
+     - The deframer now judges every exit slot, valid or not, so a position is
+       judged two slots after it leaves whatever follows it. ``exit_latency``
+       passes with a worst latency of 285 cycles. The case in which the next
+       frame changes slot without an announcement is item 13.
    * - 10
      - A TX reset that cancels a switch leaves an arm at the receiving end
        (protocol check C3). A second TX reset can mark termination zeros on a
@@ -108,17 +117,21 @@ marked as accepted.
        and the cycles in which ``ERR.UNCORR``, ``ERR.LOCK_LOSS``,
        ``ERR.UNANNOUNCED`` and ``ERR.RX_SLOT_INV`` are set are not compared.
    * - 13
-     - The tests ``slot_claim_write``, ``slot_claim_load`` and
-       ``exit_latency_unann`` fail.
-     - The lock-start frame claims slot 0 in the cycle before the first
-       ``STATUS`` read that shows ``RX_IN_USE``. A slot write or load command
-       whose setup cycle comes one or two cycles before that claim is
-       refused with ``ERR.SLOT_IN_USE``, although the claim would see the
-       slot invalid. Only a setup cycle that meets the claim may lose to it.
-       A claim and a write never both succeed. The test
-       ``exit_latency_unann`` fails for the reason of item 9: after a full
-       frame that is followed by a frame under a slot that is not valid, the
-       block holding the bits of position 10 never leaves.
+     - The tests ``slot_claim_write``, ``slot_claim_load``, ``exit_latency_unann``,
+       ``arm_commit`` and ``switch_dec_change`` fail.
+     - A slot write or load command whose setup cycle comes one or two cycles
+       before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
+       although the Interface Specification (section 2.5) lets only a setup
+       cycle that meets the claim lose to it. A claim and a write never both
+       succeed. In ``exit_latency_unann`` the far end restarts under a slot
+       that is not valid here, so positions 10 and 11 of the last full frame
+       enter as termination positions, and the block that holds bits of
+       position 10 never leaves: a lost block. In ``arm_commit`` the testbench
+       still checks an arm against the TX state of the access cycle, while
+       the Interface Specification (section 2.7) now checks it in the setup
+       cycle. In ``switch_dec_change`` one row block falls in histogram bin 2
+       in the design and bin 1 in the model after an offset change during a
+       pending switch, which is not yet traced.
    * - 14
      - The CI run takes longer than the half-hour aim on two cores.
      - On two shared cores under load, ``make test`` took 2,350 s and
@@ -128,7 +141,38 @@ marked as accepted.
        equivalence runs again in ``make mutants`` when its inputs change,
        and the one of M9 alone takes longer than the aim.
    * - 15
-     - The proof of mutant M19 holds under the processor's slot timing only.
-     - A slot cut short by a window flush is outside the proof. Its row block
-       is dropped from the histogram, so the difference is not visible at the
-       ports.
+     - Closed. The proof of mutant M19 held under the processor's slot timing
+       only.
+     - The row of M19 left the mutant table when the processor rework removed
+       its line.
+   * - 16
+     - The window keeps its posteriors, its entry delay and the row part of the
+       check states in registers.
+     - The requirements place channel LLRs, posteriors and compressed check
+       messages in banked SRAM macros. Only the channel sign store and the
+       sign delay lines of the check processors are in macros. The reasons are
+       given in the Functional Specification (sections 6.1 and 6.2): each
+       posterior stream and the entry delay move many words a cycle through
+       one port and would fill a macro to 6 or 12 of its words, and every lane
+       reads the row part whole in every cycle.
+   * - 17
+     - A slot can be rewritten while the last blocks that used it are still on
+       their way to the client port.
+     - The window memory keeps a slot in use for three slots after its last
+       exit word, and the last blocks of a frame can leave the client port
+       about two cycles after that. The deframer no longer reads the profile
+       then, so no block is corrupted, but the slot leaves receive use before
+       its last block leaves.
+   * - 18
+     - Bench cases for three findings of the storage review are not written.
+     - The design review (findings 15 to 17) names a window bench case with a
+       flush in each phase of a slot, a processor bench case with a masked row
+       block followed by unmasked ones, and a window bench case with negative
+       LLRs in a termination position. The top-level tests that compare every
+       counter with the model cover the same paths, but not each case
+       directly.
+   * - 19
+     - The lane tables still hold an edge index that no processor reads.
+     - The register block fills it and the register, encoder, framer and
+       deframer benches check it, so it was kept. It costs lane-table
+       registers in the register block.
