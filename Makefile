@@ -9,6 +9,7 @@ JOBS        ?= $(shell nproc)
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Shipped builds: name, file list and top parameters

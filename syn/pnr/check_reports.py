@@ -1,0 +1,93 @@
+#!/usr/bin/env python3
+# ============================================================================
+# check_reports.py : pass or fail one unit's layout reports
+# ============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
+UNROUTED = re.compile(r"^unrouted (\d+)$")
+DRC_ENTRY = re.compile(r"^\s*violation type", re.IGNORECASE)
+
+
+def sections(text):
+    found = {}
+    title = None
+    for line in text.splitlines():
+        if line.startswith("== "):
+            title = line[3:].strip()
+            found[title] = []
+        elif title is not None:
+            found[title].append(line)
+    return found
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: check_reports.py UNIT REPORTS_DIR")
+    unit, reports = sys.argv[1], Path(sys.argv[2])
+    faults = []
+    figures = {}
+
+    # Reports of the flow
+    signoff = reports / "6_signoff.rpt"
+    drc = reports / "5_route_drc.rpt"
+    for path in (reports / "6_finish.rpt", signoff, drc):
+        if not path.is_file():
+            faults.append(f"missing report {path.name}")
+    if faults:
+        report(unit, figures, faults)
+
+    found = sections(signoff.read_text())
+
+    # Slack by corner
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            title = f"{check} {corner}"
+            if title not in found:
+                faults.append(f"missing section '{title}'")
+                continue
+            slacks = [float(m.group(1)) for m in map(SLACK.match, found[title]) if m]
+            if not slacks:
+                faults.append(f"no slack in section '{title}'")
+                continue
+            figures[title] = min(slacks)
+            if figures[title] < 0:
+                faults.append(f"negative {check} slack at {corner}: {figures[title]:.2f} ps")
+
+    # Unrouted nets
+    lines = found.get("unrouted nets")
+    counts = [int(m.group(1)) for m in map(UNROUTED.match, lines or []) if m]
+    if lines is None or len(counts) != 1:
+        faults.append("missing or unparsed section 'unrouted nets'")
+    else:
+        figures["unrouted"] = counts[0]
+        if counts[0]:
+            faults.append(f"{counts[0]} unrouted nets")
+
+    if "design rule limits" not in found:
+        faults.append("missing section 'design rule limits'")
+
+    # Router DRC
+    figures["drc"] = sum(1 for line in drc.read_text().splitlines() if DRC_ENTRY.match(line))
+    if figures["drc"]:
+        faults.append(f"{figures['drc']} router DRC violations")
+
+    report(unit, figures, faults)
+
+
+def report(unit, figures, faults):
+    shown = " ".join(
+        f"{key.replace(' ', '_')}={value:.2f}" if isinstance(value, float) else f"{key}={value}"
+        for key, value in figures.items())
+    print(f"{unit}: {'PASS' if not faults else 'FAIL'} {shown}")
+    for fault in faults:
+        print(f"  {fault}")
+    sys.exit(1 if faults else 0)
+
+
+if __name__ == "__main__":
+    main()

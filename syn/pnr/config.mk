@@ -1,0 +1,56 @@
+# ============================================================================
+# config.mk : layout of one unit of the reduced build on ASAP7
+# ============================================================================
+
+# DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES come from the make call
+LAYOUT_DIR          := $(dir $(DESIGN_CONFIG))
+
+export PLATFORM     = asap7
+export SDC_FILE     = $(LAYOUT_DIR)scw_unit.sdc
+
+# ----------------------------------------------------------------------------
+# Corners and macros
+# ----------------------------------------------------------------------------
+export CORNER       = WC
+export CORNERS      = WC BC
+
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+                         $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
+                         $(LIB_DIR)/fakeregfile_64x64.lib \
+                         $(LIB_DIR)/fakeregfile_32x46.lib
+
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# The macros have no layout of their own in the platform's GDS
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# ----------------------------------------------------------------------------
+# Floorplan and placement
+# ----------------------------------------------------------------------------
+export CORE_UTILIZATION  = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# ----------------------------------------------------------------------------
+# Timing repair
+# ----------------------------------------------------------------------------
+export TNS_END_PERCENT   = 100
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN = 0
+
+# ----------------------------------------------------------------------------
+# Hooks
+# ----------------------------------------------------------------------------
+# Resets drive every register and are buffered only by the repair after
+# global placement, so their paths are left untimed in the two steps before
+# it (see reset_untimed.tcl).
+export PRE_FLOORPLAN_TCL    = $(LAYOUT_DIR)reset_untimed.tcl
+export POST_FLOORPLAN_TCL   = $(LAYOUT_DIR)reset_timed.tcl
+export PRE_GLOBAL_PLACE_TCL = $(LAYOUT_DIR)reset_untimed.tcl
+
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl

@@ -64,6 +64,18 @@ The tools that run each step are named in `tools/README.rst`. The register
 header is `sw/scw_regs.h` and the reference profiles are in
 `sw/scw_profiles.h`. The datasheet starts at `doc/index.rst`.
 
+## Layout partition
+
+`make pnr` lays out the reduced build (Z = 40, 3 processors) unit by unit,
+because the whole of it is far past one layout run. The units are those of
+the reduced build's synthesis partition, less the top level. Until the
+window decoder's units (`scw_wctl`, `scw_wmem`, `scw_proc`) land in that
+partition, they are `scw_regs`, `scw_rxalign`, `scw_ohp`, `scw_stat`,
+`scw_txfrm` and `scw_enc`. The whole reduced top is synthesized flat for the
+netlist test. Settings and constraints are in `syn/pnr`, the tool rules in
+`tools/pnr.mk`, and the results in the Layout Results document
+(`doc/layout.rst`).
+
 ## Measured results
 
 | Figure | Target | Result | Measured by |
