@@ -27,6 +27,7 @@ pnr-unit   = $(PNR_DIR)/$(1)
 pnr-work   = $(abspath $(PNR_DIR)/$(1)/flow)
 pnr-result = $(call pnr-work,$(1))/results/asap7/$(1)/base
 pnr-report = $(call pnr-work,$(1))/reports/asap7/$(1)/base
+pnr-log    = $(call pnr-work,$(1))/logs/asap7/$(1)/base
 
 # Libraries as synthesis reads them, slow corner first for the time unit
 PNR_SYNTH_LIBS = $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(ASAP7_LIB_DIR)/$(lib))
@@ -199,7 +200,7 @@ pnr-netlist-reset: tool-check-$(SIM_TOOL) pnr-netlist-files
 pnr-check-%:
 	@mkdir -p $(PNR_DIR)
 	@cells=$$(awk '$$3 == "cells" {print $$1; exit}' $(call pnr-unit,$*)/synth/cells.rpt 2>/dev/null); \
-	status=0; line=$$($(PNR_CHECK) $* $(call pnr-report,$*)) || status=$$?; \
+	status=0; line=$$($(PNR_CHECK) $* $(call pnr-report,$*) $(call pnr-log,$*)/6_report.json) || status=$$?; \
 	echo "$$line" | sed "1s/\$$/ synth_cells=$${cells:-unknown}/" | tee -a $(PNR_DIR)/summary.txt; \
 	exit $$status
 
