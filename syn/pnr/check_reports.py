@@ -3,6 +3,7 @@
 # check_reports.py : pass or fail one unit's layout reports
 # ============================================================================
 
+import json
 import re
 import sys
 from pathlib import Path
@@ -26,11 +27,18 @@ def sections(text):
 
 
 def main():
-    if len(sys.argv) != 3:
-        sys.exit("usage: check_reports.py UNIT REPORTS_DIR")
+    if len(sys.argv) not in (3, 4):
+        sys.exit("usage: check_reports.py UNIT REPORTS_DIR [FINAL_METRICS_JSON]")
     unit, reports = sys.argv[1], Path(sys.argv[2])
     faults = []
     figures = {}
+
+    # Size of the layout, for the summary only
+    if len(sys.argv) == 4:
+        metrics = json.loads(Path(sys.argv[3]).read_text())
+        figures["cells"] = metrics["finish__design__instance__count__stdcell"]
+        figures["macros"] = metrics["finish__design__instance__count__macros"]
+        figures["die_um2"] = round(metrics["finish__design__die__area"])
 
     # Reports of the flow
     signoff = reports / "6_signoff.rpt"
@@ -72,8 +80,11 @@ def main():
         faults.append("missing section 'design rule limits'")
 
     # Router DRC
-    figures["drc"] = sum(1 for line in drc.read_text().splitlines() if DRC_ENTRY.match(line))
-    if figures["drc"]:
+    drc_text = drc.read_text()
+    figures["drc"] = sum(1 for line in drc_text.splitlines() if DRC_ENTRY.match(line))
+    if drc_text.strip() and not figures["drc"]:
+        faults.append("unparsed router DRC report")
+    elif figures["drc"]:
         faults.append(f"{figures['drc']} router DRC violations")
 
     report(unit, figures, faults)

@@ -36,6 +36,10 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# Pins on every track, because the aligner's 3,840 LLR bits in and out need
+# more places than every second track of its die edge gives
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
 # ----------------------------------------------------------------------------
 # Timing repair
 # ----------------------------------------------------------------------------
@@ -53,4 +57,5 @@ export PRE_FLOORPLAN_TCL    = $(LAYOUT_DIR)reset_untimed.tcl
 export POST_FLOORPLAN_TCL   = $(LAYOUT_DIR)reset_timed.tcl
 export PRE_GLOBAL_PLACE_TCL = $(LAYOUT_DIR)reset_untimed.tcl
 
+export PRE_MACRO_PLACE_TCL   = $(LAYOUT_DIR)macro_fence.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
