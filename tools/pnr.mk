@@ -10,6 +10,9 @@ PNR_LIST       := $(SYNTH_LIST_reduced)
 PNR_CORES      ?= 2
 PNR_EQ_WALL    ?= 3600
 
+# Reset input and its active level for the equivalence check
+PNR_RESET_scw_top := rst_n: 0
+
 # ----------------------------------------------------------------------------
 # Units
 # ----------------------------------------------------------------------------
@@ -50,11 +53,14 @@ pnr:
 pnr-units:
 	@echo $(PNR_UNITS)
 
+# The equivalence check runs even where the report check fails
 pnr-unit-%:
 	$(MAKE) --no-print-directory pnr-synth-$*
 	$(MAKE) --no-print-directory pnr-flow-$*
-	$(MAKE) --no-print-directory pnr-check-$*
-	$(MAKE) --no-print-directory pnr-eq-$*
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-check-$* || status=1; \
+	$(MAKE) --no-print-directory pnr-eq-$* || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Synthesis of one unit, with the stages that guide the equivalence check
@@ -124,6 +130,8 @@ pnr-eq-%: tool-check-$(EQUIV_TOOL)
 	  "golden_x: free" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
+	  "reset: {$(or $(PNR_RESET_$(call pnr-top,$*)),rst: 1)}" \
+	  "reset_cycles: 2" \
 	  "hints: ['in/stages']" \
 	  "budget_wall_s: $(PNR_EQ_WALL)" \
 	  "threads: $(PNR_CORES)" \
