@@ -45,7 +45,10 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # ----------------------------------------------------------------------------
 export TNS_END_PERCENT   = 100
 export SETUP_SLACK_MARGIN = 0
-export HOLD_SLACK_MARGIN = 0
+# Repair times hold on global-route parasitics and sign-off on extraction
+# after detailed routing, which cost scw_rxalign up to 4 ps on register to
+# register paths at BC, so hold repair aims 20 ps past zero.
+export HOLD_SLACK_MARGIN = 20
 
 # ----------------------------------------------------------------------------
 # Hooks
