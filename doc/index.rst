@@ -46,6 +46,7 @@ Reference Profiles             The two reference profiles and the AW
 Protocol Check                 Murphi models of the profile switch
 Design Review                  Findings against the plan and their fixes
 Synthesis Results              Cell counts and timing estimates per build
+Layout Results                 Routed units, corner timing and netlist checks
 Known Issues                   Open faults, missed targets and missing parts
 =============================  ===============================================
 
