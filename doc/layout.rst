@@ -141,7 +141,7 @@ Unit             Function                           Synthesized  Routed      Mac
 ===============  =================================  ===========  ==========  ======  =========
 ``scw_regs``     APB4 registers, profile slots      37,918       58,205      0       14,444
 ``scw_rxalign``  Alignment hunt, descrambling       45,766       71,483      0       17,927
-``scw_ohp``      Syndromes, vote, client blocks     39,843       61,813      23      20,999
+``scw_ohp``      Syndromes, vote, client blocks     39,843       65,349      23      20,999
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
 ``scw_txfrm``    Client FIFO, framer, line stage    19,872       not routed  20      20,991
 ``scw_enc``      Coupled encoder                    49,292       75,600      0       17,538
@@ -160,9 +160,9 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivale
 ===============  ========  =======  ========  =======  =====  ========  ==============
 ``scw_regs``     70.73     67.70    277.56    4.46     0      0         proved
 ``scw_rxalign``  876.17    82.92    1,238.18  12.86    0      0         proved
-``scw_ohp``      476.01    65.96    1,048.67  3.33     0      0         proved
+``scw_ohp``      518.71    84.14    1,060.40  12.32    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
-``scw_txfrm``    see below          see below          625    not run   not run
+``scw_txfrm``    stopped   stopped  stopped   stopped  625    not run   not run
 ``scw_enc``      567.10    83.71    1,072.80  15.83    0      0         no answer
 ===============  ========  =======  ========  =======  =====  ========  ==============
 
@@ -176,7 +176,7 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 ===============  ======================  ============  ===================  =============
 ``scw_regs``     every second track      none          0                    no
 ``scw_rxalign``  every track             yes           20                   yes
-``scw_ohp``      every second track      none          0                    no
+``scw_ohp``      every track             yes           20                   yes
 ``scw_stat``     every track             none          20                   yes
 ``scw_txfrm``    every track             yes           0                    not run
 ``scw_enc``      every track             yes           20                   both tried
