@@ -10,6 +10,7 @@ JOBS        ?= $(shell nproc)
 include tools/tools.mk
 include tools/synth.mk
 include dv/coverage/bench.mk
+include tools/pnr.mk
 
 # ----------------------------------------------------------------------------
 # Shipped builds: name, file list and top parameters

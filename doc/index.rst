@@ -47,6 +47,7 @@ Protocol Check                 Murphi models of the profile switch
 Formal Proofs                  Proved properties of window control and slots
 Design Review                  Findings against the plan and their fixes
 Synthesis Results              Cell counts and timing estimates per build
+Layout Results                 Routed units, corner timing and netlist checks
 Known Issues                   Open faults, missed targets and missing parts
 =============================  ===============================================
 
