@@ -124,12 +124,12 @@ writes its constraints, so no later step and no report sees it.
 ===========
 
 The layout units are those of the reduced build's synthesis partition, less
-the top level, read from one make variable (``PNR_UNITS``). While that
-partition does not name the window decoder's new units, the units below are
-laid out. ``scw_dec`` of the current design is one unit of 2.2 million cells,
-far past a layout run. It is being split into ``scw_wctl``, ``scw_wmem`` and
-``scw_proc``, which join ``make pnr`` through the same variable once they are
-in the partition.
+the top level, read from one make variable (``PNR_UNITS``): ``scw_regs``,
+``scw_rxalign``, ``scw_wctl``, ``scw_wmem``, ``scw_proc.0``, ``scw_proc.1``,
+``scw_ohp``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc``. The units below
+were laid out while the window decoder was still one unit of 2.2 million
+cells, before it was split into ``scw_wctl``, ``scw_wmem`` and the
+processors. The decoder units have not been laid out (section 7).
 
 The units, with the size of their netlists before layout
 (``make pnr-synth-UNIT``) and after routing (``make pnr-flow-UNIT``), are
@@ -224,7 +224,9 @@ search without an answer.
 =============
 
 The whole reduced top is synthesized flat (``make pnr-netlist-synth``) with the
-same libraries and constraints as the units. The testbench runs it in place of
+same libraries and constraints as the units. The results below were measured
+on the design before the window decoder rework and have not been repeated on
+the released RTL. The testbench runs it in place of
 the RTL inside a shell of the same name and parameters, which refuses any
 parameters other than those that the netlist was built with. The cell models
 of the platform run without their specify blocks, and the register file
@@ -255,15 +257,14 @@ cycles. Any X or Z on any of them at any sample fails it.
 ===============
 
 The window decoder's units (``scw_wctl``, ``scw_wmem`` and ``scw_proc`` with
-``PROC_INDEX`` 0 and 1) are being reworked, and none of them is part of the
-results above. With the partition that names them, ``make pnr-units`` lists
+``PROC_INDEX`` 0 and 1) are not part of the results above. ``make pnr-units``
+lists
 ``scw_regs scw_rxalign scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_ohp scw_stat
 scw_txfrm scw_enc``, and each of them is synthesized with its index parameter
 and laid out by the same rules.
 
-One unit was tried from its branch in a scratch copy, outside the shipped
-design: ``scw_wctl`` of the window memory rework, by ``make pnr-unit-scw_wctl``
-with that branch's file list and partition. Its figures are listed below, and
+One unit was tried in a scratch copy before the window memory rework was
+merged: ``scw_wctl``, by ``make pnr-unit-scw_wctl``. Its figures are listed below, and
 they are no result of the shipped design.
 
 ========================  ================================================
