@@ -208,9 +208,11 @@ module scw_slots_formal
   for (genvar s = 0; s < 2; s++) begin : g_slot
     always @(posedge clk) begin
       if (checking) begin
-        write_refused : assert (!slot_access[s] || !(in_use[s] || loading) || apb.pslverr);
+        // The refusal is decided in the setup cycle, one cycle before the
+        // access, so it follows the slot use of that cycle (busy_q)
+        write_refused : assert (!slot_access[s] || !(busy_q[s] || loading) || apb.pslverr);
         load_refused :
-        assert (!load_command || load_slot != 1'(s) || !(in_use[s] || loading) || apb.pslverr);
+        assert (!load_command || load_slot != 1'(s) || !(busy_q[s] || loading) || apb.pslverr);
       end
       if (checking && !rst_q) begin
         held_valid : assert (!busy_q[s] || !slot_valid_q[s] || cfg.slot_valid[s]);

@@ -65,10 +65,11 @@ module scw_slots_sva
   // Ownership
   // ==========================================================================
   for (genvar s = 0; s < 2; s++) begin : g_slot
+    // The refusal follows the slot use of the setup cycle, one cycle earlier
     a_write_refused :
-    assert property (slot_access[s] && (in_use[s] || loading) |-> pslverr);
+    assert property (slot_access[s] && ($past(in_use[s]) || loading) |-> pslverr);
     a_load_refused :
-    assert property (load_command && pwdata[PCMD_SLOT] == 1'(s) && (in_use[s] || loading)
+    assert property (load_command && pwdata[PCMD_SLOT] == 1'(s) && ($past(in_use[s]) || loading)
                      |-> pslverr);
     a_held_valid :
     assert property (in_use[s] && slot_valid[s] |=> slot_valid[s] || rst);

@@ -72,27 +72,6 @@ run_eqy() {
   return 1
 }
 
-# Miter of the original and faulted cnp under the processor's slot sequence.
-# EXPECT is PASS for the mutant and FAIL for the control fault.
-run_miter() {
-  local name=$1 expect=$2 work=$build/$1
-  shift 2
-  setup "$work" scw_cnp.sv M19
-  apply_fault M19 "$work/gate/scw_cnp.sv" "$@" || return 1
-  sed -i 's/^module scw_cnp$/module scw_cnp_mutant/' "$work/gate/scw_cnp.sv"
-  grep -q '^module scw_cnp_mutant$' "$work/gate/scw_cnp.sv" || { echo "$name: rename failed"; return 1; }
-  cp "$here/M19.sby" "$here/m19_miter.sv" "$work/"
-  (cd "$work" && sby -f M19.sby > sby.log 2>&1)
-  local status
-  status=$(awk '{print $1}' "$work/M19/status" 2>/dev/null)
-  if [ "$status" = "$expect" ]; then
-    echo "$name $status as expected"
-    return 0
-  fi
-  echo "$name ${status:-ERROR}, expected $expect (see $work/sby.log)"
-  return 1
-}
-
 # Miter of the original and faulted syndrome unit under whole exit positions.
 # EXPECT is PASS for the mutant and FAIL for the control fault.
 run_m12() {
@@ -163,7 +142,7 @@ if [ "${1:-}" = --stale ]; then
   done
   exit 0
 fi
-ids=${*:-M17 M18 M19 M20 M9 M12 M30 M31 control}
+ids=${*:-M18 M36 M9 M12 M30 M31 control}
 
 # --------------------------------------------------------------------------
 # Proofs
@@ -172,8 +151,8 @@ failed=0
 for id in $ids; do
   before=$failed
   case $id in
-    M17 | M18) run_eqy "$id" "$id" scw_perm.sv PASS || failed=$((failed + 1)) ;;
-    M20) run_eqy M20 M20 scw_cnp.sv PASS || failed=$((failed + 1)) ;;
+    M18) run_eqy M18 M18 scw_perm.sv PASS || failed=$((failed + 1)) ;;
+    M36) run_eqy M36 M36 scw_cnp_msg.sv PASS || failed=$((failed + 1)) ;;
     M9) run_eqy M9 M9 scw_rxalign.sv PASS || failed=$((failed + 1)) ;;
     M30) run_eqy M30 M30 scw_wmem.sv PASS || failed=$((failed + 1)) ;;
     M12)
@@ -183,14 +162,9 @@ for id in $ids; do
       ;;
     M31) run_m31 || failed=$((failed + 1)) ;;
     control)
-      # The eqy flow must catch a shifter that loses its last stage
-      run_eqy M17_control M17 scw_perm.sv FAIL " < HALF_SHIFT_W" " < HALF_SHIFT_W - 1" ||
+      # The eqy flow must catch column sums that lose their last check
+      run_eqy M18_control M18 scw_perm.sv FAIL " < Z;" " < Z - 1;" ||
         failed=$((failed + 1))
-      ;;
-    M19)
-      run_miter M19 PASS || failed=$((failed + 1))
-      # The same miter must catch a parity that starts inverted
-      run_miter M19_control FAIL "? '0 :" "? '1 :" || failed=$((failed + 1))
       ;;
     *) echo "$id has no proof here"; failed=$((failed + 1)) ;;
   esac

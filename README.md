@@ -91,11 +91,10 @@ header is `sw/scw_regs.h` and the reference profiles are in
 
 `make pnr` lays out the reduced build (Z = 40, 3 processors) unit by unit,
 because the whole of it is far past one layout run. The units are those of
-the reduced build's synthesis partition, less the top level. Until the
-window decoder's units (`scw_wctl`, `scw_wmem`, `scw_proc`) land in that
-partition, they are `scw_regs`, `scw_rxalign`, `scw_ohp`, `scw_stat`,
-`scw_txfrm` and `scw_enc`. The whole reduced top is synthesized flat for the
-netlist test. Settings and constraints are in `syn/pnr`, the tool rules in
+the reduced build's synthesis partition, less the top level: `scw_regs`,
+`scw_rxalign`, `scw_wctl`, `scw_wmem`, `scw_proc` with `PROC_INDEX` 0 and 1
+(processors 1 and 2 are alike), `scw_ohp`, `scw_stat`, `scw_txfrm` and
+`scw_enc`. Settings and constraints are in `syn/pnr`, the tool rules in
 `tools/pnr.mk`, and the results in the Layout Results document
 (`doc/layout.rst`).
 
