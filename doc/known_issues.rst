@@ -17,16 +17,14 @@ marked as accepted.
      - Item
      - Reason
    * - 1
-     - ``make coverage`` fails because the test plan's cover points are not
-       in the testbench yet.
-     - The report fails on data without covergroup bins. The unit benches
-       and the top-level tests at Z = 40 with 12 processors hit 100.0% of the
-       RTL's lines and 99.5% of its branch arms (``make coverage``). The three
-       arms never taken are at ``scw_perm.sv`` line 39, ``scw_regs_load.sv``
-       line 207 and ``scw_wmem.sv`` line 233. Verilator counts the statements
-       of procedural blocks and the arms of if and case statements, not
-       continuous assignments or the terms of an expression, and code that no
-       bench elaborates is not counted.
+     - Closed. ``make coverage`` had not been measured with the test plan's cover
+       points.
+     - The unit benches and the top-level tests at Z = 40 reach 100.0% of the
+       RTL's lines and 99.0% of its branch arms, and all 74 cover points are
+       hit (``make coverage``). Verilator counts the statements of procedural
+       blocks and the arms of if and case statements, not continuous
+       assignments or the terms of an expression, and code that no bench
+       elaborates is not counted.
    * - 2
      - ``make formal`` proves the window schedule and slot ownership only.
      - The order of client blocks at the deframer output has no proof and is

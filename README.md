@@ -104,18 +104,24 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | --- | --- | --- | --- |
 | Fixed against floating point at BER 1e-5, rate 5/6 | at most 0.15 dB | 0.025 dB | `make -C dv/model test` |
 | Fixed against floating point at BER 1e-5, rate 7/8 | at most 0.15 dB | 0.014 dB | `make -C dv/model test` |
-| Throughput at 12 iterations, full build | one position per 6 cycles | 0.9986 positions per 6 cycles over a window that cuts frames | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
+| Throughput at 12 iterations, rate 5/6, full build | one position per 6 cycles | 0.9986 positions per 6 cycles over a window that cuts frames | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
 | Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
 | Throughput at 12 iterations, rate 7/8, full build | one position per 6 cycles | 1.0003 positions per 6 cycles from delivered blocks, 0.9967 from the decoded-bit counter | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full_78` |
 | Latency, rate 7/8, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full_78` |
-| Throughput across a profile switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles from the decoded-bit counter (290 positions in 290 slots) | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
+| Throughput across a profile switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles (290 positions in 290 slots) | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Latency across a profile switch, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Profile switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
-| Top-level tests at Z = 40, 12 processors | all pass | 21 of 23 pass, 2 listed as known issues | `make tb-test BUILD_NAME=z40p12` |
-| Mutants | none survives untested | 23 killed, 7 survive and are marked equivalent, with proofs not yet recorded for the current RTL, 1 row moved out for a lint failure | `make mutants`, `make -C dv/mutants/eqy prove` |
-| Reduced build size and timing | at most 1.2 million cells, 384 MHz | not run since the window rework | `make synth-reduced` |
-| Largest unit of the reduced build | at most 400,000 cells | window memory 274,175 cells, 829.7 ps slack (processor units not run) | `make synth-part-reduced-scw_wmem` |
-| Full build size and timing | 384 MHz | a sum of unit runs, not complete because the processor units were not run | `make synth` |
+| Top-level tests at Z = 40, 12 processors | all pass | 35 of 40 pass, the other 5 are expected failures listed in Known Issues | `make tb-test BUILD_NAME=z40p12` |
+| Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly` |
+| Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
+| Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage` |
+| Formal proofs | every proof passes | window schedule proved by induction; slot ownership proved, its profile task PROFILE; block order at the deframer not proved | `make formal` |
+| Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36), none survives or is waived; the processor rows come from a second run after a bench fix | `make mutants` |
+| Reduced build size | at most 1.2 million cells | 1,421,012 cells by the sum of its units (missed) | `make synth-units` |
+| Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
+| Timing of the reduced units at 384 MHz | no negative slack | worst slack 3.6 ps (check processor 0), by the layout estimate | `make synth-units` |
+| Full build size and timing | `make synth` completes | not completed, see Known Issues | `make synth` |
+| Layout of the reduced build | every unit closes at WC and BC | 4 of 10 units close, see Known Issues | `make pnr-unit-UNIT` |
 
 The full build does not fit in the memory of one synthesis run, so `make
 synth` synthesizes each distinct unit alone and reports the lane as the sum of
