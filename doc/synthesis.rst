@@ -125,35 +125,34 @@ Flip-flop share of the segment area         69%
 4 Reduced Build
 ===============
 
-The whole reduced build (``make synth-reduced``) was not run after the window
-rework. The check processor is being reworked at the same time, and the
-processor of this design (about 670,000 cells at Z = 40) puts the build past
-its budget of 1,200,000 cells.
-
 The units of the reduced build are listed below. Each was synthesized alone
-from ``rtl/scw_reduced.f`` by ``make synth-part-reduced-UNIT``. The processor
-units were not run on this design, for the reason above, so ``make
-synth-units`` as a whole was not run.
+from ``rtl/scw_reduced.f`` by ``make synth-units``, which runs
+``make synth-part-reduced-UNIT`` for every unit of the partition and adds them
+up with each unit counted as often as it is instantiated.
 
-===================  ==========  =========  ======  ==========  ==========  ==========
-Unit                 Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
-===================  ==========  =========  ======  ==========  ==========  ==========
-``scw_top``          174         0          0       15          -21.2       232.9
-``scw_regs``         37,881      9,349      0       5,395       561.6       666.0
-``scw_rxalign``      45,819      10,289     0       6,751       283.1       275.8
-``scw_wctl``         24,113      11,702     0       4,028       9.5         253.0
-``scw_wmem``         274,175     103,145    3       42,672      829.7       1,202.0
-``scw_proc.0``       not run
-``scw_proc.1``       not run
-``scw_ohp``          39,821      6,473      23      7,488       427.1       -571.8
-``scw_stat``         4,261       1,088      0       580         143.6       34.1
-``scw_txfrm``        19,851      5,013      20      7,768       5.8         -309.7
-``scw_enc``          49,248      5,402      0       6,601       667.5       556.2
-===================  ==========  =========  ======  ==========  ==========  ==========
+===================  =====  ==========  =========  ======  ==========  ==========  ==========
+Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
+===================  =====  ==========  =========  ======  ==========  ==========  ==========
+``scw_top``          1      15          0          0       1           29.0        389.4
+``scw_regs``         1      37,421      9,360      0       5,365       195.5       275.7
+``scw_rxalign``      1      45,819      10,289     0       6,751       283.1       275.8
+``scw_wctl``         1      24,113      11,702     0       4,028       9.5         253.0
+``scw_wmem``         1      233,736     91,625     3       37,013      845.9       1,197.9
+``scw_proc.0``       1      255,284     27,722     28      33,991      3.6         122.9
+``scw_proc.1``       2      355,737     35,231     42      47,960      4.0         116.5
+``scw_ohp``          1      39,790      6,515      23      7,506       728.0       -642.8
+``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
+``scw_txfrm``        1      19,851      5,013      20      7,768       5.8         -309.7
+``scw_enc``          1      49,248      5,402      0       6,601       667.5       556.2
+Sum                         1,421,012   239,178    158     205,524     3.6
+===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
-Every unit that was run is within the budget of 400,000 cells. The window
-memory holds 90,880 posterior bits and 11,520 bits of the check-state link in
-its registers.
+Every unit is within the budget of 400,000 cells and has no negative slack by
+the layout estimate. The sum misses the budget of 1,200,000 cells for the
+whole reduced build. The check processors are most of it, and each stored bit
+costs two cells (the flip-flop and an inverter, because synthesis keeps
+register polarity). The whole reduced build as one run (``make
+synth-reduced``) was not run on the released RTL.
 
 5 Full Build
 ============
@@ -202,14 +201,11 @@ paths between its registers. A black box without a Liberty view has its
 outputs at 0.4 of the period and its inputs due at 0.6, so the slack of
 ``scw_top`` with its units left as instances is a guess at those pins.
 
-The worst path of ``scw_top`` runs from ``rst_n`` through the transmit reset
-to ``tx_data``, from port to port. The input and output delays of the
-constraints take 80% of the period from it, and it misses by 21.2 ps in the
-reduced build. The path must be registered in the RTL of the top level. At
-full size the same output is reached from the transmit reset of ``scw_regs``,
-whose pin is a black box there, with 20.5 ps to spare. The worst path of
-``scw_wctl`` (9.5 ps at Z = 40, 13.6 ps at Z = 160) ends at the
-``entry.word`` port and starts at the frame index register.
+The path from ``rst_n`` through the transmit reset to ``tx_data``, which
+missed by 21.2 ps, no longer exists, because ``tx_data`` now comes from the
+line register alone. The worst path of ``scw_wctl`` (9.5 ps at Z = 40,
+13.6 ps at Z = 160) ends at the ``entry.word`` port and starts at the frame
+index register.
 
 The ideal slack is negative for ``scw_ohp`` and ``scw_txfrm``. Those paths
 run through nets of high fan-out that are driven by small cells without
