@@ -58,10 +58,10 @@ make test coverage formal mutants
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
-| `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors |
+| `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors and of the receive-only build at the same size |
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
 | `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test` (which runs again only if a source changed); fails under 90% of lines or branches, on a bin never hit, or on missing data |
-| `make formal` | the formal proofs |
+| `make formal` | SymbiYosys proofs of the window schedule and of slot ownership at small sizes, and a simulator run of the same properties as bound assertions (Formal Verification document) |
 | `make mutants` | every row of the mutant table, as many at once as there are cores |
 | `make mutants-refresh` | after an RTL change, follows the mutant rows to their lines and redraws the rows whose line is gone (`dv/mutants/README.rst`) |
 | `make model` | Murphi models of the profile switch protocol (needs the Debian package rumur) |
