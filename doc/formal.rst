@@ -94,10 +94,10 @@ properties are listed below.
 =====================  ===================================================================
 Property               Statement
 =====================  ===================================================================
-``write_refused``      A write to a slot window that is busy, or during a load, returns
-                       ``pslverr``.
-``load_refused``       A load of a slot that is busy, or during a load, returns
-                       ``pslverr``.
+``write_refused``      A write to a slot window that was busy in its setup cycle, or
+                       during a load, returns ``pslverr``.
+``load_refused``       A load of a slot that was busy in its setup cycle, or during a
+                       load, returns ``pslverr``.
 ``held_valid``         A busy slot that is valid is still valid in the next cycle.
 ``held_profile``       The profile of a busy valid slot is unchanged in the next cycle.
 ``load_count``         The harness load count stays within 30 cycles.
@@ -110,8 +110,10 @@ the claim wins a collision with a slot write or a load command.
 =========
 
 The results of ``make formal`` are listed below, with the wall-clock time of
-each task in one run on a shared machine, where times vary with the load. The
-proofs took 741 s in all and the whole target 821 s. A prove task is
+each task on a shared machine, where times vary with the load. The window
+tasks and the slot cover task come from one run of the target. The slot
+prove and profile tasks come from later runs of those tasks alone, after the
+refusal moved to the setup cycle, with the machine loaded by other jobs. A prove task is
 unbounded, either by k-induction at the stated depth or by property-directed
 reachability (PDR). A cover task finds a trace to each listed event, which
 shows that the assumptions leave the assertions something to check.
@@ -119,11 +121,11 @@ shows that the assumptions leave the assertions something to check.
 =========  ===========  ======================  ========================  =====  ======  =======
 Proof      Task         Properties              Kind                      Depth  Result  Seconds
 =========  ===========  ======================  ========================  =====  ======  =======
-window     ``prove``    all of section 2        unbounded, k-induction    38     pass    71
-window     ``cover``    4 events                cover                     64     pass    60
-slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    110
-slots      ``profile``  held_profile            unbounded, k-induction    34     pass    436
-slots      ``cover``    3 events                cover                     12     pass    64
+window     ``prove``    all of section 2        unbounded, k-induction    38     pass    65
+window     ``cover``    4 events                cover                     64     pass    113
+slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    212
+slots      ``profile``  held_profile            unbounded, k-induction    34     pass    771
+slots      ``cover``    3 events                cover                     12     pass    76
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an
