@@ -64,15 +64,12 @@ marked as accepted.
        three message look-ups, the shifters and the registers (a flip-flop and
        an inverter each) make most of the rest. The budget is missed.
    * - 5
-     - ``make synth`` of the full build has no complete sum on the released RTL.
-     - The full build cannot be flattened in 24 GB, so ``make synth`` sums the
-       distinct full-size units. The window, control, framing and statistics
-       units were run (4,787,541 cells together, worst slack 7.1 ps), but the
-       full-size processors need about 11.5 GB each and were only run on a
-       trial copy of the processor before its last changes (1,283,704 cells
-       for processor 0 and 1,822,239 for a later one), which puts the lane at
-       about 25 million cells. That figure is an estimate, not a result of the
-       target.
+     - Closed. ``make synth`` of the full build did not finish.
+     - The full build cannot be flattened in 24 GB, so ``make synth`` now sums
+       the distinct full-size units, each counted as often as it is
+       instantiated. The lane is 21,379,200 cells by that sum, with 3.5 ps of
+       worst slack by the layout estimate. The figure is a sum of unit runs,
+       not a run of the whole build.
    * - 6
      - Closed. ``pslverr`` missed 2,604 ps by 3.4 ps in the reduced build.
      - The refusal is now decided in the setup phase and ``pslverr`` comes

@@ -158,38 +158,34 @@ synth-reduced``) was not run on the released RTL.
 ============
 
 The full build is given as the sum of its units, each synthesized alone from
-``rtl/scw_full.f``. ``make synth`` runs them one after another and adds them
-up with each unit counted as in section 2. It fails when a summary is
-missing, so it fails on this design until the processor units are run. The
-units that were run by ``make synth-part-full-UNIT`` are listed below, with
-the sum of all but the processors, each counted as often as it is
-instantiated. The figure for the lane is not complete without the processors.
+``rtl/scw_full.f``, because the whole build cannot be flattened within the
+memory of one run. ``make synth`` runs them one after another and adds them up
+with each unit counted as often as it is instantiated, and it fails when a
+summary is missing. The units are listed below.
 
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
-Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
-``scw_top``          1      7,923       1,483      20      6,574       20.5        207.5
-``scw_regs``         1      37,993      9,351      0       5,412       446.6       621.1
-``scw_rxalign``      1      194,742     40,162     0       28,169      42.0        497.1
-``scw_wctl``         1      94,711      46,262     0       15,855      13.6        286.6
-``scw_wmem_seg.0``   1      212,774     92,253     0       33,001      1,050.7     1,347.2
-``scw_wmem_seg.1``   11     326,283     115,293    0       48,940      899.4       1,345.7
-``scw_wmem_seg.12``  1      321,158     110,173    0       47,597      746.4       1,345.8
-``scw_proc.0``       1      not run
-``scw_proc.1``       11     not run
-``scw_ohp``          1      126,516     15,091     23      18,901      519.6       -533.8
-``scw_stat``         1      6,480       1,664      0       884         135.2       -6.1
-``scw_txfrm``        1      30,508      6,939      30      10,237      7.1         -292.9
-``scw_enc``          1      165,623     10,202     14      22,577      187.4       401.6
-Sum                         4,787,541   1,601,803  87      727,546     7.1
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
+===================  =====  ==========  =========  ======  ==========  ==========
+Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)
+===================  =====  ==========  =========  ======  ==========  ==========
+``scw_top``          1      7,278       1,483      20      6,518       85.2
+``scw_regs``         1      37,584      9,360      0       5,384       377.9
+``scw_rxalign``      1      194,742     40,162     0       28,169      42.0
+``scw_wctl``         1      94,711      46,262     0       15,855      13.6
+``scw_wmem_seg.0``   1      189,733     92,253     0       31,321      1,051.4
+``scw_wmem_seg.1``   11     256,986     92,253     0       38,464      1,016.6
+``scw_wmem_seg.12``  1      251,838     87,133     0       37,119      1,014.1
+``scw_proc.0``       1      1,080,711   108,458    112     141,898     3.5
+``scw_proc.1``       11     1,487,865   138,527    168     198,636     6.8
+``scw_ohp``          1      126,631     15,133     23      18,919      585.8
+``scw_stat``         1      6,480       1,664      0       884         135.2
+``scw_txfrm``        1      30,508      6,939      30      10,237      7.1
+``scw_enc``          1      165,623     10,202     14      22,577      187.4
+Sum                         21,379,200  2,957,629  2,047   2,926,983   3.5
+===================  =====  ==========  =========  ======  ==========  ==========
 
-The window storage of the full build (segments 0 to 12 and ``scw_wctl``, with
-segment 1 counted eleven times) comes to 4,217,756 cells. The sum counts
-276,480 registers of the check-state link, 23,040 in each of segments 1 to 12,
-which leave the window memory for the processors with their rework. The link
-of segment 12 is read by no processor in the lane, but ``scw_wmem_seg.12``
-synthesized alone keeps it at its port.
+The lane is 21.4 million cells by this sum, with 3.5 ps of worst slack by the
+layout estimate. The figure is a sum of unit runs, not a run of the whole
+build. The processors make 17.4 million cells of it, and the window storage
+(``scw_wctl`` and the 13 segments) 3.4 million.
 
 6 Timing Notes
 ==============
@@ -217,9 +213,8 @@ placement will do, and meets them.
 
 The following were not run or not completed:
 
-- The whole reduced build (``make synth-reduced``), as given in section 4.
-- The processor units of both builds, so ``make synth-units`` and ``make
-  synth`` as a whole.
+- The whole reduced build as one run (``make synth-reduced``).
 - Hold timing, which synthesis does not do.
-- An equivalence check of any netlist against the RTL.
+- An equivalence check of any netlist against the RTL, other than the units
+  of the Layout Results document.
 - Layout, so no figure here includes a routed wire.
