@@ -106,19 +106,24 @@ marked as accepted.
        C4 decodes one frame in a wrong context, which the syndrome check
        marks.
    * - 11
-     - A false alignment-word hit is possible near the frame start, in the
-       windows at shifts -63 to -47 and 495 to 639 (``align_hits`` cases of
-       ``make -C dv/model test``, expected to fail).
-     - The scrambled overhead repeats while its fields stay the same, because
-       PRBS31 restarts each frame. Over every value of the slot, announcement,
-       countdown, last-frame and valid-map fields, no window of fixed bits
-       comes nearer than 17 bits to the AW or its complement (shift 7), also
-       over an idle frame, at Z = 160 and Z = 40 and both rates. The windows
-       listed hold 47 or more free bits, which are the parity ending the
-       previous frame (taken as free) or the payload of block slot 0, and
-       there the fixed bits match within 8. A client that repeats a suitable first block in every
-       frame can therefore give a hit that recurs each frame. The frame layout
-       must change to close this.
+     - Accepted. A false alignment-word hit is possible near the frame start,
+       in the windows at shifts -63 to -47 and 495 to 639 (``align_hits``
+       cases of ``make -C dv/model test``, expected to fail).
+     - Over every value of the slot, announcement, countdown, last-frame and
+       valid-map fields, no window of fixed bits comes nearer than 17 bits to
+       the AW or its complement (shift 7), also over an idle frame, at Z = 160
+       and Z = 40 and both rates. The windows listed hold 47 or more bits that
+       the client steers: the parity ending the previous frame, or the payload
+       of block slot 0. Because PRBS31 restarts each frame, a client that
+       repeats a suitable block in every frame can give a hit that recurs at
+       the same offset, and the aligner can then lock there and hold it while
+       the client repeats. The misaligned positions then fail their syndrome
+       checks, so the blocks that leave are marked. The frame is not
+       changed. The first line word at Z = 160 holds 128 bits of block slot 0,
+       the rate 5/6 frame has no spare bit for a longer overhead (12KZ - 512 is
+       exactly 37 blocks), and the scrambler must stay frame-synchronous
+       because the receiver descrambles LLRs before decoding. The same holds
+       for a window of payload anywhere in the frame.
    * - 12
      - The receive-path slot use and the cycles of the receive error bits are
        not modelled.
