@@ -69,8 +69,8 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        positions invalid and flags the fault. A claim and a slot write in one
        cycle are resolved in favour of the claim (Interface Specification
        2.5).
-     - ``regs`` unit bench (claim against slot write), top-level case not
-       yet written
+     - ``regs`` unit bench (claim against slot write), ``slot_claim_write``
+       and ``slot_claim_load``
    * - 5
      - Termination read as satisfying row blocks N and N+1 too.
      - rejected

@@ -139,7 +139,11 @@ TX path uses, an accepted slot write and an accepted load.
 The checker modules ``scw_window_sva`` (bound to ``scw_dec``) and
 ``scw_slots_sva`` (bound to ``scw_regs``) hold the same properties as
 concurrent assertions. The claim of a valid slot only, which the slots proof
-assumes, is asserted there. ``make formal`` runs them in the reduced build
+assumes, is asserted there. A third checker, ``scw_rxuse_sva`` (bound to
+``scw_top``), has no proof of its own. It follows the slot of every block
+through the deframer's queue and asserts that the slot is still in receive
+use in the cycle in which the block leaves the client port
+(``block_slot_in_use``). ``make formal`` runs them in the reduced build
 (Z = 40, N_PROC = 3) in the two top-level tests listed below.
 
 ==============  =====  =================================================  ======
@@ -164,6 +168,8 @@ The proofs leave out the following, which are listed as known issues:
   segments and one hand-over between them. Builds with more processors are
   checked by the simulation runs only.
 * The time a slot stays in use after its last exit word, which covers the
-  deframer up to the client port, is not proved.
+  deframer up to the client port, is not proved. It rests on the deframer's
+  fixed pipeline and is checked by ``block_slot_in_use`` in the simulation
+  runs.
 * The order of client blocks at the deframer output has no proof. It is
   checked by the testbench against the model.

@@ -222,11 +222,26 @@ other slot.
 
 The receive path claims a slot in the cycle in which word 0 of a frame enters
 the window under it, and reads the valid bits of that cycle. A claim makes the
-slot in use from that cycle on. When a claim falls in the setup cycle of a
-slot write or a load command to the same slot, the claim wins and the write is
-refused. An accepted write has cleared the valid bit by its access cycle, so a
-frame that starts to enter in the access cycle or later cannot claim the slot.
-The receive path never claims a slot that is not valid.
+slot in use from that cycle on, so a read of ``STATUS`` whose setup cycle is
+the claim cycle shows the slot in ``RX_IN_USE``. When a claim falls in the
+setup cycle of a slot write or a load command to the same slot, the claim wins
+and the write is refused. An accepted write has cleared the valid bit by its
+access cycle, so a frame that starts to enter in the access cycle or later
+cannot claim the slot. A write or load command whose setup cycle comes before
+the claim cycle is therefore accepted, and the frame enters invalid. The
+receive path never claims a slot that is not valid.
+
+The receive path keeps a slot in use until the last client block that it
+decoded under the slot has left the client port. Let cycle E be the last cycle
+of the slot in which the last valid position under the slot leaves the window.
+The slot stays in ``RX_IN_USE`` up to cycle E + 24 and, unless a later claim,
+position or arm holds it, leaves it in cycle E + 25. A block leaves once the
+verdict of its last position is known, which takes the two following exit
+slots and the deframer pipeline. The first block whose last bit lies in the
+position therefore leaves the client port in cycle E + 20, and every further
+such block one cycle later. A position holds at most 21 Z information bits, so
+at most four blocks end in it at Z = 160 and the last of them leaves in cycle
+E + 23 at the latest.
 
 2.6 Counters and histogram
 --------------------------

@@ -31,7 +31,7 @@ marked as accepted.
        checked only by the testbench against the model. The window proof runs
        with one processor and assumes the aligner's delivery rules. The time a
        slot stays in use after its last exit word, for the deframer, is not
-       proved. The slot profile task took 771 s of its 900 s limit on a loaded
+       proved (item 17). The slot profile task took 771 s of its 900 s limit on a loaded
        machine (436 s on a quieter one), so a slower machine can end it as a
        time-out, which fails the target.
    * - 3
@@ -128,16 +128,17 @@ marked as accepted.
        and the cycles in which ``ERR.UNCORR``, ``ERR.LOCK_LOSS``,
        ``ERR.UNANNOUNCED`` and ``ERR.RX_SLOT_INV`` are set are not compared.
    * - 13
-     - The tests ``slot_claim_write``, ``slot_claim_load``, ``exit_latency_unann``,
-       ``arm_commit`` and ``switch_dec_change`` fail.
-     - A slot write or load command whose setup cycle comes one or two cycles
-       before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
-       although the Interface Specification (section 2.5) lets only a setup
-       cycle that meets the claim lose to it. A claim and a write never both
-       succeed. In ``exit_latency_unann`` the far end restarts under a slot
-       that is not valid here, so positions 10 and 11 of the last full frame
-       enter as termination positions, and the block that holds bits of
-       position 10 never leaves: a lost block. In ``arm_commit`` the testbench
+     - The tests ``exit_latency_unann``, ``arm_commit`` and ``switch_dec_change``
+       fail.
+     - In ``exit_latency_unann`` the far end restarts under a slot that is
+       not valid here after a full frame, so positions 10 and 11 of that
+       frame enter as termination positions. The design and the model agree
+       on every block. The last three blocks of the frame leave in order and
+       marked, with corrupt data as the Functional Specification (section
+       5.4) states, but the testbench takes the exit cycle of a block from
+       the scoreboard, which records only blocks whose data match the sent
+       ones. It therefore reports their four positions as ones whose last
+       block never left. In ``arm_commit`` the testbench
        still checks an arm against the TX state of the access cycle, while
        the Interface Specification (section 2.7) now checks it in the setup
        cycle. In ``switch_dec_change`` one row block falls in histogram bin 2
@@ -167,13 +168,15 @@ marked as accepted.
        one port and would fill a macro to 6 or 12 of its words, and every lane
        reads the row part whole in every cycle.
    * - 17
-     - A slot can be rewritten while the last blocks that used it are still on
-       their way to the client port.
-     - The window memory keeps a slot in use for three slots after its last
-       exit word, and the last blocks of a frame can leave the client port
-       about two cycles after that. The deframer no longer reads the profile
-       then, so no block is corrupted, but the slot leaves receive use before
-       its last block leaves.
+     - Closed. A slot could be rewritten while the last blocks that used it
+       were still on their way to the client port.
+     - The window memory now keeps a slot in use for four slots after its
+       last exit word. The last block of a position leaves the client port
+       at most 23 cycles after that word, so the slot stays in use at least
+       one cycle longer (Interface Specification, section 2.5). The bound
+       follows from the deframer's fixed pipeline and is not proved. The
+       assertion ``block_slot_in_use`` checks it for every block in the
+       simulation runs of ``make formal``.
    * - 18
      - Bench cases for three findings of the storage review are not written.
      - The design review (findings 15 to 17) names a window bench case with a

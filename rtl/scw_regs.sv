@@ -147,6 +147,11 @@ module scw_regs
   logic   [ DATA_W-1:0]                  ctrl_word;
   logic   [ DATA_W-1:0]                  slot_word_data;
   entry_t                                entry_read;
+  logic   [        1:0]                  rx_busy;
+
+  // A claim makes its slot in use in the claim cycle itself, one cycle
+  // before the receive path reports it, so it is merged in here.
+  assign rx_busy = rxctl.in_use | rxctl.claim;
 
   always_comb begin
     status_word                           = '0;
@@ -159,7 +164,7 @@ module scw_regs
     status_word[ST_RX_ARMED]              = rxctl.armed;
     status_word[ST_SLOT_VALID+:2]         = slot_valid_q;
     status_word[ST_TX_IN_USE+:2]          = TX_PATH ? txctl.in_use : 2'b00;
-    status_word[ST_RX_IN_USE+:2]          = rxctl.in_use;
+    status_word[ST_RX_IN_USE+:2]          = rx_busy;
     status_word[ST_COUNTDOWN+:OH_COUNT_W] = TX_PATH ? txctl.countdown : '0;
     status_word[ST_CHAIN_FRAMES+:8]       = TX_PATH ? txctl.chain_frames : 8'd0;
   end
@@ -269,7 +274,7 @@ module scw_regs
   assign read_only = is_id || is_build || is_status || is_prof_status || is_cnt || is_hist;
 
   // A claim in this cycle counts as in use, so the claim wins a collision.
-  assign slot_busy = (TX_PATH ? txctl.in_use : 2'b00) | rxctl.in_use | rxctl.claim | {2{load_busy}};
+  assign slot_busy = (TX_PATH ? txctl.in_use : 2'b00) | rx_busy | {2{load_busy}};
 
   logic [    DATA_W-1:0] ctrl_next;
   logic [    DATA_W-1:0] dec_next;

@@ -34,7 +34,7 @@ module scw_wmem
   localparam int CHUNK_CNT_W = $clog2(CHUNK + 1);
   localparam int WORD_CNT_W = $clog2(WORD_BITS + 1);
   localparam int POS_CNT_W = $clog2(POS_BITS + 1);
-  localparam int EXIT_MARGIN = 3 * NUM_PHASES;
+  localparam int EXIT_MARGIN = 4 * NUM_PHASES;
   localparam int MARGIN_W = $clog2(EXIT_MARGIN + 1);
 
   // ==========================================================================
@@ -280,8 +280,8 @@ module scw_wmem
   // ==========================================================================
   // Slots in use
   // ==========================================================================
-  // A slot stays busy for three slots after its last exit word so that the
-  // deframer pipeline behind the exit still sees a stable profile.
+  // A slot stays busy for four slots after its last exit word, until the
+  // last client block of that position has left the deframer.
   logic [MARGIN_W-1:0] margin_q [2];
   logic [         1:0] busy_any;
 

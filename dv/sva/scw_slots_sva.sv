@@ -97,3 +97,73 @@ bind scw_regs scw_slots_sva u_slots_sva (
     .slot_valid(cfg.slot_valid),
     .prof      (cfg.prof)
 );
+
+// ============================================================================
+// Receive slot use up to the client port
+// ============================================================================
+// The checker keeps the slot of every block in the deframer's queue, taken
+// from the exit word that completes the block, and checks that the slot is
+// still in receive use in the cycle in which the block leaves.
+/* verilator lint_off DECLFILENAME */
+module scw_rxuse_sva #(
+    parameter int DEPTH = 32
+) (
+    input logic       clk,
+    input logic       rst,
+    input logic       flush,
+    input logic       word_slot,
+    input logic       push,
+    input logic       tvalid,
+    input logic [1:0] in_use
+);
+
+  localparam int PTR_W = $clog2(DEPTH);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
+  default disable iff (rst || !reset_seen);
+
+  logic             shift_slot_q;
+  logic [DEPTH-1:0] block_slot_q;
+  logic [PTR_W-1:0] write_ptr_q;
+  logic [PTR_W-1:0] read_ptr_q;
+  logic             head_slot;
+
+  assign head_slot = block_slot_q[read_ptr_q];
+
+  always @(posedge clk) begin
+    shift_slot_q <= word_slot;
+    if (rst || flush) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+    end else begin
+      if (push) begin
+        block_slot_q[write_ptr_q] <= shift_slot_q;
+        write_ptr_q <= write_ptr_q + 1'b1;
+      end
+      if (tvalid) read_ptr_q <= read_ptr_q + 1'b1;
+    end
+  end
+
+  a_block_slot_in_use :
+  assert property (tvalid |-> in_use[head_slot]);
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind scw_top scw_rxuse_sva u_rxuse_sva (
+    .clk      (clk),
+    .rst      (rx_rst),
+    .flush    (u_ohp.flush),
+    .word_slot(u_ohp.word_tag.slot),
+    .push     (u_ohp.u_asm.push),
+    .tvalid   (u_ohp.u_asm.tvalid),
+    .in_use   (rxctl.in_use)
+);

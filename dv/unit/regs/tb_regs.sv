@@ -1092,6 +1092,14 @@ module tb_regs #(
           wr(rows_addr(s), 32'h3, !(source == 0 && !TX_PATH));
           wr(REG_PROF_CMD, 32'h100 | 32'(s), !(source == 0 && !TX_PATH));
         end else begin
+          // A claim shows in RX_IN_USE from its own cycle
+          rxctl.claim[s] = 1'b1;
+          apb_begin(REG_STATUS, 1'b0, 32'h0, 4'h0);
+          rxctl.claim[s] = 1'b0;
+          apb_finish(data, err);
+          check(!err && data[ST_RX_IN_USE+s] && !data[ST_RX_IN_USE+1-s], $sformatf(
+                "STATUS 0x%08h read in the claim cycle of slot %0d", data, s));
+
           // Claim in the setup cycle of the write, and of the load command
           rxctl.claim[s] = 1'b1;
           apb_begin(entry_addr(s, 0, 0, 0), 1'b1, 32'h0000_0077, 4'hF);

@@ -9,7 +9,7 @@ module tb_wmem;
   localparam int MAX_CYCLES = 9000;
   localparam int MAX_POS = 1200;
   localparam int EXIT_SLOTS = 3 * N_PROC + 3;
-  localparam int MARGIN = 3 * NUM_PHASES;
+  localparam int MARGIN = 4 * NUM_PHASES;
   localparam int RESET_CYCLES = 10;
 
   // ==========================================================================
