@@ -35,7 +35,7 @@ Port                  Dir    Width       Meaning
 ``rx_valid``          in     1           Received word valid, low for an input gap
 ``m_axis_tdata``      out    1024        RX client block
 ``m_axis_tvalid``     out    1           RX client valid, no ready
-``m_axis_tuser``      out    1           Block carries bits of an uncorrectable position
+``m_axis_tuser``      out    1           Block is marked (section 1.2)
 ====================  =====  ==========  ==================================================
 
 In a receive-only build (``TX_PATH`` = 0) the TX ports are present,
@@ -67,11 +67,11 @@ block and the TX path is enabled and out of reset. The FIFO holds 80 blocks.
 ``m_axis_tvalid`` is high for one cycle per delivered block. There is no ready,
 so the sink must take every block. Blocks leave in the order in which they were
 sent, with none duplicated. ``m_axis_tuser`` is high with a block that
-carries a bit of a position found uncorrectable, and with every block of a
-frame whose overhead was untrusted. In a frame with an untrusted overhead,
-block slot b is delivered when its valid-map bit left the window as a one or
-as a zero bit (posterior 0), so an erased valid map delivers every slot,
-marked (section 5.4 of the Functional Specification).
+carries a bit of a position found uncorrectable or of a termination position,
+and with every block of a frame whose overhead was untrusted. In a frame with
+an untrusted overhead, block slot b is delivered when its valid-map bit left
+the window as a one or as a zero bit (posterior 0), so an erased valid map
+delivers every slot, marked (section 5.4 of the Functional Specification).
 
 2 Registers
 ===========

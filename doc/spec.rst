@@ -359,6 +359,14 @@ both rules select the same slots there. A selected block leaves on the client
 port, marked when it carries any bit of an uncorrectable position. Blocks of
 frames that are not delivered (priming or invalid) never leave.
 
+A selected block is never dropped because it reaches into a termination
+position. It leaves in order and marked, because its bits there were replaced
+by the known zeros of termination, and the verdict of that position need not
+show it. A transmitter leaves these block slots idle in a last frame
+(section 3.1), so the case arises only when the far end starts a new chain
+after a full frame without ending the old one. Positions 8 and 9 of that
+frame are then also uncorrectable, because they fail the last-frame CRC.
+
 5.5 Vote and arm
 ----------------
 

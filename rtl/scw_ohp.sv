@@ -368,6 +368,7 @@ module scw_ohp
       .word_valid           (word_valid),
       .frame_start          (frame_start),
       .deliver              (word_tag.valid && word_tag.deliver),
+      .term                 (word_tag.term),
       .frame_idx            (word_tag.frame_idx[TRUST_W-1:0]),
       .seq                  (word_seq),
       .info_cols            (word_cols),

@@ -16,6 +16,7 @@ module scw_ohp_asm
     input  logic                   word_valid,
     input  logic                   frame_start,
     input  logic                   deliver,
+    input  logic                   term,
     input  logic [    TRUST_W-1:0] frame_idx,
     input  logic [      SEQ_W-1:0] seq,
     input  logic [            2:0] info_cols,
@@ -56,6 +57,7 @@ module scw_ohp_asm
     logic [SEQ_W-1:0]   seq_first;
     logic [SEQ_W-1:0]   seq_last;
     logic [TRUST_W-1:0] frame;
+    logic               term;
   } record_t;
 
   // --------------------------------------------------------------------------
@@ -126,7 +128,7 @@ module scw_ohp_asm
 
   always_ff @(posedge clk) begin
     shifted <= MERGE_BITS'(info) << {fill_before[FILL_W-2:0], UNIT_W'(0)};
-    shift_record <= '{seq_first: first_seq, seq_last: seq, frame: frame_idx};
+    shift_record <= '{seq_first: first_seq, seq_last: seq, frame: frame_idx, term: term};
   end
 
   always_ff @(posedge clk) begin
@@ -222,7 +224,9 @@ module scw_ohp_asm
   // --------------------------------------------------------------------------
   // Release
   // --------------------------------------------------------------------------
-  // A block leaves once every position that it touches has its verdict.
+  // A block leaves once every position that it touches has its verdict. A
+  // block that ends in a termination position had bits there replaced by
+  // known zeros, which the verdict need not show, so it is always marked.
   record_t head;
   logic    marked;
   logic    [SEQ_W-1:0] behind;
@@ -234,7 +238,7 @@ module scw_ohp_asm
   always_comb begin
     logic [SEQ_W-1:0] span;
     span   = head.seq_last - head.seq_first;
-    marked = !trusted[head.frame];
+    marked = !trusted[head.frame] || head.term;
     for (int k = 0; k < SPAN_MAX; k++) begin
       if (SEQ_W'(unsigned'(k)) <= span) begin
         marked |= uncorrectable[head.seq_first+SEQ_W'(unsigned'(k))];
