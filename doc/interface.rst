@@ -35,7 +35,7 @@ Port                  Dir    Width       Meaning
 ``rx_valid``          in     1           Received word valid, low for an input gap
 ``m_axis_tdata``      out    1024        RX client block
 ``m_axis_tvalid``     out    1           RX client valid, no ready
-``m_axis_tuser``      out    1           Block carries bits of an uncorrectable position
+``m_axis_tuser``      out    1           Block is marked (section 1.2)
 ====================  =====  ==========  ==================================================
 
 In a receive-only build (``TX_PATH`` = 0) the TX ports are present,
@@ -67,11 +67,11 @@ block and the TX path is enabled and out of reset. The FIFO holds 80 blocks.
 ``m_axis_tvalid`` is high for one cycle per delivered block. There is no ready,
 so the sink must take every block. Blocks leave in the order in which they were
 sent, with none duplicated. ``m_axis_tuser`` is high with a block that
-carries a bit of a position found uncorrectable, and with every block of a
-frame whose overhead was untrusted. In a frame with an untrusted overhead,
-block slot b is delivered when its valid-map bit left the window as a one or
-as a zero bit (posterior 0), so an erased valid map delivers every slot,
-marked (section 5.4 of the Functional Specification).
+carries a bit of a position found uncorrectable or of a termination position,
+and with every block of a frame whose overhead was untrusted. In a frame with
+an untrusted overhead, block slot b is delivered when its valid-map bit left
+the window as a one or as a zero bit (posterior 0), so an erased valid map
+delivers every slot, marked (section 5.4 of the Functional Specification).
 
 2 Registers
 ===========
@@ -222,11 +222,26 @@ other slot.
 
 The receive path claims a slot in the cycle in which word 0 of a frame enters
 the window under it, and reads the valid bits of that cycle. A claim makes the
-slot in use from that cycle on. When a claim falls in the setup cycle of a
-slot write or a load command to the same slot, the claim wins and the write is
-refused. An accepted write has cleared the valid bit by its access cycle, so a
-frame that starts to enter in the access cycle or later cannot claim the slot.
-The receive path never claims a slot that is not valid.
+slot in use from that cycle on, so a read of ``STATUS`` whose setup cycle is
+the claim cycle shows the slot in ``RX_IN_USE``. When a claim falls in the
+setup cycle of a slot write or a load command to the same slot, the claim wins
+and the write is refused. An accepted write has cleared the valid bit by its
+access cycle, so a frame that starts to enter in the access cycle or later
+cannot claim the slot. A write or load command whose setup cycle comes before
+the claim cycle is therefore accepted, and the frame enters invalid. The
+receive path never claims a slot that is not valid.
+
+The receive path keeps a slot in use until the last client block that it
+decoded under the slot has left the client port. Let cycle E be the last cycle
+of the slot in which the last valid position under the slot leaves the window.
+The slot stays in ``RX_IN_USE`` up to cycle E + 24 and, unless a later claim,
+position or arm holds it, leaves it in cycle E + 25. A block leaves once the
+verdict of its last position is known, which takes the two following exit
+slots and the deframer pipeline. The first block whose last bit lies in the
+position therefore leaves the client port in cycle E + 20, and every further
+such block one cycle later. A position holds at most 21 Z information bits, so
+at most four blocks end in it at Z = 160 and the last of them leaves in cycle
+E + 23 at the latest.
 
 2.6 Counters and histogram
 --------------------------
