@@ -174,6 +174,12 @@ int scw_dpi_tx_arm(int h, long long cycle, int slot, int lead)
     return tx ? scw_tx_arm(tx, cycle, slot, lead) : 0;
 }
 
+int scw_dpi_tx_arm_write(int h, long long setup, int slot, int lead)
+{
+    scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
+    return tx ? scw_tx_arm_write(tx, setup, slot, lead) : 0;
+}
+
 int scw_dpi_tx_word(int h, long long cycle, svBitVecVal *data)
 {
     scw_tx_t *tx = (scw_tx_t *)object_of(h, KIND_TX);
@@ -427,3 +433,45 @@ long long scw_dpi_rx_words(int h)
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
     return rx ? scw_rx_input_words(rx) : 0;
 }
+
+int scw_dpi_rx_errors_between(int h, long long from, long long to)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (int)scw_rx_errors_between(rx, from, to) : 0;
+}
+
+long long scw_dpi_rx_frames(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? scw_rx_frames_entered(rx) : 0;
+}
+
+int scw_dpi_rx_frame(int h, long long number, int *slot, int *valid, int *deliver,
+                     int *lock_start, long long *closing_cycle, int *blocks)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    scw_rx_frame_info_t info;
+
+    memset(&info, 0, sizeof(info));
+    if (!rx || scw_rx_frame_info(rx, number, &info) != 0) return 0;
+    *slot = info.slot;
+    *valid = info.valid;
+    *deliver = info.deliver;
+    *lock_start = info.lock_start;
+    *closing_cycle = info.closing_cycle;
+    *blocks = info.blocks;
+    return 1;
+}
+
+int scw_dpi_rx_arms(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? scw_rx_arms_made(rx) : 0;
+}
+
+int scw_dpi_rx_arm(int h, int index, int *slot, long long *after)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx && scw_rx_arm_info(rx, index, slot, after) == 0;
+}
+

@@ -59,6 +59,9 @@ void      scw_dpi_tx_reset(int h);
 void      scw_dpi_tx_block(int h, long long cycle, const svBitVecVal *data);
 int       scw_dpi_tx_arm(int h, long long cycle, int slot, int lead);
 
+/* ARM register write checked in its setup cycle, see scw_tx_arm_write */
+int       scw_dpi_tx_arm_write(int h, long long setup, int slot, int lead);
+
 /* Returns the expected tx_valid and fills data */
 int       scw_dpi_tx_word(int h, long long cycle, svBitVecVal *data);
 void      scw_dpi_tx_status(int h, long long cycle, int *run, int *slot,
@@ -127,6 +130,14 @@ int       scw_dpi_rx_status(int h);
 
 /* ERR bits raised since the last call */
 int       scw_dpi_rx_errors(int h);
+
+/* Timed ERR bits and the frame and arm records, see scw_rx.h */
+int       scw_dpi_rx_errors_between(int h, long long from, long long to);
+long long scw_dpi_rx_frames(int h);
+int       scw_dpi_rx_frame(int h, long long number, int *slot, int *valid, int *deliver,
+                           int *lock_start, long long *closing_cycle, int *blocks);
+int       scw_dpi_rx_arms(int h);
+int       scw_dpi_rx_arm(int h, int index, int *slot, long long *after);
 long long scw_dpi_rx_words(int h);
 
 #ifdef __cplusplus

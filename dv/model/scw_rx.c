@@ -24,6 +24,7 @@
 #define CNT_MAX_48        0xFFFFFFFFFFFFull
 #define CNT_MAX_32        0xFFFFFFFFull
 #define HIST_WORD         SCW_CNT_WORDS
+#define ERR_WORD          0x10000
 
 /* Counter timing: cycle of the count less the reference cycle */
 #define EXIT_COUNT_DELAY(n_proc)  (18 * (n_proc) + 39)
@@ -77,6 +78,7 @@ typedef struct {
     int            overhead_known;
     int            last;
     int            uncorr[SCW_POS_PER_FRAME];
+    int            term[SCW_POS_PER_FRAME];
     int            judged;
     int            next_block;
     unsigned char  map[SCW_MAX_SLOTS];
@@ -101,6 +103,12 @@ typedef struct {
     long long cycle;
     int       clear;
 } snap_t;
+
+/* Vote arm, with the closing word of the last input that it depends on */
+typedef struct {
+    int       slot;
+    long long after;
+} arm_log_t;
 
 struct scw_rx {
     int            z;
@@ -184,6 +192,12 @@ struct scw_rx {
     int            snap_count;
     int            snap_size;
     unsigned       errors;
+    scw_rx_frame_info_t *frame_log;
+    long long      frame_log_size;
+    arm_log_t     *arm_log;
+    int            arm_log_count;
+    int            arm_log_size;
+    long long      exit_ref_cycle;
     int            status_slot;
     int            status_run;
 };
@@ -237,12 +251,19 @@ static void drop_events(scw_rx_t *rx, int (*chosen)(int word), long long last)
 
 static int exit_word(int word)
 {
-    return word == SCW_CNT_CORR || word == SCW_CNT_DEC || word >= HIST_WORD;
+    return word == SCW_CNT_CORR || word == SCW_CNT_DEC || (word >= HIST_WORD && word < ERR_WORD);
 }
 
 static int judge_word(int word)
 {
-    return word == SCW_CNT_UNCORR_POS;
+    return word == SCW_CNT_UNCORR_POS || word == ERR_WORD + SCW_ERR_UNCORR;
+}
+
+/* Error bit set at the end of cycle when */
+static void raise_error(scw_rx_t *rx, int bit, long long when)
+{
+    rx->errors |= 1u << bit;
+    log_event(rx, ERR_WORD + bit, when, 1);
 }
 
 static int receive_word(int word)
@@ -372,6 +393,8 @@ void scw_rx_free(scw_rx_t *rx)
     free(rx->dec);
     free(rx->events);
     free(rx->snaps);
+    free(rx->frame_log);
+    free(rx->arm_log);
     scw_win_free(rx->win);
     free(rx);
 }
@@ -527,15 +550,18 @@ static void emit_blocks(scw_rx_t *rx, frame_t *f)
         memset(&block, 0, sizeof(block));
         for (int i = 0; i < SCW_BLOCK_BITS; i++)
             if (f->info[first + i]) block.data[i / 32] |= 1u << (i % 32);
+        /* A selected block with bits in a termination position still
+           leaves, marked, because those bits were replaced at entry */
         block.marked = !f->trusted;
         for (int p = pos_first; p <= pos_last; p++)
-            if (f->uncorr[p]) block.marked = 1;
+            if (f->uncorr[p] || f->term[p]) block.marked = 1;
         block.frame_number = f->number;
         block.frame_idx = f->idx;
         block.block = b;
         block.slot = f->slot;
         count_untimed(rx, SCW_CNT_RX_BLOCKS, 1);
         if (block.marked) count_untimed(rx, SCW_CNT_RX_MARKED, 1);
+        if (f->number < rx->frame_number) rx->frame_log[f->number].blocks++;
         queue_block(rx, &block);
     }
 }
@@ -560,6 +586,13 @@ static void vote(scw_rx_t *rx, frame_t *f, long long q)
         rx->vote_target = target;
     }
     if (rx->vote_count == 3) {
+        if (rx->arm_log_count == rx->arm_log_size) {
+            rx->arm_log_size = rx->arm_log_size ? 2 * rx->arm_log_size : 16;
+            rx->arm_log = (arm_log_t *)realloc(rx->arm_log, sizeof(arm_log_t) * (size_t)rx->arm_log_size);
+        }
+        rx->arm_log[rx->arm_log_count].slot = ann_slot;
+        rx->arm_log[rx->arm_log_count].after = rx->exit_ref_cycle;
+        rx->arm_log_count++;
         rx->arm_valid = 1;
         rx->arm_slot = ann_slot;
         rx->arm_target = target;
@@ -601,11 +634,12 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
     if (!e->tag.valid) return;
     if (uncorr && e->tag.deliver) {
         count(rx, SCW_CNT_UNCORR_POS, 1, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));
-        rx->errors |= 1u << 8;
+        raise_error(rx, SCW_ERR_UNCORR, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));
     }
     if (!f) return;
 
     f->uncorr[pos] = uncorr;
+    f->term[pos] = e->tag.term;
     f->judged = pos + 1;
     if (last_frame) f->last = 1;
     if (pos == 0) {
@@ -634,6 +668,7 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
     long long when = out->tag.ref_cycle + EXIT_COUNT_DELAY(rx->n_proc);
 
     /* Record and counters */
+    rx->exit_ref_cycle = out->tag.ref_cycle;
     e->number = out->number;
     e->tag = out->tag;
     e->desc = out->desc;
@@ -738,14 +773,14 @@ static void frame_rules(scw_rx_t *rx, const aligned_t *a)
 
     /* Rules 2 to 4 */
     valid = rx->valid[slot];
-    if (!valid) rx->errors |= 1u << 4;
+    if (!valid) raise_error(rx, SCW_ERR_RX_SLOT_INV, a->cycle + ENTRY_COUNT_DELAY);
     priming = !rx->prev_valid;
     chain_start = valid && !priming && slot != rx->prev_slot;
     if (chain_start) {
         count(rx, SCW_CNT_RX_SWITCHES, 1, a->cycle + ENTRY_COUNT_DELAY);
         if (!(arm_visible_for(rx, idx) && rx->arm_slot == slot)) {
             count(rx, SCW_CNT_UNANNOUNCED, 1, a->cycle + ENTRY_COUNT_DELAY);
-            rx->errors |= 1u << 5;
+            raise_error(rx, SCW_ERR_UNANNOUNCED, a->cycle + ENTRY_COUNT_DELAY);
         }
     }
     if (arm_visible_for(rx, idx)) rx->arm_valid = 0;
@@ -759,6 +794,23 @@ static void frame_rules(scw_rx_t *rx, const aligned_t *a)
     rx->frame_tag.frame_number = rx->frame_number;
     rx->frame_priming = priming;
     rx->frame_term = 0;
+
+    if (rx->frame_number >= rx->frame_log_size) {
+        rx->frame_log_size = rx->frame_log_size ? 2 * rx->frame_log_size : 256;
+        rx->frame_log = (scw_rx_frame_info_t *)realloc(
+            rx->frame_log, sizeof(scw_rx_frame_info_t) * (size_t)rx->frame_log_size);
+    }
+    {
+        scw_rx_frame_info_t *info = &rx->frame_log[rx->frame_number];
+        info->number = rx->frame_number;
+        info->slot = slot;
+        info->valid = valid;
+        info->deliver = valid && !priming;
+        info->lock_start = a->lock_start || !rx->entered_any;
+        info->chain_start = chain_start;
+        info->closing_cycle = a->cycle;
+        info->blocks = 0;
+    }
 
     rx->prev_valid = valid;
     rx->prev_slot = slot;
@@ -964,7 +1016,7 @@ void scw_rx_push_at(scw_rx_t *rx, long long cycle, const int *llr, int valid)
                 rx->frame_hit = 0;
                 if (++rx->misses == LOSS_MISSES) {
                     count(rx, SCW_CNT_LOCK_LOSS, 1, cycle + ALIGN_COUNT_DELAY);
-                    rx->errors |= 1u << 9;
+                    raise_error(rx, SCW_ERR_LOCK_LOSS, cycle + ALIGN_COUNT_DELAY);
 
                     /* Positions whose count falls after the flush never count */
                     drop_events(rx, exit_word, cycle + LOSS_EXIT_LAST);
@@ -1037,4 +1089,41 @@ void scw_rx_set_frame_hook(scw_rx_t *rx, scw_rx_frame_hook_t hook, void *user)
 {
     rx->hook = hook;
     rx->hook_user = user;
+}
+
+unsigned scw_rx_errors_between(const scw_rx_t *rx, long long from, long long to)
+{
+    unsigned bits = 0;
+
+    for (long long i = 0; i < rx->event_count; i++) {
+        const event_t *e = &rx->events[i];
+        if (e->word >= ERR_WORD && !e->dropped && e->cycle >= from && e->cycle <= to)
+            bits |= 1u << (e->word - ERR_WORD);
+    }
+    return bits;
+}
+
+long long scw_rx_frames_entered(const scw_rx_t *rx)
+{
+    return rx->frame_number;
+}
+
+int scw_rx_frame_info(const scw_rx_t *rx, long long number, scw_rx_frame_info_t *info)
+{
+    if (number < 0 || number >= rx->frame_number) return -1;
+    *info = rx->frame_log[number];
+    return 0;
+}
+
+int scw_rx_arms_made(const scw_rx_t *rx)
+{
+    return rx->arm_log_count;
+}
+
+int scw_rx_arm_info(const scw_rx_t *rx, int index, int *slot, long long *after)
+{
+    if (index < 0 || index >= rx->arm_log_count) return -1;
+    *slot = rx->arm_log[index].slot;
+    *after = rx->arm_log[index].after;
+    return 0;
 }

@@ -40,6 +40,12 @@ typedef struct scw_rx scw_rx_t;
 #define SCW_CNT_TX_BLOCKS   13
 #define SCW_CNT_WORDS       14
 
+/* ERR bits of the receive path */
+#define SCW_ERR_RX_SLOT_INV 4
+#define SCW_ERR_UNANNOUNCED 5
+#define SCW_ERR_UNCORR      8
+#define SCW_ERR_LOCK_LOSS   9
+
 /* frame_number counts the frames that entered the window since
    scw_rx_new, from 0, and block is the slot of the block in its frame */
 typedef struct {
@@ -58,6 +64,20 @@ typedef struct {
     int run;
     int armed;
 } scw_rx_status_t;
+
+/* Frame as it entered the window. closing_cycle is the cycle of the input
+   word that closes its aligned word 0, and blocks counts the blocks that it
+   delivered so far. */
+typedef struct {
+    long long number;
+    int       slot;
+    int       valid;
+    int       deliver;
+    int       lock_start;
+    int       chain_start;
+    long long closing_cycle;
+    int       blocks;
+} scw_rx_frame_info_t;
 
 scw_rx_t *scw_rx_new(int z, int n_proc);
 void      scw_rx_free(scw_rx_t *rx);
@@ -118,6 +138,22 @@ void      scw_rx_status(const scw_rx_t *rx, scw_rx_status_t *status);
 /* ERR bits raised since the last call (RX_SLOT_INV, UNANNOUNCED, UNCORR,
    LOCK_LOSS at their register positions) */
 unsigned  scw_rx_take_errors(scw_rx_t *rx);
+
+/* ERR bits set at the end of cycles from to to, both included, with the
+   timing of the Interface Specification (section 2.6). Events that a loss
+   of lock or an RX reset cancels are left out. */
+unsigned  scw_rx_errors_between(const scw_rx_t *rx, long long from, long long to);
+
+/* Frames entered so far, and the record of frame number. Returns 0 when
+   the frame is known. */
+long long scw_rx_frames_entered(const scw_rx_t *rx);
+int       scw_rx_frame_info(const scw_rx_t *rx, long long number, scw_rx_frame_info_t *info);
+
+/* Arms made by the vote, in order. after is the closing word of the last
+   input word that the arm depends on, so the design cannot hold the arm
+   before that cycle. Returns 0 when index is known. */
+int       scw_rx_arms_made(const scw_rx_t *rx);
+int       scw_rx_arm_info(const scw_rx_t *rx, int index, int *slot, long long *after);
 
 long long scw_rx_input_words(const scw_rx_t *rx);
 

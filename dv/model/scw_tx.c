@@ -292,7 +292,7 @@ void scw_tx_block(scw_tx_t *tx, long long cycle, const uint32_t *data)
     tx->taken++;
 }
 
-int scw_tx_arm(scw_tx_t *tx, long long cycle, int slot, int lead)
+static int arm_allowed(scw_tx_t *tx, long long cycle, int slot, int lead)
 {
     int frames;
 
@@ -303,11 +303,28 @@ int scw_tx_arm(scw_tx_t *tx, long long cycle, int slot, int lead)
     if (tx->arm_pending || tx->committed_pending) return 0;
     if (lead < MIN_LEAD || lead > MAX_LEAD) return 0;
     if (frames + lead < MIN_CHAIN) return 0;
+    return 1;
+}
 
+static void arm_record(scw_tx_t *tx, int slot, int lead, long long acts)
+{
     tx->arm_pending = 1;
     tx->arm_slot = slot;
     tx->arm_lead = lead;
-    tx->arm_cycle = cycle;
+    tx->arm_cycle = acts;
+}
+
+int scw_tx_arm(scw_tx_t *tx, long long cycle, int slot, int lead)
+{
+    if (!arm_allowed(tx, cycle, slot, lead)) return 0;
+    arm_record(tx, slot, lead, cycle);
+    return 1;
+}
+
+int scw_tx_arm_write(scw_tx_t *tx, long long setup, int slot, int lead)
+{
+    if (!arm_allowed(tx, setup, slot, lead)) return 0;
+    arm_record(tx, slot, lead, setup + 1);
     return 1;
 }
 
@@ -376,7 +393,7 @@ void scw_tx_status(scw_tx_t *tx, long long cycle, scw_tx_status_t *status)
     advance(tx, cycle);
     status->run = tx->running;
     status->slot = tx->slot;
-    status->pending = tx->arm_pending || tx->committed_pending;
+    status->pending = (tx->arm_pending && cycle >= tx->arm_cycle) || tx->committed_pending;
     status->countdown = tx->last_countdown;
     status->chain_frames = tx->chain_frames > 255 ? 255 : tx->chain_frames;
 }
@@ -388,7 +405,7 @@ unsigned scw_tx_in_use(scw_tx_t *tx, long long cycle)
     advance(tx, cycle);
     if (!tx->running) return 0;
     mask = 1u << tx->slot;
-    if (tx->arm_pending) mask |= 1u << tx->arm_slot;
+    if (tx->arm_pending && cycle >= tx->arm_cycle) mask |= 1u << tx->arm_slot;
     if (tx->committed_pending) mask |= 1u << tx->count_slot;
     if (cycle < tx->old_until) mask |= 1u << tx->old_slot;
     return mask;

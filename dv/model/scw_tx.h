@@ -20,7 +20,8 @@ extern "C" {
    start is the cycle given to scw_tx_start. A block handshake at cycle c is
    framed by the first frame start after c. An arm accepted at cycle c is
    taken by the first frame start after c, and is checked against the state
-   after any frame start at c. */
+   after any frame start at c. An ARM register write is checked in its setup
+   cycle s and acts at the end of its access cycle s + 1. */
 
 typedef struct scw_tx scw_tx_t;
 
@@ -63,6 +64,12 @@ void      scw_tx_block(scw_tx_t *tx, long long cycle, const uint32_t *data);
 /* ARM write at cycle. Returns 1 and records the arm when the rules accept
    it, 0 when it is refused. */
 int       scw_tx_arm(scw_tx_t *tx, long long cycle, int slot, int lead);
+
+/* ARM register write whose setup cycle is setup, checked against the state
+   after the events of that cycle. An accepted arm acts at the end of the
+   access cycle, setup + 1, and shows in the status from that cycle on. Must
+   be called before any event of a later cycle. */
+int       scw_tx_arm_write(scw_tx_t *tx, long long setup, int slot, int lead);
 
 /* Expected tx_data at cycle into (4z+31)/32 words. Returns tx_valid. */
 int       scw_tx_word(scw_tx_t *tx, long long cycle, uint32_t *data);

@@ -1046,6 +1046,57 @@ static void test_tx_in_use(void)
     scw_tx_free(tx);
 }
 
+/* ARM writes are checked in their setup cycle, after a frame start in that
+   cycle, and act at the end of the access cycle that follows */
+static void test_arm_write(void)
+{
+    int z = 40;
+    long long origin = 100;
+    long long fifth = origin + 72LL * 4 - 48;
+    int refused_early, taken_at_limit, pending_early, pending_after;
+    int skip_access, countdown_taken, countdown_skipped;
+    scw_tx_frame_t frame;
+    scw_tx_status_t st;
+    scw_prof_t prof[2];
+    scw_tx_t *tx[3];
+
+    for (int i = 0; i < 3; i++) {
+        tx[i] = scw_tx_new(z);
+        for (int s = 0; s < 2; s++) {
+            scw_ref_prof_reference(s, z, &prof[s]);
+            scw_tx_set_slot(tx[i], s, &prof[s], 1);
+        }
+        scw_tx_start(tx[i], origin, 0);
+    }
+
+    /* Setup one cycle before the fifth frame start, then in it */
+    refused_early = !scw_tx_arm_write(tx[0], fifth - 1, 1, 15);
+    taken_at_limit = scw_tx_arm_write(tx[1], fifth, 1, 15);
+    scw_tx_status(tx[1], fifth, &st);
+    pending_early = st.pending;
+    scw_tx_status(tx[1], fifth + 1, &st);
+    pending_after = st.pending;
+    countdown_taken = scw_tx_frame_at(tx[1], origin + 72LL * 5, &frame) == 0 && frame.ann_valid &&
+                      frame.countdown == 15;
+
+    /* Access cycle on the sixth frame start, which must not take it */
+    skip_access = scw_tx_arm_write(tx[2], fifth + 71, 1, 15);
+    countdown_skipped = scw_tx_frame_at(tx[2], origin + 72LL * 5, &frame) == 0 && !frame.ann_valid &&
+                        scw_tx_frame_at(tx[2], origin + 72LL * 6, &frame) == 0 && frame.ann_valid &&
+                        frame.countdown == 15;
+
+    snprintf(detail, sizeof(detail),
+             "early %s, at the limit %s, pending %d then %d, taken %d, access on a frame start %s and %d",
+             refused_early ? "refused" : "accepted", taken_at_limit ? "accepted" : "refused",
+             pending_early, pending_after, countdown_taken, skip_access ? "accepted" : "refused",
+             countdown_skipped);
+    scw_check(&result,
+              refused_early && taken_at_limit && !pending_early && pending_after && countdown_taken &&
+                  skip_access && countdown_skipped,
+              "ARM write checked in its setup cycle", detail);
+    for (int i = 0; i < 3; i++) scw_tx_free(tx[i]);
+}
+
 /* Uncorrectable positions per frame from the frame hook */
 typedef struct {
     long long frames;
@@ -1267,6 +1318,7 @@ int main(void)
     test_dec_keys();
     test_last_slots();
     test_tx_in_use();
+    test_arm_write();
     test_vote_rules();
     test_chain();
     return scw_check_done(&result, "test_model");

@@ -364,14 +364,16 @@ endtask
 // ============================================================================
 // arm_commit
 // ============================================================================
-// Arms are placed on exact cycles around two frame starts: the one at which
-// CHAIN_FRAMES + LEAD reaches 20, and the commit that starts the next chain.
-// The model's answer for every arm is compared by the monitor in tb_top.
-task automatic arm_on(longint unsigned at, int slot, bit expect_accept, string what);
+// Arms are placed with their setup cycle on exact cycles around two frame
+// starts: the one at which CHAIN_FRAMES + LEAD reaches 20, and the commit
+// that starts the next chain. The rules are checked in the setup cycle,
+// after a frame start in that cycle. The model's answer for every arm is
+// compared by the monitor in tb_top.
+task automatic arm_on(longint unsigned setup, int slot, bit expect_accept, string what);
   bit err;
-  write_at(at, REG_ARM, 32'((MAX_LEAD << ARM_LEAD_LSB) | slot), err);
+  write_at(setup + 1, REG_ARM, 32'((MAX_LEAD << ARM_LEAD_LSB) | slot), err);
   if (err == expect_accept)
-    fail($sformatf("arm %s at cycle %0d %s", what, at, err ? "refused" : "accepted"));
+    fail($sformatf("arm %s, setup cycle %0d, %s", what, setup, err ? "refused" : "accepted"));
 endtask
 
 task automatic test_arm_commit();
@@ -396,14 +398,15 @@ task automatic test_arm_commit();
     if (round == 0) begin
       arm_on(boundary - 2, target, 0, "two cycles before the 20-frame limit");
       arm_on(boundary, target, 1, "in the cycle of the 20-frame limit");
-      accepted_at = boundary;
+      accepted_at = boundary + 1;
     end else begin
       arm_on(boundary - 1, target, 0, "one cycle before the 20-frame limit");
       arm_on(boundary + 1, target, 1, "one cycle after the 20-frame limit");
-      accepted_at = boundary + 1;
+      accepted_at = boundary + 2;
     end
 
-    // Taken by the next frame start, then LEAD frames of countdown
+    // Taken by the first frame start after the access cycle, then LEAD
+    // frames of countdown
     commit = frame_start_after(chain_start, accepted_at + 1) +
         longint'(MAX_LEAD) * WORDS_PER_FRAME;
     if (round == 0) begin
@@ -896,7 +899,21 @@ endtask
 // switch_dec_change
 // ============================================================================
 // ITERS and OFFSET change twice during a switch: while the TX path counts
-// down, and while the receive vote holds the arm.
+// down, and while the receive vote holds the arm. Between the steps the
+// first histogram bins are read after a snapshot about once per slot, so
+// that the row block of a difference from the model can be told from its
+// cycle.
+task automatic sample_histogram(int frames);
+  longint unsigned stop_at;
+  logic [31:0]     data;
+  stop_at = cycle + longint'(frames) * WORDS_PER_FRAME;
+  while (cycle < stop_at) begin
+    apb.write_ok(REG_SNAP, 32'(1 << SNAP_TAKE));
+    for (int bin = 0; bin < 3 && bin <= N_PROC; bin++)
+      apb.read_ok(REG_HIST_BASE + 16'(4 * bin), data);
+  end
+endtask
+
 task automatic test_switch_dec_change();
   int          target;
   bit          err;
@@ -906,7 +923,7 @@ task automatic test_switch_dec_change();
   wait_status(ST_RX_LOCK, 1, 8);
   wait_delivering(8);
   arm_when_allowed(12, target);
-  wait_frames(1);
+  sample_histogram(1);
   read_status(data);
   if (!data[ST_TX_PENDING]) fail("no switch pending for the first change");
   apb.scw_set_iters(N_PROC - 4 > 0 ? N_PROC - 4 : 1, err);
@@ -920,10 +937,10 @@ task automatic test_switch_dec_change();
   if (!data[ST_RX_ARMED] || data[ST_RX_SLOT] == target[0])
     fail($sformatf("second change not made while armed: STATUS 0x%08h", data));
   wait_tx_slot(target, 14);
-  wait_frames(2 * N_PROC / 3 + 4);
+  sample_histogram(2 * N_PROC / 3 + 4);
   apb.scw_set_offset(1);
   apb.scw_set_iters(N_PROC, err);
-  wait_frames(4);
+  sample_histogram(4);
   drain();
   check_tx_figures();
   check_rx_figures(8 * slots_of(arg_prof));
@@ -1190,6 +1207,15 @@ task automatic test_exit_latency();
   check_rx_figures(4 * slots_of(arg_prof));
   check_scoreboard(arg_prof);
   if (sb.lost != 0) fail("blocks lost");
+
+  // Every block sent from the first delivery on leaves once and in order,
+  // equal to the block sent or marked. Blocks with bits in a termination
+  // position of the last valid frame are among them.
+  $display("sb: %0d blocks sent, %0d in order and %0d marked in place of the last ones",
+           line.gen_seq, sb.next_seq, sb.marked_since);
+  if (sb.next_seq + sb.marked_since != line.gen_seq)
+    fail($sformatf("sb: %0d blocks sent, delivery ends at block %0d with %0d marked after it",
+                   line.gen_seq, sb.next_seq, sb.marked_since));
 endtask
 
 // ============================================================================

@@ -72,6 +72,12 @@ package tb_pkg;
     input int slot,
     input int lead
   );
+  import "DPI-C" function int scw_dpi_tx_arm_write(
+    input int h,
+    input longint setup,
+    input int slot,
+    input int lead
+  );
   import "DPI-C" function int scw_dpi_tx_word(
     input int h,
     input longint cycle,
@@ -194,6 +200,29 @@ package tb_pkg;
   );
   import "DPI-C" function int scw_dpi_rx_status(input int h);
   import "DPI-C" function int scw_dpi_rx_errors(input int h);
+  import "DPI-C" function int scw_dpi_rx_errors_between(
+    input int h,
+    input longint from_cycle,
+    input longint to_cycle
+  );
+  import "DPI-C" function longint scw_dpi_rx_frames(input int h);
+  import "DPI-C" function int scw_dpi_rx_frame(
+    input int h,
+    input longint number,
+    output int slot,
+    output int valid,
+    output int deliver,
+    output int lock_start,
+    output longint closing_cycle,
+    output int blocks
+  );
+  import "DPI-C" function int scw_dpi_rx_arms(input int h);
+  import "DPI-C" function int scw_dpi_rx_arm(
+    input int h,
+    input int index,
+    output int slot,
+    output longint after
+  );
   import "DPI-C" function longint scw_dpi_rx_words(input int h);
 
   localparam int BURST_ZERO = 1;
@@ -310,6 +339,10 @@ package tb_pkg;
       // idle slot delivered marked from an untrusted overhead for none.
       if (!framed || !sent.exists(seq) || sent[seq] != data) begin
         if (tuser) begin
+          // Its cycle stands for the block it replaces until that block
+          // itself arrives
+          if (started && !out_cycle.exists(next_seq + marked_since))
+            out_cycle[next_seq+marked_since] = cycle;
           corrupt_marked++;
           marked_since++;
         end else begin

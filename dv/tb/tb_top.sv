@@ -245,6 +245,40 @@ module tb_top;
   } snap_read_t;
 
   snap_read_t snap_reads[$];
+
+  // STATUS and ERR reads by their setup cycle, ERR clears by their access
+  // cycle, and every delivered block with its model frame, all judged at the
+  // end of the test
+  typedef struct {
+    int              model;
+    longint unsigned setup;
+    logic [31:0]     value;
+  } reg_read_t;
+
+  typedef struct {
+    int              model;
+    longint unsigned access;
+    logic [31:0]     bits;
+  } err_clear_t;
+
+  typedef struct {
+    int              model;
+    longint          frame_number;
+    longint unsigned cycle;
+    bit              at_risk;
+  } delivered_t;
+
+  reg_read_t   status_reads[$];
+  reg_read_t   err_reads[$];
+  err_clear_t  err_clears[$];
+  delivered_t  delivered_log[$];
+  int unsigned status_compared = 0;
+  int unsigned err_compared = 0;
+
+  // ARM write between its setup and access cycles
+  bit              arm_waiting = 0;
+  int              arm_verdict = 0;
+  longint unsigned arm_setup = 0;
   int unsigned snap_compared = 0;
   int unsigned snap_differ = 0;
 
@@ -367,6 +401,23 @@ module tb_top;
         default: ;
       endcase
     end
+    // Receive status and error bits
+    if (apb_done && !apb.pslverr && rx_model >= 0 && apb.paddr inside {REG_STATUS, REG_ERR}) begin
+      reg_read_t  entry;
+      err_clear_t clear;
+      entry.model = rx_model;
+      entry.setup = cycle - 1;
+      entry.value = apb.prdata;
+      if (!apb.pwrite && apb.paddr == REG_STATUS) status_reads.push_back(entry);
+      if (!apb.pwrite && apb.paddr == REG_ERR) err_reads.push_back(entry);
+      if (apb.pwrite && apb.paddr == REG_ERR) begin
+        clear.model  = rx_model;
+        clear.access = cycle;
+        for (int b = 0; b < 4; b++) clear.bits[8*b+:8] = apb.pstrb[b] ? apb.pwdata[8*b+:8] : 8'h0;
+        err_clears.push_back(clear);
+      end
+    end
+
     // Snapshot words as read
     if (apb_done && !apb.pwrite && !apb.pslverr && rx_model >= 0) begin
       snap_read_t entry;
@@ -387,28 +438,42 @@ module tb_top;
       end
     end
 
-    if (apb_done && apb.pwrite && apb.paddr == REG_ARM && apb.pstrb[1:0] == 2'b11 &&
-        tx_model >= 0) begin
-      int accepted;
-      accepted =
-          scw_dpi_tx_arm(tx_model, longint'(cycle), int'(apb.pwdata[0]), int'(apb.pwdata[11:8]));
-      if ((accepted != 0) == apb.pslverr) begin
+    // An arm is judged in its setup cycle, after the frame start of that
+    // cycle, and the design's answer comes with the access that follows.
+    if (rst_n && apb.psel && !apb.penable && apb.pwrite && apb.paddr == REG_ARM &&
+        apb.pstrb[1:0] == 2'b11 && tx_model >= 0) begin
+      arm_verdict = scw_dpi_tx_arm_write(tx_model, longint'(cycle), int'(apb.pwdata[0]),
+                                         int'(apb.pwdata[11:8]));
+      arm_setup = cycle;
+      arm_waiting = 1;
+    end else if (apb_done && arm_waiting) begin
+      arm_waiting = 0;
+      if ((arm_verdict != 0) == apb.pslverr)
         fail($sformatf(
-             "arm: cycle %0d slot %0d lead %0d, model %s, design %s",
-             cycle,
+             "arm: setup cycle %0d slot %0d lead %0d, model %s, design %s",
+             arm_setup,
              apb.pwdata[0],
              apb.pwdata[11:8],
-             accepted ? "accepts" : "refuses",
+             arm_verdict != 0 ? "accepts" : "refuses",
              apb.pslverr ? "refuses" : "accepts"
              ));
-      end
     end
+    if (!rst_n) arm_waiting = 0;
   end
 
   // A transfer counts in its own cycle, with the marker that the model gives
   function automatic void count_transfer(longint unsigned when, bit marked);
     scw_dpi_rx_count_at(rx_model, CNT_RX_BLOCKS, longint'(when), 1);
     if (marked) scw_dpi_rx_count_at(rx_model, CNT_RX_MARKED, longint'(when), 1);
+  endfunction
+
+  function automatic void log_delivery(model_block_t expected, dut_block_t seen);
+    delivered_t entry;
+    entry.model = rx_model;
+    entry.frame_number = expected.frame_number;
+    entry.cycle = seen.cycle;
+    entry.at_risk = expected.at_risk;
+    delivered_log.push_back(entry);
   endfunction
 
   // A block that the model marks at risk may be missing from the design, and
@@ -424,6 +489,7 @@ module tb_top;
         if (seen.data == expected.data) begin
           void'(dut_q.pop_front());
           count_transfer(seen.cycle, expected.marked);
+          log_delivery(expected, seen);
           rx_risk_matched++;
         end else begin
           rx_risk_skipped++;
@@ -433,6 +499,7 @@ module tb_top;
       void'(model_q.pop_front());
       void'(dut_q.pop_front());
       count_transfer(seen.cycle, expected.marked);
+      log_delivery(expected, seen);
       if (seen.data == expected.data && seen.tuser == expected.marked) begin
         rx_matched++;
       end else begin
@@ -587,6 +654,166 @@ module tb_top;
     end
   endtask
 
+  // Every receive error bit read from ERR against the model. A bit shows in
+  // a read when its event was set at the end of a cycle before the setup
+  // cycle, and at or after the access cycle of the last write of 1 to it.
+  localparam logic [31:0] RX_ERROR_BITS = 32'((1 << ERR_RX_SLOT_INV) | (1 << ERR_UNANNOUNCED) |
+                                            (1 << ERR_UNCORR) | (1 << ERR_LOCK_LOSS));
+
+  task automatic check_err_reads();
+    int unsigned differ = 0;
+    foreach (err_reads[i]) begin
+      logic [31:0] expected = '0;
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        longint from = -1;
+        if (!RX_ERROR_BITS[bit_index]) continue;
+        foreach (err_clears[j])
+          if (err_clears[j].model == err_reads[i].model && err_clears[j].bits[bit_index] &&
+              err_clears[j].access < err_reads[i].setup)
+            from = longint'(err_clears[j].access);
+        if (scw_dpi_rx_errors_between(err_reads[i].model, from,
+                                      longint'(err_reads[i].setup) - 1) & (1 << bit_index))
+          expected[bit_index] = 1'b1;
+      end
+      err_compared++;
+      if ((err_reads[i].value & RX_ERROR_BITS) != expected) begin
+        differ++;
+        if (differ <= 4)
+          fail($sformatf("err: read with setup cycle %0d has receive bits 0x%03h, model 0x%03h",
+                         err_reads[i].setup, err_reads[i].value[9:0] & RX_ERROR_BITS[9:0],
+                         expected[9:0]));
+      end
+    end
+    if (err_reads.size() != 0)
+      $display("err: %0d ERR reads compared, %0d differ", err_compared, differ);
+    err_reads.delete();
+    err_clears.delete();
+  endtask
+
+  // STATUS.RX_IN_USE against the model's frames and the cycles at which
+  // their blocks left. Blocks of one slot that follow each other in valid
+  // frames of that slot, with no lock start between, hold the slot from the
+  // first to the last transfer. After the last transfer the bit must be
+  // clear until the next frame of the slot can enter or a vote arms a
+  // switch to it. Runs that end at a loss of lock or a reset, and frames
+  // that deliver no block, are not compared, because the specification
+  // gives no cycle for their release.
+  typedef struct {
+    int              model;
+    int              slot;
+    longint unsigned first;
+    longint unsigned last;
+    longint          last_frame;
+    longint          first_frame;
+    bit              risky;
+  } run_t;
+
+  task automatic check_status_reads();
+    run_t        runs[$];
+    int unsigned differ = 0;
+
+    // Runs of deliveries
+    foreach (delivered_log[i]) begin
+      delivered_t entry;
+      int slot, valid, deliver, lock_start, blocks;
+      longint closing;
+      bit joins;
+      entry = delivered_log[i];
+      if (scw_dpi_rx_frame(entry.model, entry.frame_number, slot, valid, deliver, lock_start,
+                           closing, blocks) == 0)
+        continue;
+      joins = runs.size() > 0 && runs[$].model == entry.model && runs[$].slot == slot &&
+          !runs[$].risky && !entry.at_risk && entry.frame_number >= runs[$].last_frame;
+      if (joins)
+        for (longint f = runs[$].last_frame + 1; f <= entry.frame_number; f++) begin
+          int other_slot, other_valid, other_deliver, other_start, other_blocks;
+          longint other_closing;
+          void'(scw_dpi_rx_frame(entry.model, f, other_slot, other_valid, other_deliver,
+                                 other_start, other_closing, other_blocks));
+          if (other_start || !other_valid || other_slot != slot) joins = 0;
+        end
+      if (joins) begin
+        runs[$].last = entry.cycle;
+        runs[$].last_frame = entry.frame_number;
+      end else begin
+        run_t run;
+        if (runs.size() > 0 && entry.at_risk) runs[$].risky = 1;
+        run.model = entry.model;
+        run.slot = slot;
+        run.first = entry.cycle;
+        run.last = entry.cycle;
+        run.first_frame = entry.frame_number;
+        run.last_frame = entry.frame_number;
+        run.risky = entry.at_risk;
+        runs.push_back(run);
+      end
+    end
+
+    foreach (runs[r]) begin
+      longint free_until;
+      int     arms;
+
+      // The next frame of the slot, or an arm to it, may hold it again
+      free_until = -1;
+      if (!runs[r].risky) begin
+        longint frames;
+        free_until = longint'(cycle) + 1;
+        frames = scw_dpi_rx_frames(runs[r].model);
+        for (longint f = runs[r].last_frame + 1; f < frames; f++) begin
+          int slot, valid, deliver, lock_start, blocks;
+          longint closing;
+          void'(scw_dpi_rx_frame(runs[r].model, f, slot, valid, deliver, lock_start, closing,
+                                 blocks));
+          if (valid && slot == runs[r].slot) begin
+            if (closing < free_until) free_until = closing;
+            break;
+          end
+        end
+        arms = scw_dpi_rx_arms(runs[r].model);
+        for (int a = 0; a < arms; a++) begin
+          int     slot;
+          longint after;
+          void'(scw_dpi_rx_arm(runs[r].model, a, slot, after));
+          if (slot == runs[r].slot && after > longint'(runs[r].first) && after < free_until)
+            free_until = after;
+        end
+      end
+
+      foreach (status_reads[i]) begin
+        bit seen, wanted;
+        if (status_reads[i].model != runs[r].model) continue;
+        seen = status_reads[i].value[ST_RX_IN_USE+runs[r].slot];
+        if (status_reads[i].setup >= runs[r].first && status_reads[i].setup <= runs[r].last)
+          wanted = 1;
+        else if (status_reads[i].setup > runs[r].last &&
+                 longint'(status_reads[i].setup) < free_until)
+          wanted = 0;
+        else continue;
+        status_compared++;
+        if (seen != wanted) begin
+          differ++;
+          if (differ <= 4)
+            fail($sformatf(
+                 "status: read with setup cycle %0d shows RX_IN_USE[%0d] %0d, expected %0d (blocks of the slot leave from cycle %0d to %0d, frames %0d to %0d)",
+                 status_reads[i].setup,
+                 runs[r].slot,
+                 seen,
+                 wanted,
+                 runs[r].first,
+                 runs[r].last,
+                 runs[r].first_frame,
+                 runs[r].last_frame
+                 ));
+        end
+      end
+    end
+    if (status_reads.size() != 0)
+      $display("status: %0d RX_IN_USE values compared over %0d runs of blocks, %0d differ",
+               status_compared, runs.size(), differ);
+    status_reads.delete();
+    delivered_log.delete();
+  endtask
+
   task automatic check_counters();
     logic [31:0] data;
     apb.scw_status();
@@ -622,9 +849,11 @@ module tb_top;
       if (!found) run_test(test_name);
     end
 
-    // Snapshot reads of tests that do not check their counters themselves
+    // Snapshot, status and error reads of the whole test
     if (rx_compare) match_blocks();
     check_snapshot_reads();
+    check_err_reads();
+    check_status_reads();
 
     // Monitor findings count in every test
     if (tx_mismatch != 0 && errors == 0) fail("tx: line words differ from the model");
