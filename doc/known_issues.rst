@@ -40,8 +40,8 @@ marked as accepted.
        ``scw_ohp`` and ``scw_stat`` route with no DRC violation and no unrouted
        net, meet setup and hold at the WC and BC corners, and their routed
        netlists are proved equal to their RTL (``make pnr-unit-UNIT``). The
-       ``scw_regs`` row was measured before the last layout settings and must
-       be run again. ``scw_txfrm`` was stopped in detailed routing after two
+       ``scw_regs`` row was measured before the last layout settings and
+       before the edge index left the lane tables, and must be run again. ``scw_txfrm`` was stopped in detailed routing after two
        attempts, with at best 625 DRC violations around the pins of its
        128x64 register file macro. ``scw_enc`` routes clean and meets timing,
        but the equivalence check of its routed netlist gave no answer. The
@@ -53,8 +53,9 @@ marked as accepted.
        state was built from the RTL before the decoder rework. The Layout
        Results document gives every figure.
    * - 4
-     - The reduced build is 1,421,012 cells by the sum of its units, against a
-       budget of 1,200,000 (``make synth-units``).
+     - The reduced build is 1,416,903 cells by the sum of its units, against a
+       budget of 1,200,000 (``make synth-units``, with ``scw_regs`` from
+       ``make synth-part-reduced-scw_regs``).
      - Every unit is below the 400,000-cell limit for a layout alone and has
        positive slack at 384 MHz. The largest are check processors 1 and 2
        (355,737 cells each), processor 0 (255,284) and the window memory
@@ -67,7 +68,7 @@ marked as accepted.
      - Closed. ``make synth`` of the full build did not finish.
      - The full build cannot be flattened in 24 GB, so ``make synth`` now sums
        the distinct full-size units, each counted as often as it is
-       instantiated. The lane is 21,379,200 cells by that sum, with 3.5 ps of
+       instantiated. The lane is 21,375,022 cells by that sum, with 3.5 ps of
        worst slack by the layout estimate. The figure is a sum of unit runs,
        not a run of the whole build.
    * - 6
@@ -183,7 +184,7 @@ marked as accepted.
        counter with the model cover the same paths, but not each case
        directly.
    * - 19
-     - The lane tables still hold an edge index that no processor reads.
-     - The register block fills it and the register, encoder, framer and
-       deframer benches check it, so it was kept. It costs lane-table
-       registers in the register block.
+     - Closed. The lane tables held an edge index that no unit read.
+     - The edge index left the lane tables. The register block is 33,312
+       cells and 8,016 flip-flops in the reduced build, down from 37,421 and
+       9,360 (``make synth-part-reduced-scw_regs``).

@@ -78,10 +78,9 @@ matrix m = 0 to 2, then row j = 0 to R-1. The edge index runs from 0 to at most
 Column group k (k = 0 to 5) holds columns 4k to 4k+3 and is read in phase k.
 Lane l = 4a + e of group k carries the e-th edge, in edge order, of column
 4k + a, and the place of that edge is 16k + l. A lane holds a valid bit, the
-matrix, the row, the shift and the edge index. The lane tables of both slots
-are derived when a slot is loaded. The check processors use the valid bit,
-the matrix, the row and the low ceil(log2 Z) bits of the shift, which hold
-every legal shift.
+matrix, the row and the shift. The lane tables of both slots are derived when
+a slot is loaded. The check processors use the valid bit, the matrix, the row
+and the low ceil(log2 Z) bits of the shift, which hold every legal shift.
 
 Places run from 0 to 95. They follow edge order, and the places of empty
 lanes hold no edge, so the lowest place among a set of edges belongs to the

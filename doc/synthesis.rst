@@ -134,7 +134,7 @@ up with each unit counted as often as it is instantiated.
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 ``scw_top``          1      15          0          0       1           29.0        389.4
-``scw_regs``         1      37,421      9,360      0       5,365       195.5       275.7
+``scw_regs``         1      33,312      8,016      0       4,752       666.8       752.6
 ``scw_rxalign``      1      45,819      10,289     0       6,751       283.1       275.8
 ``scw_wctl``         1      24,113      11,702     0       4,028       9.5         253.0
 ``scw_wmem``         1      233,736     91,625     3       37,013      845.9       1,197.9
@@ -144,8 +144,13 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
 ``scw_txfrm``        1      19,851      5,013      20      7,768       5.8         -309.7
 ``scw_enc``          1      49,248      5,402      0       6,601       667.5       556.2
-Sum                         1,421,012   239,178    158     205,524     3.6
+Sum                         1,416,903   237,834    158     204,911     3.6
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
+
+The ``scw_regs`` row was measured again by ``make synth-part-reduced-scw_regs``
+after the edge index left the lane tables, which removed 1,344 flip-flops
+(37,421 cells before), and the sum was updated with it. The other rows are
+from the earlier runs of ``make synth-units``.
 
 Every unit is within the budget of 400,000 cells and has no negative slack by
 the layout estimate. The sum misses the budget of 1,200,000 cells for the
@@ -167,7 +172,7 @@ summary is missing. The units are listed below.
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========
 ``scw_top``          1      7,278       1,483      20      6,518       85.2
-``scw_regs``         1      37,584      9,360      0       5,384       377.9
+``scw_regs``         1      33,406      8,016      0       4,768       569.8
 ``scw_rxalign``      1      194,742     40,162     0       28,169      42.0
 ``scw_wctl``         1      94,711      46,262     0       15,855      13.6
 ``scw_wmem_seg.0``   1      189,733     92,253     0       31,321      1,051.4
@@ -179,8 +184,12 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_stat``         1      6,480       1,664      0       884         135.2
 ``scw_txfrm``        1      30,508      6,939      30      10,237      7.1
 ``scw_enc``          1      165,623     10,202     14      22,577      187.4
-Sum                         21,379,200  2,957,629  2,047   2,926,983   3.5
+Sum                         21,375,022  2,956,285  2,047   2,926,367   3.5
 ===================  =====  ==========  =========  ======  ==========  ==========
+
+The ``scw_regs`` row was measured again by ``make synth-part-full-scw_regs``
+after the edge index left the lane tables (37,584 cells before), and the sum was
+updated with it. The other rows are from the earlier runs of ``make synth``.
 
 The lane is 21.4 million cells by this sum, with 3.5 ps of worst slack by the
 layout estimate. The figure is a sum of unit runs, not a run of the whole

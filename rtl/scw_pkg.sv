@@ -124,7 +124,6 @@ package scw_pkg;
     logic [MAT_W-1:0]   mat;
     logic [ROW_W-1:0]   row;
     logic [SHIFT_W-1:0] shift;
-    logic [EDGE_W-1:0]  edge_idx;
   } lane_t;
 
   typedef lane_t [LANES-1:0]                group_lanes_t;

@@ -143,15 +143,13 @@ module scw_regs_load
 
   always_comb begin
     for (int e = 0; e < MAX_COL_EDGES; e++) begin
-      lane[e]          = '0;
-      lane[e].edge_idx = EDGE_NONE;
+      lane[e] = '0;
       for (int i = 0; i < COL_ENTRIES; i++) begin
         if (active[i] && rank[i] == DEGREE_W'(unsigned'(e))) begin
-          lane[e].valid    = 1'b1;
-          lane[e].mat      = MAT_W'(unsigned'(i / MAX_ROWS));
-          lane[e].row      = ROW_W'(unsigned'(i % MAX_ROWS));
-          lane[e].shift    = column_q[i].shift;
-          lane[e].edge_idx = EDGE_W'(edge_base_q + TOTAL_W'(unsigned'(e)));
+          lane[e].valid = 1'b1;
+          lane[e].mat   = MAT_W'(unsigned'(i / MAX_ROWS));
+          lane[e].row   = ROW_W'(unsigned'(i % MAX_ROWS));
+          lane[e].shift = column_q[i].shift;
         end
       end
     end

@@ -93,14 +93,13 @@ int tb_enc_rows(int s)
 }
 
 void tb_enc_lane(int s, int group, int lane, int *valid, int *mat, int *row,
-                 int *shift, int *edge)
+                 int *shift)
 {
     const scw_lane_t *l = &lanes[s & 1][group][lane];
     *valid = l->valid;
     *mat = l->mat;
     *row = l->row;
     *shift = l->shift;
-    *edge = l->edge;
 }
 
 /* -------------------------------------------------------------------------- */

@@ -18,8 +18,7 @@ module tb_enc;
     output int valid,
     output int mat,
     output int row,
-    output int shift,
-    output int edge_idx
+    output int shift
   );
   import "DPI-C" function void tb_enc_restart();
   import "DPI-C" function void tb_enc_word(
@@ -75,14 +74,13 @@ module tb_enc;
       cfg.prof[s].num_edges = '0;
       for (int k = 0; k < NUM_PHASES; k++) begin
         for (int l = 0; l < LANES; l++) begin
-          int valid, mat, row, shift, edge_idx;
-          tb_enc_lane(s, k, l, valid, mat, row, shift, edge_idx);
+          int valid, mat, row, shift;
+          tb_enc_lane(s, k, l, valid, mat, row, shift);
           cfg.prof[s].lanes[k][l] = '{
               valid: valid[0],
               mat: MAT_W'(mat),
               row: ROW_W'(row),
-              shift: SHIFT_W'(shift),
-              edge_idx: EDGE_W'(edge_idx)
+              shift: SHIFT_W'(shift)
           };
         end
       end

@@ -849,14 +849,13 @@ extern "C" int tb_rows(int slot) {
   return profiles[slot].rows;
 }
 
-extern "C" void tb_lane(int slot, int group, int lane, int *valid, int *mat, int *row, int *shift, int *edge) {
+extern "C" void tb_lane(int slot, int group, int lane, int *valid, int *mat, int *row, int *shift) {
   LoadProfiles();
   const scw_lane_t &l = lanes[slot][group][lane];
   *valid = l.valid;
   *mat = l.mat;
   *row = l.row;
   *shift = l.shift;
-  *edge = l.edge;
 }
 
 extern "C" int tb_drive(svBit *rst, svBit *clear, svBit *valid, int *phase, int *tag, int *desc,

@@ -12,8 +12,7 @@ module tb_ohp;
     output int valid,
     output int mat,
     output int row,
-    output int shift,
-    output int edge_idx
+    output int shift
   );
 
   import "DPI-C" function int tb_rows(input int slot);
@@ -83,13 +82,12 @@ module tb_ohp;
       cfg.prof[s].rows = 3'(tb_rows(s));
       for (int k = 0; k < NUM_PHASES; k++) begin
         for (int l = 0; l < LANES; l++) begin
-          int valid, mat, row, shift, edge_idx;
-          tb_lane(s, k, l, valid, mat, row, shift, edge_idx);
+          int valid, mat, row, shift;
+          tb_lane(s, k, l, valid, mat, row, shift);
           cfg.prof[s].lanes[k][l].valid = valid[0];
           cfg.prof[s].lanes[k][l].mat = MAT_W'(mat);
           cfg.prof[s].lanes[k][l].row = ROW_W'(row);
           cfg.prof[s].lanes[k][l].shift = SHIFT_W'(shift);
-          cfg.prof[s].lanes[k][l].edge_idx = EDGE_W'(edge_idx);
         end
       end
     end

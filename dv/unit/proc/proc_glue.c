@@ -119,8 +119,7 @@ int glue_lane(int slot, int group, int lane, int field)
     case 0: return l->valid;
     case 1: return l->mat;
     case 2: return l->row;
-    case 3: return l->shift;
-    default: return l->edge;
+    default: return l->shift;
     }
 }
 

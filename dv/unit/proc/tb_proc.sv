@@ -155,11 +155,10 @@ module tb_proc;
       cfg.prof[s].num_edges = EDGE_W'(glue_prof_edges(s));
       for (int k = 0; k < NUM_PHASES; k++) begin
         for (int l = 0; l < LANES; l++) begin
-          cfg.prof[s].lanes[k][l].valid    = glue_lane(s, k, l, 0) != 0;
-          cfg.prof[s].lanes[k][l].mat      = MAT_W'(glue_lane(s, k, l, 1));
-          cfg.prof[s].lanes[k][l].row      = ROW_W'(glue_lane(s, k, l, 2));
-          cfg.prof[s].lanes[k][l].shift    = SHIFT_W'(glue_lane(s, k, l, 3));
-          cfg.prof[s].lanes[k][l].edge_idx = EDGE_W'(glue_lane(s, k, l, 4));
+          cfg.prof[s].lanes[k][l].valid = glue_lane(s, k, l, 0) != 0;
+          cfg.prof[s].lanes[k][l].mat   = MAT_W'(glue_lane(s, k, l, 1));
+          cfg.prof[s].lanes[k][l].row   = ROW_W'(glue_lane(s, k, l, 2));
+          cfg.prof[s].lanes[k][l].shift = SHIFT_W'(glue_lane(s, k, l, 3));
         end
       end
     end

@@ -73,8 +73,7 @@ int tb_lane(int group, int lane, int field)
     case 0: return l->valid;
     case 1: return l->mat;
     case 2: return l->row;
-    case 3: return l->shift;
-    default: return l->edge;
+    default: return l->shift;
     }
 }
 

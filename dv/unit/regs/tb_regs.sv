@@ -538,11 +538,10 @@ module tb_regs #(
           if (32'(lane.mat) != 32'(tb_lane(g, l, 1))) lanes_ok = 1'b0;
           if (32'(lane.row) != 32'(tb_lane(g, l, 2))) lanes_ok = 1'b0;
           if (32'(lane.shift) != 32'(tb_lane(g, l, 3))) lanes_ok = 1'b0;
-          if (32'(lane.edge_idx) != (32'(tb_lane(g, l, 4)) & 32'h7F)) lanes_ok = 1'b0;
         end
         if (!lanes_ok) begin
           check(0, $sformatf(
-                "%s: lane %0d of group %0d is %0d %0d %0d %0d %0d, model %0d %0d %0d %0d %0d",
+                "%s: lane %0d of group %0d is %0d %0d %0d %0d, model %0d %0d %0d %0d",
                 what,
                 l,
                 g,
@@ -550,7 +549,6 @@ module tb_regs #(
                 lane.mat,
                 lane.row,
                 lane.shift,
-                lane.edge_idx,
                 tb_lane(
                     g, l, 0
                 ),
@@ -562,9 +560,6 @@ module tb_regs #(
                 ),
                 tb_lane(
                     g, l, 3
-                ),
-                tb_lane(
-                    g, l, 4
                 )
                 ));
           return;

@@ -54,15 +54,13 @@ int tb_tx_rows(int s)
     return prof[s & 1].rows;
 }
 
-void tb_tx_lane(int s, int group, int lane, int *valid, int *mat, int *row, int *shift,
-                int *edge)
+void tb_tx_lane(int s, int group, int lane, int *valid, int *mat, int *row, int *shift)
 {
     const scw_lane_t *l = &lanes[s & 1][group][lane];
     *valid = l->valid;
     *mat = l->mat;
     *row = l->row;
     *shift = l->shift;
-    *edge = l->edge;
 }
 
 long long tb_tx_align_word(void)

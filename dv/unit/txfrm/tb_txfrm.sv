@@ -14,8 +14,7 @@ module tb_txfrm;
     output int valid,
     output int mat,
     output int row,
-    output int shift,
-    output int edge_idx
+    output int shift
   );
   import "DPI-C" function longint tb_tx_align_word();
   import "DPI-C" function void tb_tx_set_valid(
@@ -110,14 +109,13 @@ module tb_txfrm;
       cfg.prof[s].num_edges = '0;
       for (int k = 0; k < NUM_PHASES; k++) begin
         for (int l = 0; l < LANES; l++) begin
-          int valid, mat, row, shift, edge_idx;
-          tb_tx_lane(s, k, l, valid, mat, row, shift, edge_idx);
+          int valid, mat, row, shift;
+          tb_tx_lane(s, k, l, valid, mat, row, shift);
           cfg.prof[s].lanes[k][l] = '{
               valid: valid[0],
               mat: MAT_W'(mat),
               row: ROW_W'(row),
-              shift: SHIFT_W'(shift),
-              edge_idx: EDGE_W'(edge_idx)
+              shift: SHIFT_W'(shift)
           };
         end
       end
