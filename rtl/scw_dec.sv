@@ -68,15 +68,7 @@ module scw_dec
   // ==========================================================================
   // Processor 0 starts from the zero state and never reads its link.
   assign link[0].signs = '0;
-
-  always_comb begin
-    for (int z = 0; z < Z; z++) begin
-      link[0].rows[z].parity = '0;
-      for (int j = 0; j < MAX_ROWS; j++) begin
-        link[0].rows[z].rows[j] = '{min1: '0, min2: '0, idx: PLACE_NONE};
-      end
-    end
-  end
+  assign link[0].rows  = {Z{ZERO_CHECK_ROWS}};
 
   for (genvar i = 0; i < N_PROC; i++) begin : g_proc
     assign proc_if[i].rd_valid = rd_valid[i];

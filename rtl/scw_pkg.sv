@@ -176,6 +176,12 @@ package scw_pkg;
 
   typedef check_rows_t [Z-1:0]       rb_rows_t;
 
+  // Row part of the zero check state, whose messages are all zero
+  localparam check_rows_t ZERO_CHECK_ROWS = '{
+      rows: '{default: row_state_t'{min1: '0, min2: '0, idx: PLACE_NONE}},
+      parity: '0
+  };
+
   // Signs of one phase, lane l of check z
   typedef logic [Z-1:0][LANES-1:0]   phase_signs_t;
 

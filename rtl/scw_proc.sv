@@ -31,9 +31,6 @@ module scw_proc
   localparam int LINK_STAGE = 3 * NUM_PHASES;
   localparam int WB_STAGE = 2 * NUM_PHASES + WB_LAG;
 
-  localparam row_state_t ZERO_ROW = '{min1: '0, min2: '0, idx: PLACE_NONE};
-  localparam check_rows_t ZERO_ROWS = '{rows: '{default: ZERO_ROW}, parity: '0};
-
   function automatic logic update(input logic valid, input logic skip,
                                   input logic [ITER_W-1:0] iters);
     return valid && !skip && (iters > ITER_W'(PROC_INDEX));
@@ -198,7 +195,7 @@ module scw_proc
     always_comb begin
       /*verilator unroll_disable*/
       for (int z = 0; z < Z; z++) begin
-        pass_rows[z] = ZERO_ROWS;
+        pass_rows[z] = ZERO_CHECK_ROWS;
         for (int l = 0; l < LANES; l++) begin
           old_mag[z][l]    = '0;
           wb_old_mag[z][l] = '0;
