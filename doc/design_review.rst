@@ -169,11 +169,12 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        the word that leaves the entry delay in the flush cycle enters invalid
        (specification 6.2). The window control already worked this way, and
        the text now says so.
-     - ``relock``, ``resets_rx_srst`` and ``switch_lost_lock``, which compare
-       every counter and histogram bin exactly with the model, and the window
-       proof of ``make formal`` (nothing leaves after a loss of lock). A
-       window bench case with a flush in each phase of a slot is not
-       written.
+     - The window bench (``dv/unit/wmem``), which drops one word so that the
+       flush falls as a word of each phase of a slot enters, the first as
+       word 0 of position 10 leaves the entry delay. ``relock``,
+       ``resets_rx_srst`` and ``switch_lost_lock``, which compare every
+       counter and histogram bin exactly with the model, and the window proof
+       of ``make formal`` (nothing leaves after a loss of lock).
    * - 16
      - The iteration count is lowered to 4 with the window full, so processor
        4 updates row block r and skips r+1 onwards. Its write-back of r
@@ -192,10 +193,12 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        its state, and every update decision, lane table look-up and offset is
        taken from it (specification 6.1). The processor already carried it,
        and the text now says so.
-     - ``iter_change``, ``iter_sweep``, ``switch`` and ``switch_min`` at the
-       top level, and the processor bench, which compares write-backs and the
-       link with the model over updates and pass-throughs. A bench case with
-       a masked row block followed by unmasked ones is not written.
+     - The processor bench (``dv/unit/proc``), which compares write-backs and
+       the link with the model over updates and pass-throughs, and whose
+       slots 8 to 15 are two chain starts, each a masked row block followed
+       by unmasked ones, the second with the iteration count lowered to 3.
+       ``iter_change``, ``iter_sweep``, ``switch`` and ``switch_min`` at the
+       top level.
    * - 17
      - A termination information bit received as -20 enters the window as
        +127. The channel sign RAM is written with the signs of the entering
@@ -205,8 +208,11 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - The sign RAM takes the sign of the descrambled channel LLR before a
        termination bit is replaced by +127 (specification 6.2). The window
        control already did so, and the text now says so.
-     - ``switch`` and ``switch_min``, which compare the corrected-bit counter
-       exactly with the model across chain ends.
+     - The window bench (``dv/unit/wmem``), whose two termination positions
+       of one chain are received as -20 and of the next as other negative
+       LLRs, and which compares the channel signs and corrected bits of every
+       exit word. ``switch`` and ``switch_min``, which compare the
+       corrected-bit counter exactly with the model across chain ends.
    * - 18
      - Specification 6.1 says that the posteriors and channel LLRs keep the
        macros of 6.2, but 6.2 keeps the posteriors on a register conveyor

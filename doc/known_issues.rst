@@ -176,13 +176,12 @@ marked as accepted.
        then, so no block is corrupted, but the slot leaves receive use before
        its last block leaves.
    * - 18
-     - Bench cases for three findings of the storage review are not written.
-     - The design review (findings 15 to 17) names a window bench case with a
-       flush in each phase of a slot, a processor bench case with a masked row
-       block followed by unmasked ones, and a window bench case with negative
-       LLRs in a termination position. The top-level tests that compare every
-       counter with the model cover the same paths, but not each case
-       directly.
+     - Closed. Bench cases for three findings of the storage review were not
+       written.
+     - The window bench now flushes in each phase of a slot and receives
+       negative LLRs in termination positions, and the processor bench runs
+       a masked row block followed by unmasked ones. Both benches pass
+       (``make -C dv/unit/wmem test`` and ``make -C dv/unit/proc test``).
    * - 19
      - Closed. The lane tables held an edge index that no unit read.
      - The edge index left the lane tables. The register block is 33,312

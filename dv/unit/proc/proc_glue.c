@@ -49,6 +49,9 @@ static slot_t ring[RING];
 static int seen_offset[4], seen_mask[4], seen_invalid, seen_skip, seen_prof[SLOTS];
 static int seen_iters_low, seen_iters_high;
 
+/* Updated row blocks that follow a masked one, and the mask of the last slot */
+static int seen_after_mask, last_masked;
+
 /* -------------------------------------------------------------------------- */
 /* Random numbers                                                             */
 /* -------------------------------------------------------------------------- */
@@ -223,6 +226,24 @@ void glue_make_slot(int u)
         t->offset = (u + (u >> 2)) & 3;
     }
 
+    /* Slots 8 to 15 are two chain starts, each a masked row block followed by
+       unmasked ones under the same profile. The second lowers the iteration
+       count to 3 behind the masked row block, so that processor 0 updates
+       where the second processor passes the state through. */
+    if (u >= 8 && u < 16) {
+        static const int mask_b1[8] = {1, 0, 0, 0, 1, 0, 0, 0};
+        static const int mask_b2[8] = {1, 1, 0, 0, 1, 1, 0, 0};
+        static const int iters[8] = {12, 12, 12, 12, 12, 3, 3, 3};
+        int i = u - 8;
+        t->valid = 1;
+        t->skip = 0;
+        t->slot = i >> 2;
+        t->mask_b1 = mask_b1[i];
+        t->mask_b2 = mask_b2[i];
+        t->iters = iters[i];
+        t->offset = (i + 2) & 3;
+    }
+
     seen_offset[t->offset]++;
     seen_mask[t->mask_b1 ? (t->mask_b2 ? 2 : 3) : (t->mask_b2 ? 1 : 0)]++;
     seen_invalid += !t->valid;
@@ -230,6 +251,9 @@ void glue_make_slot(int u)
     seen_prof[t->slot]++;
     if (t->iters > proc_index[1]) seen_iters_high++;
     else seen_iters_low++;
+    if (last_masked && !t->mask_b1 && !t->mask_b2 && t->valid && !t->skip && t->iters > 0)
+        seen_after_mask++;
+    last_masked = t->valid && (t->mask_b1 || t->mask_b2);
 
     if (style >= 6) {
         int chain_pos = t->mask_b1 ? 0 : t->mask_b2 ? 1 : 2;
@@ -298,9 +322,10 @@ int glue_summary(void)
     printf("invalid %d, skipped %d, rate 5/6 %d, rate 7/8 %d, iters above %d %d, not above %d\n",
            seen_invalid, seen_skip, seen_prof[0], seen_prof[1], proc_index[1],
            seen_iters_high, seen_iters_low);
+    printf("updated row blocks after a masked one %d\n", seen_after_mask);
     for (int i = 0; i < 4; i++) missing += !seen_offset[i] + !seen_mask[i];
     missing += !seen_invalid + !seen_skip + !seen_prof[0] + !seen_prof[1];
-    missing += !seen_iters_high + !seen_iters_low;
+    missing += !seen_iters_high + !seen_iters_low + !seen_after_mask;
     fflush(stdout);
     return missing;
 }

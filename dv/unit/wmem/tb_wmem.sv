@@ -88,6 +88,12 @@ module tb_wmem;
   // ==========================================================================
   // Stimulus schedule, one entry per cycle
   // ==========================================================================
+  typedef enum {
+    LLR_HASH,
+    LLR_MINUS_20,
+    LLR_NEGATIVE
+  } llr_src_t;
+
   bit       s_valid     [MAX_CYCLES];
   int       s_word      [MAX_CYCLES];
   bit       s_hit       [MAX_CYCLES];
@@ -99,6 +105,7 @@ module tb_wmem;
   bit [1:0] s_slot_valid[MAX_CYCLES];
   int       s_iters     [MAX_CYCLES];
   int       s_offset    [MAX_CYCLES];
+  llr_src_t s_llr_src   [MAX_CYCLES];
   int       last_cycle;
   int       build_cycle;
   int       build_frame;
@@ -141,6 +148,19 @@ module tb_wmem;
     s_arm_frame[at] = frame % 16;
   endfunction
 
+  // Channel LLRs of the words delivered from cycle first to first + count - 1
+  function automatic void set_llr_src(int first, int count, llr_src_t src);
+    for (int c = first; c < first + count; c++) s_llr_src[c] = src;
+  endfunction
+
+  function automatic int llr_at(int c, int b);
+    case (s_llr_src[c])
+      LLR_MINUS_20: return -20;
+      LLR_NEGATIVE: return -1 - int'(mix(c, b, 77, 88) % LLR_MAX);
+      default:      return llr_value(c, b);
+    endcase
+  endfunction
+
   function automatic void set_slot_valid(int from, bit [1:0] value);
     for (int c = from; c < MAX_CYCLES; c++) s_slot_valid[c] = value;
   endfunction
@@ -162,6 +182,7 @@ module tb_wmem;
       s_arm_slot[c]   = 1'b0;
       s_arm_frame[c]  = 0;
       s_slot_valid[c] = 2'b11;
+      s_llr_src[c]    = LLR_HASH;
     end
 
     // Iteration count and offset change every 23 to 70 cycles
@@ -275,11 +296,36 @@ module tb_wmem;
     add_frame(1, 0, 0);
     add_gap_frame(1, 0, 6 * NUM_PHASES - 1);
 
+    // One-word drops whose flush falls in each phase of the entering slot,
+    // the first as word 0 of position 10 leaves the entry delay and the last
+    // as word 0 of the frame does, in the cycle of its claim. Each is
+    // followed by a priming frame and by frames whose positions leave.
+    add_frame(1, 0, 0);
+    add_frame(1, 0, 0);
+    for (int k = 0; k <= NUM_PHASES; k++) begin
+      int gap_word;
+      if (k == 0) gap_word = 0;
+      else if (k == NUM_PHASES) gap_word = ENTRY_DELAY;
+      else gap_word = ENTRY_DELAY + (2 * k - 1) * NUM_PHASES + k;
+      add_gap_frame(1, 0, gap_word);
+      for (int extra = 0; extra < 4; extra++) add_frame(1, 0, 0);
+    end
+
+    // Switches by polarity whose termination positions are received as -20
+    // and as other negative LLRs
+    f = next_frame_cycle();
+    add_frame(1, 0, 0);
+    set_llr_src(f + (POS_PER_FRAME - 2) * NUM_PHASES, 2 * NUM_PHASES, LLR_MINUS_20);
+    f = next_frame_cycle();
+    add_frame(1, 1, 0);
+    set_llr_src(f + (POS_PER_FRAME - 2) * NUM_PHASES, 2 * NUM_PHASES, LLR_NEGATIVE);
+
     // Keep the lock while the last checked positions leave
     for (int extra = 0; extra < (EXIT_SLOTS + POS_PER_FRAME - 1) / POS_PER_FRAME + 1; extra++) begin
       add_frame(1, 0, 0);
     end
     last_cycle = build_cycle;
+    if (last_cycle + 2 >= MAX_CYCLES) $fatal(1, "schedule of %0d cycles is too long", last_cycle);
   endtask
 
   // ==========================================================================
@@ -331,6 +377,8 @@ module tb_wmem;
   int             cnt_saturated;
   int             cnt_late_arms;
   int             cnt_resumed;
+  int             cnt_flush_phase    [NUM_PHASES];
+  int             cnt_term_negative;
 
   int             pos_corr;
   int             exp_corr           [      $];
@@ -499,6 +547,19 @@ module tb_wmem;
       check(ok_hard, $sformatf("exit hard decisions of position %0d word %0d", p, phase_now));
       check(ok_zero, $sformatf("exit zero flags of position %0d word %0d", p, phase_now));
       check(ok_chan, $sformatf("exit channel signs of position %0d word %0d", p, phase_now));
+      if (exp_tag[p].term) begin
+        int info_bits;
+        int negative_bits;
+        info_bits = 0;
+        negative_bits = 0;
+        for (int b = 0; b < WORD_BITS; b++) begin
+          if (info_column(exp_tag[p].slot, phase_now, b / Z)) begin
+            info_bits++;
+            if (ref_chan[p][phase_now][b]) negative_bits++;
+          end
+        end
+        if (info_bits > 0 && negative_bits == info_bits) cnt_term_negative++;
+      end
       // Counters move once per position, at its last word
       if (phase_now == 0) pos_corr = 0;
       pos_corr += corr;
@@ -678,7 +739,7 @@ module tb_wmem;
 
       for (int b = 0; b < WORD_BITS; b++) begin
         int llr;
-        llr = llr_value(d, b);
+        llr = llr_at(d, b);
         ref_chan[p][k][b] = llr < 0;
         if (term_now && info_column(fr_slot, k, b / Z)) ref_post[p][k][b] = byte'(KNOWN_ZERO_POST);
         else ref_post[p][k][b] = byte'(llr);
@@ -686,6 +747,8 @@ module tb_wmem;
     end
 
     if (flush_at(cycle)) begin
+      if (in_epoch && phase_now >= 0 && cycle >= ENTRY_DELAY && s_valid[cycle-ENTRY_DELAY])
+        cnt_flush_phase[phase_now]++;
       seen.valid = 1'b0;
       fr_valid   = 1'b0;
       fr_term    = 1'b0;
@@ -768,7 +831,7 @@ module tb_wmem;
   // Inputs for cycle c, applied after this edge
   task automatic drive(int c);
     llr_word_t llr;
-    for (int b = 0; b < WORD_BITS; b++) llr[b] = llr_t'(llr_value(c, b));
+    for (int b = 0; b < WORD_BITS; b++) llr[b] = llr_t'(llr_at(c, b));
     rx.llr         <= llr;
     rx.valid       <= s_valid[c];
     rx.word_idx    <= WORD_IDX_W'(s_word[c]);
@@ -799,6 +862,8 @@ module tb_wmem;
     checks        = 0;
     cnt_late_arms = 0;
     cnt_resumed   = 0;
+    cnt_term_negative = 0;
+    for (int k = 0; k < NUM_PHASES; k++) cnt_flush_phase[k] = 0;
     in_epoch      = 1'b0;
     top_pos       = -1;
     arm_ref       = '{valid: 1'b0, slot: 1'b0, frame: 0};
@@ -841,12 +906,20 @@ module tb_wmem;
     check(cnt_saturated > 0, "coverage: saturated write-backs");
     check(cnt_late_arms >= 2, "coverage: late arms");
     check(cnt_resumed >= 1, "coverage: priming after a flush without lock start");
+    for (int k = 0; k < NUM_PHASES; k++) begin
+      check(cnt_flush_phase[k] >= 1, $sformatf("coverage: flush as a phase %0d word enters", k));
+    end
+    check(cnt_term_negative >= 4 * (NUM_PHASES - 1),
+          "coverage: termination words received with negative information LLRs");
 
     $display(
         "frames valid %0d, priming %0d, invalid %0d, chain starts %0d, unannounced %0d, terminated %0d",
         cnt_frames_valid, cnt_priming, cnt_invalid, cnt_switch, cnt_unannounced, cnt_term);
     $display("exit words %0d, updates %0d, saturations %0d, late arms %0d, resumed %0d, checks %0d",
              cnt_exit_words, cnt_updates, cnt_saturated, cnt_late_arms, cnt_resumed, checks);
+    $display("flushes by phase %0d %0d %0d %0d %0d %0d, negative termination words %0d",
+             cnt_flush_phase[0], cnt_flush_phase[1], cnt_flush_phase[2], cnt_flush_phase[3],
+             cnt_flush_phase[4], cnt_flush_phase[5], cnt_term_negative);
     if (errors == 0) $display("PASS tb_wmem N_PROC=%0d Z=%0d", N_PROC, Z);
     else $display("FAIL tb_wmem N_PROC=%0d Z=%0d: %0d errors", N_PROC, Z, errors);
     $finish;
