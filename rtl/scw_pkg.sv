@@ -124,7 +124,6 @@ package scw_pkg;
     logic [MAT_W-1:0]   mat;
     logic [ROW_W-1:0]   row;
     logic [SHIFT_W-1:0] shift;
-    logic [EDGE_W-1:0]  edge_idx;
   } lane_t;
 
   typedef lane_t [LANES-1:0]                group_lanes_t;
@@ -176,6 +175,12 @@ package scw_pkg;
   } check_rows_t;
 
   typedef check_rows_t [Z-1:0]       rb_rows_t;
+
+  // Row part of the zero check state, whose messages are all zero
+  localparam check_rows_t ZERO_CHECK_ROWS = '{
+      rows: '{default: row_state_t'{min1: '0, min2: '0, idx: PLACE_NONE}},
+      parity: '0
+  };
 
   // Signs of one phase, lane l of check z
   typedef logic [Z-1:0][LANES-1:0]   phase_signs_t;
