@@ -145,19 +145,24 @@ pnr-eq-%: tool-check-$(EQUIV_TOOL)
 	exit $$status
 
 # ----------------------------------------------------------------------------
-# Top netlist in the simulator: one top-level test, and reset from X
+# Top netlist in the simulator: top-level tests, and reset from X
 # ----------------------------------------------------------------------------
 # The whole reduced top is synthesized flat, renamed scw_top_gates and run
 # inside syn/pnr/netlist/scw_top_shell.sv, which gives the testbench the
 # parameters that it sets. The cell models run without their specify blocks.
-PNR_NETLIST_DIR  := $(PNR_DIR)/netlist
-PNR_NETLIST_TEST ?= regs_basic_z40p3
-PNR_CELL_MODELS   = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*RVT*.v) \
-                    $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
-PNR_SIM_ARGS      = -nospecify --timescale-override 1ps/1ps \
-                    -f $(PNR_NETLIST_DIR)/netlist.f $(PNR_CELL_MODELS)
-pnr-test-field    = $$(awk -F'|' -v name=$(PNR_NETLIST_TEST) \
-                      '{gsub(/^ +| +$$/, "", $$1)} $$1 == name {gsub(/^ +| +$$/, "", $$$(1)); print $$$(1)}' $(TB_LIST))
+# Each test comes from the top-level test list and must be one of the
+# reduced build's, which is the build that the netlist holds.
+PNR_NETLIST_DIR   := $(PNR_DIR)/netlist
+PNR_NETLIST_BUILD := z40p3
+PNR_NETLIST_TESTS ?= regs_basic_z40p3 e2e_awgn_z40p3
+PNR_CELL_MODELS    = $(wildcard $(ASAP7_PLATFORM)/verilog/stdcell/*RVT*.v) \
+                     $(ASAP7_PLATFORM)/verilog/stdcell/empty.v
+PNR_SIM_ARGS       = -nospecify --timescale-override 1ps/1ps \
+                     -f $(PNR_NETLIST_DIR)/netlist.f $(PNR_CELL_MODELS)
+
+# Field of a test list line: test name, field number
+pnr-test-field     = $$(awk -F'|' -v name=$(1) \
+                       '{gsub(/^ +| +$$/, "", $$1)} $$1 == name {gsub(/^ +| +$$/, "", $$$(2)); print $$$(2)}' $(TB_LIST))
 
 .PHONY: pnr-netlist pnr-netlist-synth pnr-netlist-files pnr-netlist-test pnr-netlist-reset
 
@@ -179,17 +184,28 @@ pnr-netlist-files:
 	  cat $(SYNTH_SKIP_LIST); echo $(PNR_NETLIST_DIR)/scw_top_gates.v syn/pnr/netlist/scw_top_shell.sv; } \
 	  > $(PNR_NETLIST_DIR)/netlist.f
 
-pnr-netlist-test: tool-check-$(SIM_TOOL) pnr-netlist-files
-	@test -n "$(call pnr-test-field,1)" || { echo "test $(PNR_NETLIST_TEST) not in $(TB_LIST)" >&2; exit 1; }
+# Every test runs even after one fails; the target fails if any did
+pnr-netlist-test: pnr-netlist-files
+	@failed=""; \
+	for test in $(PNR_NETLIST_TESTS); do \
+	  $(MAKE) --no-print-directory pnr-netlist-run-$$test || failed="$$failed $$test"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "netlist tests failed:$$failed" >&2; exit 1; fi
+
+pnr-netlist-run-%: tool-check-$(SIM_TOOL)
+	@test -f $(PNR_NETLIST_DIR)/netlist.f || { echo "no netlist file list" >&2; exit 1; }
+	@test -n "$(call pnr-test-field,$*,1)" || { echo "test $* not in $(TB_LIST)" >&2; exit 1; }
+	@test "$(call pnr-test-field,$*,5)" = $(PNR_NETLIST_BUILD) \
+	  || { echo "test $* is not a test of build $(PNR_NETLIST_BUILD)" >&2; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	@status=0; \
 	$(SIM) --top tb_top +incdir+$(TB_DIR) --c-include dv/model --c-include sw \
 	  $(PNR_SIM_ARGS) $(TB_SV) $(TB_C) \
-	  $(call pnr-test-field,3) +seed=$(call pnr-test-field,2) +watchdog=$(call pnr-test-field,4) \
-	  > $(PNR_NETLIST_DIR)/test.log 2>&1 || status=$$?; \
-	tail -n 5 $(PNR_NETLIST_DIR)/test.log; \
-	if [ $$status -eq 0 ] && grep -q '^PASS ' $(PNR_NETLIST_DIR)/test.log; then verdict=PASS; else verdict=FAIL; fi; \
-	echo "scw_top netlist: $(PNR_NETLIST_TEST) $$verdict" | tee -a $(PNR_DIR)/summary.txt; \
+	  $(call pnr-test-field,$*,3) +seed=$(call pnr-test-field,$*,2) +watchdog=$(call pnr-test-field,$*,4) \
+	  > $(PNR_NETLIST_DIR)/test-$*.log 2>&1 || status=$$?; \
+	tail -n 5 $(PNR_NETLIST_DIR)/test-$*.log; \
+	if [ $$status -eq 0 ] && grep -q '^PASS ' $(PNR_NETLIST_DIR)/test-$*.log; then verdict=PASS; else verdict=FAIL; fi; \
+	echo "scw_top netlist: $* $$verdict" | tee -a $(PNR_DIR)/summary.txt; \
 	test $$verdict = PASS
 
 pnr-netlist-reset: tool-check-$(SIM_TOOL) pnr-netlist-files
