@@ -39,19 +39,20 @@ marked as accepted.
      - Four units of the reduced build close: ``scw_regs``, ``scw_rxalign``,
        ``scw_ohp`` and ``scw_stat`` route with no DRC violation and no unrouted
        net, meet setup and hold at the WC and BC corners, and their routed
-       netlists are proved equal to their RTL (``make pnr-unit-UNIT``). The
-       ``scw_regs`` row was measured before the last layout settings and must
-       be run again. ``scw_txfrm`` was stopped in detailed routing after two
+       netlists are proved equal to their RTL (``make pnr-unit-UNIT``).
+       ``scw_txfrm`` was stopped in detailed routing after two
        attempts, with at best 625 DRC violations around the pins of its
        128x64 register file macro. ``scw_enc`` routes clean and meets timing,
        but the equivalence check of its routed netlist gave no answer. The
        decoder units (``scw_wctl``, ``scw_wmem`` and the processors) were not
        laid out on the released RTL. A trial of ``scw_wctl`` missed WC setup
        by 24.07 ps on a path from its arm input to its entry output and BC
-       hold by 27.61 ps on the entry delay registers. The synthesized reduced
-       top that passed ``regs_basic_z40p3`` and the reset check from unknown
-       state was built from the RTL before the decoder rework. The Layout
-       Results document gives every figure.
+       hold by 27.61 ps on the entry delay registers. The row of ``scw_ohp``
+       was measured before its rule for judging exit slots changed. The
+       synthesized reduced top of the released RTL passes
+       ``regs_basic_z40p3``, ``e2e_awgn_z40p3`` and the reset check from
+       unknown state (``make pnr-netlist``). The Layout Results document gives
+       every figure.
    * - 4
      - The reduced build is 1,421,012 cells by the sum of its units, against a
        budget of 1,200,000 (``make synth-units``).

@@ -126,10 +126,14 @@ writes its constraints, so no later step and no report sees it.
 The layout units are those of the reduced build's synthesis partition, less
 the top level, read from one make variable (``PNR_UNITS``): ``scw_regs``,
 ``scw_rxalign``, ``scw_wctl``, ``scw_wmem``, ``scw_proc.0``, ``scw_proc.1``,
-``scw_ohp``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc``. The units below
-were laid out while the window decoder was still one unit of 2.2 million
-cells, before it was split into ``scw_wctl``, ``scw_wmem`` and the
-processors. The decoder units have not been laid out (section 7).
+``scw_ohp``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc``. ``scw_regs`` was
+laid out on the released RTL. The other units below were laid out while the
+window decoder was still one unit of 2.2 million cells, before it was split
+into ``scw_wctl``, ``scw_wmem`` and the processors. The RTL files of
+``scw_rxalign``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` have not changed
+since their runs. Those of ``scw_ohp`` have (its rule for judging exit
+slots), and the common package has gained the types of the check
+processors. The decoder units are covered in section 7.
 
 The units, with the size of their netlists before layout
 (``make pnr-synth-UNIT``) and after routing (``make pnr-flow-UNIT``), are
@@ -139,7 +143,7 @@ tap, clock tree and repair cells.
 ===============  =================================  ===========  ==========  ======  =========
 Unit             Function                           Synthesized  Routed      Macros  Die (um2)
 ===============  =================================  ===========  ==========  ======  =========
-``scw_regs``     APB4 registers, profile slots      37,918       58,205      0       14,444
+``scw_regs``     APB4 registers, profile slots      37,228       62,559      0       14,339
 ``scw_rxalign``  Alignment hunt, descrambling       45,766       71,483      0       17,927
 ``scw_ohp``      Syndromes, vote, client blocks     39,843       65,349      23      20,999
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
@@ -158,7 +162,7 @@ are in picoseconds.
 ===============  ========  =======  ========  =======  =====  ========  ==============
 Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
 ===============  ========  =======  ========  =======  =====  ========  ==============
-``scw_regs``     70.73     67.70    277.56    4.46     0      0         proved
+``scw_regs``     238.11    89.97    355.73    14.16    0      0         proved
 ``scw_rxalign``  876.17    82.92    1,238.18  12.86    0      0         proved
 ``scw_ohp``      518.71    84.14    1,060.40  12.32    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
@@ -166,15 +170,15 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivale
 ``scw_enc``      567.10    83.71    1,072.80  15.83    0      0         no answer
 ===============  ========  =======  ========  =======  =====  ========  ==============
 
-The settings of section 2 were reached in three steps while the units ran, and
-not every row was measured again after the last step. The settings of each
-row are listed below.
+The settings of section 2 were reached in three steps while the units ran.
+Every row but ``scw_txfrm`` was measured with them. The settings of each row
+are listed below.
 
 ===============  ======================  ============  ===================  =============
 Unit             Pins                    Macro fence   Hold margin (ps)     Reset named in
                                                                             equivalence
 ===============  ======================  ============  ===================  =============
-``scw_regs``     every second track      none          0                    no
+``scw_regs``     every track             none          20                   yes
 ``scw_rxalign``  every track             yes           20                   yes
 ``scw_ohp``      every track             yes           20                   yes
 ``scw_stat``     every track             none          20                   yes
@@ -183,8 +187,13 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 ===============  ======================  ============  ===================  =============
 
 ``scw_regs``, ``scw_stat`` and ``scw_enc`` have no macros, so the fence does
-not touch them. The row of ``scw_regs`` must be measured again with the
-settings of section 2 before it counts for a release.
+not touch them.
+
+``scw_regs`` first closed with pins on every second track, no hold margin and
+the reset left out of its equivalence check, at 70.73 ps of WC setup slack and
+4.46 ps of BC hold slack. The row above is its run with the settings of
+section 2 on the released RTL. Its routed netlist holds 9,360 registers, and
+the proof of it, with the reset held for two cycles, took 829 s and 1.3 GB.
 
 ``scw_rxalign`` first stopped at a pin placement error, because its 5,812
 pins did not fit on every second track of its die edge. Its second run, with
@@ -193,10 +202,27 @@ register to register path (``current[1][31]`` to ``previous[1][31]``), which
 the repair had met on global-route parasitics. The row above is its third
 run, with the 20 ps hold margin.
 
-``scw_txfrm`` did not close after two attempts, and its best figures are
-listed below. Both runs were stopped in detailed routing, so no sign-off
+5.1 Listed Misses
+-----------------
+
+Two units did not close after two attempts each and were not run again. Their
+best figures and the next attempt are listed below.
+
+===============  ===================  =================================  ===========================================
+Unit             Check missed         Best figures                       Next attempt
+===============  ===================  =================================  ===========================================
+``scw_txfrm``    DRC after routing    625 DRC violations (run 2),        A wider macro halo beside the pin edge of
+                                      37.29 ps WC setup after global     the 128x64 macros, with the 20 ps hold
+                                      routing, hold and BC not read      margin of section 2
+``scw_enc``      Equivalence          Routed clean, every slack met      A synthesis that keeps the encoder's
+                                      (table above), no answer from      registers as the RTL writes them, and a
+                                      the check in 16 and 20 minutes     proof with the reset named and the whole
+                                                                         one-hour budget
+===============  ===================  =================================  ===========================================
+
+Both runs of ``scw_txfrm`` were stopped in detailed routing, so no sign-off
 report was written, and the slack is that of the flow's report after global
-routing (WC, setup only).
+routing (WC, setup only). The two runs are listed below.
 
 =======  =================================  ===================  ==============
 Run      Setting                            DRC, best and last   Setup after GR
@@ -211,41 +237,52 @@ every track. With the fence, the faults moved to the macro edges inside the
 core. The 128x64 macro has 212 pins on M4 at a pitch of 0.144 um down one
 edge, with its M4 obstruction 0.1 um behind the pins, and the 2 um placement
 halo leaves too little room to reach them all. ``scw_ohp``, whose macros are
-all ``fakeregfile_32x46``, routes clean. The next step for ``scw_txfrm`` is a
-wider halo on the pin side of its macros, which has not been tried.
+all ``fakeregfile_32x46``, routes clean. A wider halo has not been tried.
 
 ``scw_enc`` routes and meets timing, but its equivalence is not proved. The
-first check, without the reset, ended without an answer (exit 2) after 16
-minutes, with 1,006 registers of the RTL for which it found no partner in the
+first check, without the reset, ended without an answer after 16 minutes,
+with 1,006 registers of the RTL for which it found no partner in the
 netlist. The second, with the reset named, was stopped after 20 minutes of
-search without an answer.
+search without an answer. Neither result is a pass.
 
 6 Top Netlist
 =============
 
-The whole reduced top is synthesized flat (``make pnr-netlist-synth``) with the
-same libraries and constraints as the units. The results below were measured
-on the design before the window decoder rework and have not been repeated on
-the released RTL. The testbench runs it in place of
-the RTL inside a shell of the same name and parameters, which refuses any
-parameters other than those that the netlist was built with. The cell models
-of the platform run without their specify blocks, and the register file
-macros run from the project's own models. The results are listed below.
+The whole reduced top is synthesized flat from the released RTL
+(``make pnr-netlist-synth``) with the same libraries and constraints as the
+units. The testbench runs it in place of the RTL inside a shell of the same
+name and parameters, which refuses any parameters other than those that the
+netlist was built with. The cell models of the platform run without their
+specify blocks, and the register file macros run from the project's own
+models. The results are listed below.
 
 ==========================  ==========================  ====================  ============================
 Check                       Target                      Result                Measured by
 ==========================  ==========================  ====================  ============================
-Top netlist                 one netlist of the top      2,384,511 cells       ``make pnr-netlist-synth``
-                                                        (367,752 registers)
+Top netlist                 one netlist of the top      1,395,617 cells       ``make pnr-netlist-synth``
+                                                        (230,573 registers,
+                                                        144 macros)
 Test ``regs_basic_z40p3``   passes                      passes at cycle 6496  ``make pnr-netlist-test``
+Test ``e2e_awgn_z40p3``     passes                      passes at cycle 3439  ``make pnr-netlist-test``
 Reset from X                every control output known  known for 256 cycles  ``make pnr-netlist-reset``
 ==========================  ==========================  ====================  ============================
 
-The test was taken from the top-level test list and runs with its seed and
-watchdog there. It passes at the same cycle as the RTL. The synthesis of the
-flat top peaked at 6.3 GB of memory, about the limit set for one synthesis
-run of a reduced build, and the decoder's rework is expected to bring it
-down.
+The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level
+test list, with their seed and watchdog there, and each must be a test of the
+reduced build (``z40p3``). ``regs_basic_z40p3`` works the registers over APB and carries
+no client traffic. ``e2e_awgn_z40p3`` sends rate 5/6 client traffic through
+the transmitter, the model's AWGN channel at 6.0 dB and the receiver, with the
+decoder at 3 iterations. On the netlist it checked 348 transmitted positions
+against their checks and the model, matched 76 client blocks and 17 counter
+words with the model (299,520 decoded bits, 1,407 corrected), and lost or
+duplicated no block. Both tests were also run on the RTL in the simulator, by
+hand with the RTL file list in place of the netlist, and passed at the same
+cycles with the same figures.
+
+The synthesis of the flat top took 8.5 minutes on two threads and peaked at
+3.5 GB of memory. The netlist before the decoder rework held 2,384,511 cells
+(367,752 registers) and took 6.3 GB. On the netlist, ``regs_basic_z40p3``
+took 3.0 minutes and ``e2e_awgn_z40p3`` 1.8 minutes, each within 4.7 GB.
 
 The reset check starts every register of the netlist at X, holds ``rst_n`` low
 for 16 cycles with the APB, client and line controls idle and every data input
@@ -257,46 +294,54 @@ cycles. Any X or Z on any of them at any sample fails it.
 ===============
 
 The window decoder's units (``scw_wctl``, ``scw_wmem`` and ``scw_proc`` with
-``PROC_INDEX`` 0 and 1) are not part of the results above. ``make pnr-units``
-lists
-``scw_regs scw_rxalign scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_ohp scw_stat
-scw_txfrm scw_enc``, and each of them is synthesized with its index parameter
-and laid out by the same rules.
+``PROC_INDEX`` 0 and 1) are laid out by the same rules as the other units,
+each with its index parameter, by ``make pnr-unit-UNIT``. None of them was
+laid out on the released RTL for this document, and the table below holds no
+figure yet.
 
-One unit was tried in a scratch copy before the window memory rework was
-merged: ``scw_wctl``, by ``make pnr-unit-scw_wctl``. Its figures are listed below, and
-they are no result of the shipped design.
+========================  ============  ============  ==============  ==============
+Figure                    ``scw_wctl``  ``scw_wmem``  ``scw_proc.0``  ``scw_proc.1``
+========================  ============  ============  ==============  ==============
+Synthesized cells         not run       not run       not run         not run
+Routed cells              not run       not run       not run         not run
+Macros                    not run       not run       not run         not run
+Die (um2)                 not run       not run       not run         not run
+WC setup (ps)             not run       not run       not run         not run
+WC hold (ps)              not run       not run       not run         not run
+BC setup (ps)             not run       not run       not run         not run
+BC hold (ps)              not run       not run       not run         not run
+DRC                       not run       not run       not run         not run
+Unrouted nets             not run       not run       not run         not run
+Equivalence               not run       not run       not run         not run
+========================  ============  ============  ==============  ==============
 
-========================  ================================================
-Figure                    ``scw_wctl`` (trial)
-========================  ================================================
-Synthesized cells         24,529
-Routed cells, die         41,628, 10,972 um2
-WC setup, WC hold         -24.07 ps, -1.16 ps
-BC setup, BC hold         217.39 ps, -27.61 ps
-DRC, unrouted             0, 0
-Equivalence               proved, reset
-========================  ================================================
-
-The setup miss is a path from input to output through logic
+``scw_wctl`` was tried once in a scratch copy before the window memory rework
+was merged, and that trial is no result of the shipped design. It missed WC
+setup by 24.07 ps on a path from input to output through logic
 (``arm.frame_idx[1]`` to ``entry.word[523]``), which the port delays leave
-20 % of the period. It must be registered in ``scw_wctl``. The hold misses are
-on the entry delay held in registers (``llr_q[8][880]`` to ``llr_q[9][880]``
-at BC), where each stage feeds the next directly and hold repair reached its
-buffer limit. The processor and window memory units were not tried.
+20 % of the period, so the path must be registered in ``scw_wctl``. It missed
+BC hold by 27.61 ps on the entry delay registers (``llr_q[8][880]`` to
+``llr_q[9][880]``), where each stage feeds the next directly and hold repair
+reached its buffer limit. It routed with no DRC violation and its netlist was
+proved equal to its RTL.
 
 8 Not Run
 =========
 
 The following were not run or did not pass:
 
-- Layout of ``scw_wmem`` and ``scw_proc`` (section 7).
-- A clean route of ``scw_txfrm`` (section 5).
-- A proof of the routed ``scw_enc`` netlist (section 5).
-- A run of ``scw_regs`` with the final settings (section 5).
+- Layout of ``scw_wctl``, ``scw_wmem`` and ``scw_proc`` on the released RTL
+  (section 7).
+- A clean route of ``scw_txfrm``. Its best run left 625 DRC violations, and
+  the next attempt is a wider macro halo beside the pin edge of its 128x64
+  macros (section 5.1).
+- A proof of the routed ``scw_enc`` netlist. Two checks gave no answer in 16
+  and 20 minutes, and the next attempt is a synthesis that keeps its registers
+  as the RTL writes them, with the whole one-hour budget (section 5.1).
+- Layout of ``scw_ohp`` on the released RTL. Its row was measured before its
+  rule for judging exit slots changed (section 4).
 - One ``make pnr`` from start to end. The figures come from the per-unit
   targets that it runs.
-- A second top-level test on the netlist.
 - The layout of the top level with the units as blocks. The units are
   laid out alone, and the paths between them are covered only by the port
   delays of section 3.
