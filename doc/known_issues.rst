@@ -75,10 +75,14 @@ marked as accepted.
      - Closed. ``pslverr`` missed 2,604 ps by 3.4 ps in the reduced build.
      - The refusal is now decided in the setup phase and ``pslverr`` comes
        from a flip-flop. With the port delays on the unit pins
-       (``make synth-unit-reduced-scw_regs SYNTH_SDC=syn/scw_unit.sdc``) no
-       path fails. The worst path has 157.9 ps to spare, and by the layout
-       estimate the latest path is the reset to ``pready`` wire, with 37.6 ps.
-       The whole reduced build has not been synthesized again.
+       (``make synth-part-reduced-scw_regs SYNTH_SDC=syn/scw_unit.sdc``) no
+       path fails. The worst path has 285.1 ps to spare, and by the layout
+       estimate the latest path is the reset to ``pready`` wire, with 18.0 ps.
+       Before the edge index left the lane tables these were 157.9 ps and
+       37.6 ps. The loss is on the reset to ``pready`` wire alone, where
+       synthesis now drives ``pready`` from a reset inverter that it shares
+       with many other loads. The whole reduced build has not been
+       synthesized again.
    * - 7
      - ``scw_ohp`` and ``scw_txfrm`` miss the clock with an ideal clock and no
        buffering (``make synth-units``).
