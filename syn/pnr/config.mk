@@ -50,21 +50,29 @@ export SETUP_SLACK_MARGIN = 0
 # register paths at BC, so hold repair aims 20 ps past zero.
 export HOLD_SLACK_MARGIN = 20
 
-# The entry delay of scw_wctl is a chain of 960-bit registers, each feeding
-# the next directly, and its LLR inputs go straight to the first of them.
-# Each of those ends needs a hold cell of its own at BC, and hold repair
-# stops at a fixed count of inserted cells, so the platform's hold buffers
-# (HB1xp67 to HB4xp67) are let through. HB4xp67 gives two and a half times
-# the delay of a BUFx2 at BC. The margin is 10 ps, still more than twice
-# what extraction was seen to take after repair. The platform sets its list
-# after this file is read, hence the override.
-ifeq ($(DESIGN_NICKNAME),scw_wctl)
+# The entry delay of scw_wctl and the posterior conveyor of scw_wmem are
+# chains of registers, each feeding the next directly, and the LLR inputs of
+# scw_wctl go straight to the first of them. Each of those ends needs a hold
+# cell of its own at BC, and hold repair stops at a fixed count of inserted
+# cells, so the platform's hold buffers (HB1xp67 to HB4xp67) are let
+# through. HB4xp67 gives two and a half times the delay of a BUFx2 at BC.
+# The margin is 10 ps, still more than twice what extraction was seen to
+# take after repair. The platform sets its list after this file is read,
+# hence the override.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem),)
 override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
                            INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
                            OAI31xp67_ASAP7* SDF* ICG*
 export DONT_USE_CELLS
 export HOLD_SLACK_MARGIN = 10
+endif
+
+# Two channel sign macros of scw_wmem were placed side by side, one facing
+# the other's pin edge across the 2 um halo, and the router left spacing
+# faults and shorts on M4 between them, so its few macros get a 10 um halo.
+ifeq ($(DESIGN_NICKNAME),scw_wmem)
+export MACRO_PLACE_HALO  = 10 10
 endif
 
 # ----------------------------------------------------------------------------
