@@ -522,7 +522,9 @@ The window memory is split into N_PROC + 1 segments. Segment j holds cells 18j
 to 18j + 17, which make stages 3j to 3j+2. Within a segment the read cells are
 5, 11 and 17, and processor j-1 writes back between cells 3 and 4, 9 and 10,
 and 15 and 16. Segment 0 takes no write-back, and segment N_PROC has no reader
-and ends at cell 16.
+and ends at cell 16. Cell 0 is the output register of the window control, not
+of segment 0, because the known-zero select of a termination word (section
+5.2) takes the AW result and the arm of the cycle in which the word enters.
 
 Tags, descriptors and histogram bins move once per slot, at phase 5, through
 three record stages per segment, and the histogram bin is set as a row block's

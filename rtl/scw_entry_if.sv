@@ -11,7 +11,8 @@ interface scw_entry_if;
   // Loss of lock clears every record in the window
   logic                       flush;
 
-  // Word entering stage 0 at the current phase
+  // Cell 0, the word that entered stage 0 in the cycle before, and the
+  // channel signs of the word entering now
   post_word_t                 word;
   logic       [WORD_BITS-1:0] chan_sign;
 

@@ -258,13 +258,22 @@ module scw_wctl
   end
 
   // Termination information bits enter as known zeros
+  post_word_t word_d;
+  post_word_t word_q;
+
   always_comb begin
     for (int b = 0; b < WORD_BITS; b++) begin
-      if (cur_term && info_col[b/Z]) entry.word[b] = post_t'(KNOWN_ZERO_POST);
-      else entry.word[b] = post_t'(delay_llr[b]);
+      if (cur_term && info_col[b/Z]) word_d[b] = post_t'(KNOWN_ZERO_POST);
+      else word_d[b] = post_t'(delay_llr[b]);
       entry.chan_sign[b] = (delay_llr[b] < 0);
     end
   end
+
+  // The entering word is registered here as cell 0 of the conveyor, because
+  // its known-zero select takes the AW result and arm of the same cycle.
+  always_ff @(posedge clk) word_q <= word_d;
+
+  assign entry.word = word_q;
 
   pos_tag_t tag_q;
   rb_desc_t desc_q;

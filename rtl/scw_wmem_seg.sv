@@ -103,8 +103,13 @@ module scw_wmem_seg
     for (int m = 0; m < STAGES; m++) cell_d[m*NUM_PHASES+WB_LAG] = wb_sum[m];
   end
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CELLS; c++) cell_q[c] <= cell_d[c];
+  // Cell 0 of segment 0 is the entry register of the window control
+  for (genvar c = 0; c < CELLS; c++) begin : g_conveyor
+    if (SEG == 0 && c == 0) begin : g_entry
+      assign cell_q[c] = in_word;
+    end else begin : g_reg
+      always_ff @(posedge clk) cell_q[c] <= cell_d[c];
+    end
   end
 
   assign out_word  = cell_q[CELLS-1];
