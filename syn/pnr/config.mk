@@ -68,13 +68,6 @@ export DONT_USE_CELLS
 export HOLD_SLACK_MARGIN = 10
 endif
 
-# Two channel sign macros of scw_wmem were placed side by side, one facing
-# the other's pin edge across the 2 um halo, and the router left spacing
-# faults and shorts on M4 between them, so its few macros get a 10 um halo.
-ifeq ($(DESIGN_NICKNAME),scw_wmem)
-export MACRO_PLACE_HALO  = 10 10
-endif
-
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
