@@ -91,13 +91,15 @@ marked as accepted.
        block is delivered and marked. ``zero_burst_pos0``, ``zero_burst_frame``
        and ``zero_burst_pos0to1`` pass with no allowance.
    * - 9
-     - Closed for a frame followed by an invalid one. After a valid frame and an
-       invalid one without loss of lock, the last blocks of the valid frame
-       waited for the next valid positions.
+     - Closed. After a valid frame and an invalid one without loss of lock, the
+       last blocks of the valid frame waited for the next valid positions.
      - The deframer now judges every exit slot, valid or not, so a position is
        judged two slots after it leaves whatever follows it. ``exit_latency``
-       passes with a worst latency of 285 cycles. The case in which the next
-       frame changes slot without an announcement is item 13.
+       passes with a worst latency of 285 cycles. In ``exit_latency_unann``
+       the next frame changes slot without an announcement, so positions 10
+       and 11 of the last full frame enter as termination positions. The
+       blocks that reach into them leave in order and marked, and the test
+       checks that every block sent leaves once, equal or marked.
    * - 10
      - A TX reset that cancels a switch leaves an arm at the receiving end
        (protocol check C3). A second TX reset can mark termination zeros on a
@@ -120,29 +122,40 @@ marked as accepted.
        frame can therefore give a hit that recurs each frame. The frame layout
        must change to close this.
    * - 12
-     - The receive-path slot use and the cycles of the receive error bits are
-       not modelled.
-     - The model counts with the counter timing of the Interface
-       Specification (section 2.6), and every counter word and histogram bin
-       read after a snapshot is compared with it exactly. ``STATUS.RX_IN_USE``
-       and the cycles in which ``ERR.UNCORR``, ``ERR.LOCK_LOSS``,
-       ``ERR.UNANNOUNCED`` and ``ERR.RX_SLOT_INV`` are set are not compared.
+     - Closed. The receive-path slot use and the cycles of the receive error
+       bits were not modelled.
+     - The model sets ``ERR.UNCORR``, ``ERR.LOCK_LOSS``, ``ERR.UNANNOUNCED`` and
+       ``ERR.RX_SLOT_INV`` in the cycles of the counter timing of the Interface
+       Specification (section 2.6), and every ``ERR`` read of a top-level test
+       is compared with the bits set before its setup cycle and since the last
+       write of 1. ``STATUS.RX_IN_USE`` is compared where the specification
+       gives its cycles: set from the first to the last block of a run of
+       frames under the slot, and clear after that block has left until a
+       later frame of the slot can enter or the vote arms a switch to it. The
+       claim cycle, the release after a loss of lock or an RX reset and the
+       release of frames that deliver no block have no cycle at the ports and
+       are not compared. The mismatches are in item 13.
    * - 13
-     - The tests ``slot_claim_write``, ``slot_claim_load``, ``exit_latency_unann``,
-       ``arm_commit`` and ``switch_dec_change`` fail.
+     - The tests ``slot_claim_write``, ``slot_claim_load``, ``switch_dec_change``,
+       ``switch_min`` and ``status_fields`` fail.
      - A slot write or load command whose setup cycle comes one or two cycles
        before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
        although the Interface Specification (section 2.5) lets only a setup
        cycle that meets the claim lose to it. A claim and a write never both
-       succeed. In ``exit_latency_unann`` the far end restarts under a slot
-       that is not valid here, so positions 10 and 11 of the last full frame
-       enter as termination positions, and the block that holds bits of
-       position 10 never leaves: a lost block. In ``arm_commit`` the testbench
-       still checks an arm against the TX state of the access cycle, while
-       the Interface Specification (section 2.7) now checks it in the setup
-       cycle. In ``switch_dec_change`` one row block falls in histogram bin 2
-       in the design and bin 1 in the model after an offset change during a
-       pending switch, which is not yet traced.
+       succeed. In ``switch_dec_change`` (seed 110) a ``DEC`` write that sets
+       ``OFFSET`` 0 has its access cycle at cycle 2457, and word 0 of position
+       0 of the next frame has its closing word at cycle 2446, so it enters the
+       window in cycle 2458 at the earliest and must take the new offset. The
+       design gives it the old offset 2, and its row block falls in histogram
+       bin 2 where the model has bin 1. With the change keyed one input word
+       later the model matches all 485 snapshot words of the test. In
+       ``switch_min`` (seed 62) and ``status_fields`` (seed 104) the old slot
+       stays in ``STATUS.RX_IN_USE`` after the last block of the old chain has
+       left (last block at cycle 2993 and the bit still set in the read with
+       setup cycle 3012 in ``switch_min``, last block at cycle 2995 and the bit
+       set at 3000 in ``status_fields``). The last frame of a chain has no
+       block in positions 10 and 11, so its last block leaves before the last
+       positions of the slot have left the window.
    * - 14
      - The CI run takes longer than the half-hour aim on two cores.
      - On two shared cores under load, ``make test`` took 2,350 s and
