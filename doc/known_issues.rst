@@ -137,7 +137,7 @@ marked as accepted.
        are not compared. The mismatches are in item 13.
    * - 13
      - The tests ``slot_claim_write``, ``slot_claim_load``, ``switch_dec_change``,
-       ``switch_min`` and ``status_fields`` fail.
+       ``switch_min``, ``switch_leads`` and ``status_fields`` fail.
      - A slot write or load command whose setup cycle comes one or two cycles
        before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
        although the Interface Specification (section 2.5) lets only a setup
@@ -149,7 +149,8 @@ marked as accepted.
        design gives it the old offset 2, and its row block falls in histogram
        bin 2 where the model has bin 1. With the change keyed one input word
        later the model matches all 485 snapshot words of the test. In
-       ``switch_min`` (seed 62) and ``status_fields`` (seed 104) the old slot
+       ``switch_min`` (seed 62), ``switch_leads`` (seed 109) and
+       ``status_fields`` (seed 104) the old slot
        stays in ``STATUS.RX_IN_USE`` after the last block of the old chain has
        left (last block at cycle 2993 and the bit still set in the read with
        setup cycle 3012 in ``switch_min``, last block at cycle 2995 and the bit
