@@ -147,15 +147,15 @@ marked as accepted.
        0 of the next frame has its closing word at cycle 2446, so it enters the
        window in cycle 2458 at the earliest and must take the new offset. The
        design gives it the old offset 2, and its row block falls in histogram
-       bin 2 where the model has bin 1. With the change keyed one input word
-       later the model matches all 485 snapshot words of the test. In
+       bin 2 where the model has bin 1. When the model keys the change one
+       input word later, it matches all 485 snapshot words of the test. In
        ``switch_min`` (seed 62), ``switch_leads`` (seed 109) and
-       ``status_fields`` (seed 104) the old slot
-       stays in ``STATUS.RX_IN_USE`` after the last block of the old chain has
-       left (last block at cycle 2993 and the bit still set in the read with
-       setup cycle 3012 in ``switch_min``, last block at cycle 2995 and the bit
-       set at 3000 in ``status_fields``). The last frame of a chain has no
-       block in positions 10 and 11, so its last block leaves before the last
+       ``status_fields`` (seed 104) the old slot stays in
+       ``STATUS.RX_IN_USE`` after the last block of the old chain has left
+       (last block at cycle 2993 and the bit still set in the read with setup
+       cycle 3012 in ``switch_min``, last block at cycle 2995 and the bit set
+       at 3000 in ``status_fields``). The last frame of a chain has no block
+       in positions 10 and 11, so its last block leaves before the last
        positions of the slot have left the window.
    * - 14
      - The CI run takes longer than the half-hour aim on two cores.
