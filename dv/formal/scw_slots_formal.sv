@@ -222,6 +222,20 @@ module scw_slots_formal
   end
 
   // ==========================================================================
+  // Load engine lemmas
+  // ==========================================================================
+  // Proved with the profile property so that its induction need not run a
+  // whole load. A column is written only while a load runs, and the slot
+  // under load is never valid.
+  always @(posedge clk) begin
+    if (checking) begin
+      lemma_column_busy : assert (!u_regs.u_load.column_valid_q || u_regs.u_load.busy_q);
+      lemma_load_invalid :
+      assert (!u_regs.u_load.busy_q || !cfg.slot_valid[u_regs.u_load.slot_q]);
+    end
+  end
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
   always @(posedge clk) begin

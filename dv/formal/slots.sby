@@ -9,11 +9,11 @@ cover
 
 [options]
 # The prove task is unbounded, by PDR. The profile task is unbounded, by
-# k-induction over 34 steps. The cover task looks for each cover trace
-# within 12 steps.
+# k-induction over 4 steps, with two load engine lemmas proved alongside.
+# The cover task looks for each cover trace within 12 steps.
 prove: mode prove
 profile: mode prove
-profile: depth 34
+profile: depth 4
 cover: mode cover
 cover: depth 12
 
@@ -27,7 +27,7 @@ read_slang -DSCW_Z=1 -DSCW_N_PROC=1 scw_pkg.sv scw_regmap_pkg.sv scw_apb_if.sv s
 prep -top scw_slots_formal
 memory_map
 opt -fast
-prove: chformal -assert -remove c:*held_profile
+prove: chformal -assert -remove c:*held_profile c:*lemma_*
 profile: chformal -assert -remove c:*refused c:*held_valid
 
 [files]
