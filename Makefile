@@ -98,14 +98,16 @@ elab-%: tool-check-$(SYNTH_TOOL)
 # Formal proofs and the simulation run of their assertions
 # ----------------------------------------------------------------------------
 # Proofs run at Z = 1 and N_PROC = 1, the smallest build that elaborates. The
-# same properties, as bound assertions, run in a top-level test of the
-# reduced build.
-FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover
-FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv
+# deframer proof runs at Z = 40, because its valid map must lie in the first
+# exit word. The same properties, as bound assertions, run in top-level tests
+# of the reduced build.
+FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover order:bmc order:cover
+FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv dv/sva/scw_order_sva.sv
 FORMAL_SIM_FILES := rtl/scw_reduced.f
-FORMAL_SIM_RUNS  := switch regs_basic
+FORMAL_SIM_RUNS  := switch regs_basic relock
 FORMAL_SIM_switch     := 61 +test=switch +prof=0 +ebn0=6.0 +lead=8 +switches=1 +watchdog=40000
 FORMAL_SIM_regs_basic := 81 +test=regs_basic +watchdog=20000
+FORMAL_SIM_relock     := 32 +test=relock +prof=0 +ebn0=6.0 +watchdog=30000
 
 .PHONY: formal-proofs formal-sim
 
