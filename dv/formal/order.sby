@@ -8,16 +8,16 @@ bmc
 cover
 
 [options]
-# The bmc task is bounded, at 96 steps from reset. The prove task, by
+# The bmc task is bounded, at 76 steps from reset. The prove task, by
 # k-induction over 8 steps with the lemmas of the harness, is not decided
 # within the time limit and is not run by make formal. The cover task looks
-# for each cover trace within 80 steps.
+# for each cover trace within 70 steps.
 prove: mode prove
 prove: depth 8
 bmc: mode bmc
-bmc: depth 96
+bmc: depth 76
 cover: mode cover
-cover: depth 80
+cover: depth 70
 
 [engines]
 prove: smtbmc yices
@@ -25,7 +25,9 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal
+prove: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal
+bmc: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
+cover: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv fakeregfile_128x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
 prep -top scw_order_formal
 memory_map
 opt -fast

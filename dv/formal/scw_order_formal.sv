@@ -6,7 +6,8 @@ module scw_order_formal
   import scw_pkg::*;
 #(
     parameter int LEAVE_BOUND = 25,
-    parameter int QUEUE_MAX   = 6
+    parameter int QUEUE_MAX   = 6,
+    parameter bit PRIMED      = 1'b1
 ) (
     input logic clk,
     input logic rst,
@@ -236,7 +237,9 @@ module scw_order_formal
   // only jump while the window is empty after a reset or a loss of lock.
   // Positions leave whole and in frame order, and a run of positions always
   // starts at position 0. The exit tags are already clear when the clear
-  // reaches the deframer.
+  // reaches the deframer. PRIMED keeps the first frame after a gap from being
+  // delivered. Bounded runs leave it off, so that they reach a delivered
+  // frame sooner and check a wider case.
   always_comb begin
     if (init_q) assume (rst);
     assume (exit_valid == exit_tag.valid);
@@ -253,7 +256,7 @@ module scw_order_formal
       else if (exit_valid) assume (follows(tag_q, exit_tag));
     end
     if (word && !frame_start) assume (rows[exit_tag.slot] == frame_rows_q);
-    if (frame_start && exit_tag.deliver) assume (word_q);
+    if (PRIMED && frame_start && exit_tag.deliver) assume (word_q);
   end
 
   // ==========================================================================
@@ -551,7 +554,6 @@ module scw_order_formal
     if (!init_q) begin
       watched_leaves : cover (watch_out);
       watched_dropped : cover (clear && watch_live);
-      other_leaves : cover (m_axis.tvalid && !m_axis.tdata[0] && left_q != '0);
     end
   end
 

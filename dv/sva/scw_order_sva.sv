@@ -49,15 +49,14 @@ module scw_order_sva
   // ==========================================================================
   // Exit rules that the proof assumes
   // ==========================================================================
-  logic                 word;
-  logic                 word_q;
-  logic                 quiet_q;
-  logic [PHASE_W-1:0]   phase_q;
-  pos_tag_t             tag_q;
-  logic [2:0]           frame_rows_q;
-
-  logic                 stepped;
-  int                   calm_q;
+  logic               word;
+  logic               word_q;
+  logic               quiet_q;
+  logic [PHASE_W-1:0] phase_q;
+  pos_tag_t           tag_q;
+  logic [        2:0] frame_rows_q;
+  logic               stepped;
+  int                 calm_q;
 
   assign word    = exit_valid && !rst;
   assign stepped = exit_phase == ((int'(phase_q) == LAST_PHASE) ? '0 : phase_q + 1'b1);
@@ -106,16 +105,15 @@ module scw_order_sva
   // Payload bits are gathered into blocks in frame bit order. A block joins
   // the queue once its last bit has left the window, if the valid map selects
   // it in a delivered frame.
-  expected_t           expected[$];
-  logic [CLIENT_W-1:0] gather;
-  logic [MAX_BLOCKS-1:0]  frame_map_q;
+  expected_t              expected       [$];
+  logic [   CLIENT_W-1:0] gather;
+  logic [ MAX_BLOCKS-1:0] frame_map_q;
   int                     base_q;
   longint                 cycle;
   logic                   expected_valid;
-  logic [CLIENT_W-1:0]    expected_data;
+  logic [   CLIENT_W-1:0] expected_data;
   longint                 expected_done;
   longint                 expected_wait;
-
   int                     checked_count;
   int                     dropped_count;
 
