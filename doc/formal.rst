@@ -2,9 +2,10 @@
 Formal Proofs
 =============
 
-The window control and the register block are proved by SymbiYosys on small
-builds, against properties taken from the Functional Specification (sections
-5.2, 5.5 and 5.6) and the Interface Specification (sections 2.5, 3 and 4).
+The window control, the register block and the deframer are proved by
+SymbiYosys on small builds, against properties taken from the Functional
+Specification (sections 5.2, 5.4, 5.5 and 5.6) and the Interface
+Specification (sections 2.5, 3 and 4).
 Each proof reads the RTL through the SystemVerilog front end of Yosys, with
 its properties written as immediate assertions in a harness under
 ``dv/formal``. The same properties are written as concurrent assertions in
@@ -17,14 +18,16 @@ and on a failed simulation.
 ==============
 
 The proofs run at the smallest build that elaborates, set by the file-list
-defines ``SCW_Z`` and ``SCW_N_PROC`` of the package. The builds are listed
-below.
+defines ``SCW_Z`` and ``SCW_N_PROC`` of the package. The deframer proof runs
+at Z = 40, the reduced build, because the valid map must lie in the first
+exit word of a frame. The builds are listed below.
 
 =========  ====================================  =====  ==========  ===============
 Proof      Units                                 Z      N_PROC      Script
 =========  ====================================  =====  ==========  ===============
 window     ``scw_wctl``, ``scw_wmem``            1      1           ``window.sby``
 slots      ``scw_regs``, ``scw_regs_load``       1      1           ``slots.sby``
+order      ``scw_ohp`` and its four submodules   40     1           ``order.sby``
 =========  ====================================  =====  ==========  ===============
 
 The window proof connects to the two units only through their ports, the
@@ -106,17 +109,98 @@ Property               Statement
 A claim counts as busy in its own cycle, so these properties also state that
 the claim wins a collision with a slot write or a load command.
 
-4 Results
+The profile task proves ``held_profile`` and ``load_count`` together with two
+lemmas of the load engine: a column is written only while a load runs
+(``lemma_column_busy``), and the slot under load is never valid
+(``lemma_load_invalid``). Without them the induction had to span a whole
+load of 30 cycles and needed 34 steps. With them it closes in 4.
+
+4 Client block order
+====================
+
+The order proof connects to the deframer through its ports only. Its
+properties count blocks. Every count restarts with a reset or a clear, and
+a selected block is counted in the cycle in which the exit word that holds
+its last bit leaves the window. A block is selected when its frame is
+delivered, its slot index is below the block slots of the frame's rate (8 at
+rate 5/6 and 9 at rate 7/8 at Z = 40) and its valid-map bit left the window
+as a one or as a zero bit (Functional Specification, section 5.4).
+
+One block, chosen freely by the solver as its bit 0 leaves the window, is
+watched. Bit 0 of every block is 1 in the watched block only, and every other
+bit is free. Syndromes, the CRC and the verdict values reach only the marker
+and the vote, so they fall outside the cone of the properties and are
+removed before the proof. What is left of the deframer moves payload bits without reading them,
+so the watched block stands for every block.
+
+The window exit is free except for the rules below, which restate what the
+window proof shows or what the Functional Specification (sections 5.2 and
+5.6) requires.
+
+* The slot timer steps one phase a cycle. It can jump only while the exit
+  has been empty since a reset or a clear, as it does at a lock start.
+* After a reset, a clear or a jump the exit stays empty for at least 36
+  cycles, the shortest transit of the window (N_PROC = 1).
+* The valid bit of a word is its tag's valid bit. A tag is held for the six
+  words of its slot. A valid slot is followed by the next position of the
+  same frame with the same slot and delivery flag, and position 11 by
+  position 0 of the next frame or by an invalid slot. A run of valid words
+  starts at word 0 of position 0.
+* The clear reaches the deframer one cycle after the window clears its
+  tags, so it comes with an empty exit.
+* A slot in use has 3 or 4 rows, and its row count does not change within a
+  frame.
+* In the prove task only, a delivered frame follows a valid frame directly,
+  because the first frame after a gap is a priming frame. The bmc and cover
+  tasks leave this rule out, so that the first frame after a reset can be
+  delivered within their depth.
+
+Around a clear, order means that a block may still leave in the cycle of the
+clear, no block that was in flight leaves after it, and the blocks that
+follow are counted from the first block selected after the clear. A reset
+is treated the same way. A block that reaches into a termination position is
+selected like any other, so the same properties apply where such a block
+leaves marked.
+
+The order properties are listed below.
+
+=====================  ===================================================================
+Property               Statement
+=====================  ===================================================================
+``block_selected``     A block leaves only when fewer blocks have left than were selected,
+                       so no block leaves before it is complete, twice, or from a frame
+                       that is not delivered.
+``block_in_order``     The n-th block to leave carries the data of the n-th selected
+                       block.
+``block_in_time``      A selected block leaves within 25 cycles of the exit word that holds
+                       its last bit, unless a reset or a clear comes first.
+=====================  ===================================================================
+
+The bound of 25 cycles follows from the release rule. A block whose last bit
+leaves at phase 0 of slot u is released 24 cycles later, once row block
+u + 2 has left and its syndrome is done, and it reaches the client port one
+cycle after that.
+
+The harness also holds 37 named lemmas that tie the deframer's state to the
+counts: the queue pointers, the queue records and the bit 0 of each queued
+block, the fill and block count, and the record chain of the verdicts. The
+prove task asserts them with the properties, as an unbounded proof by
+induction needs them. The bmc task leaves them out to save time.
+
+5 Results
 =========
 
 The results of ``make formal`` are listed below, with the wall-clock time of
 each task on a shared machine, where times vary with the load. The window
-tasks and the slot cover task come from one run of the target. The slot
-prove and profile tasks come from later runs of those tasks alone, after the
-refusal moved to the setup cycle, with the machine loaded by other jobs. A prove task is
-unbounded, either by k-induction at the stated depth or by property-directed
-reachability (PDR). A cover task finds a trace to each listed event, which
-shows that the assumptions leave the assertions something to check.
+tasks and the slot cover task come from one run of the target, and the slot
+prove task from a later run of that task alone. The slot profile task and the
+order tasks come from runs of ``dv/formal/run.sh`` with the machine loaded by
+other jobs (load average 16 to 23 on eight cores) and one other proof task
+running beside them. A prove task is unbounded, either by k-induction at the
+stated depth or by property-directed reachability (PDR). A bmc task is
+bounded at the stated depth from reset. A cover task finds a trace to each
+listed event, which shows that the assumptions leave the assertions
+something to check.
 
 =========  ===========  ======================  ========================  =====  ======  =======
 Proof      Task         Properties              Kind                      Depth  Result  Seconds
@@ -124,38 +208,67 @@ Proof      Task         Properties              Kind                      Depth 
 window     ``prove``    all of section 2        unbounded, k-induction    38     pass    65
 window     ``cover``    4 events                cover                     64     pass    113
 slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    212
-slots      ``profile``  held_profile            unbounded, k-induction    34     pass    771
+slots      ``profile``  held_profile            unbounded, k-induction    4      pass    92
 slots      ``cover``    3 events                cover                     12     pass    76
+order      ``bmc``      all of section 4        bounded                   76     pass    312
+order      ``cover``    2 events                cover                     70     pass    123
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an
 order check between two valid positions and a loss of lock with a valid
 record in the window. The slot events are a refused write to a slot that the
-TX path uses, an accepted slot write and an accepted load.
+TX path uses, an accepted slot write and an accepted load. The order events
+are a clear while the watched block waits (reached at step 49) and the
+watched block leaving (step 69).
 
-5 Simulation runs
+Before the load engine lemmas the slot profile task needed 34 steps. It took
+771 s of its 900 s limit on a loaded machine and 436 s on a quieter one, and
+a run made the same way as the 92 s run above was stopped by the 900 s
+limit. The prove task of the order proof (k-induction over 8 steps with the
+lemmas) passes its base case, but its last induction step was not decided
+in 10 minutes with yices or in 4 minutes each with boolector and bitwuzla.
+It is not part of ``make formal``. The two order tasks add about 7 minutes to
+the target, and the shorter slot profile task saves about 11.
+
+Outside the target, a copy of the deframer that drops the valid-map test
+from its block selection, so that blocks of idle slots leave, failed
+``block_in_order`` in the bmc task at step 69.
+
+6 Simulation runs
 =================
 
-The checker modules ``scw_window_sva`` (bound to ``scw_dec``) and
-``scw_slots_sva`` (bound to ``scw_regs``) hold the same properties as
-concurrent assertions. The claim of a valid slot only, which the slots proof
-assumes, is asserted there. ``make formal`` runs them in the reduced build
-(Z = 40, N_PROC = 3) in the two top-level tests listed below.
+The checker modules ``scw_window_sva`` (bound to ``scw_dec``),
+``scw_slots_sva`` (bound to ``scw_regs``) and ``scw_order_sva`` (bound to
+``scw_ohp``) hold the same properties as concurrent assertions. The claim of
+a valid slot only, which the slots proof assumes, is asserted there, and so
+are the window exit rules that the order proof assumes. In simulation every
+block is watched. The order checker gathers each selected block from the
+exit words, queues it and compares the data, the count and the time of every
+block at the client port with the head of that queue (``a_block_once``,
+``a_block_in_order`` and ``a_block_in_time``). ``make formal`` runs the
+checkers in the reduced build (Z = 40, N_PROC = 3) in the three top-level
+tests listed below.
 
 ==============  =====  =================================================  ======
 Test            Seed   Exercises                                          Result
 ==============  =====  =================================================  ======
 ``switch``      61     one profile switch at lead 8, window and claims    pass
 ``regs_basic``  81     slot writes refused while the TX path uses a slot  pass
+``relock``      32     loss of lock and relock, clear of blocks in flight pass
 ==============  =====  =================================================  ======
 
-The two runs, each compiled and run at once, took 80 s together. Outside the
-target, a copy of the window checker with the schedule one slot too long
-failed in the ``switch`` run, and a copy of the slot checker that expects
-every slot write to be accepted failed in the ``regs_basic`` run. A copy of the
-window memory whose tags survive a loss of lock failed the window proof.
+The order checker compared 213 blocks in the ``switch`` run and 100 in the
+``relock`` run, where the clear dropped 3 complete blocks, and none in the
+``regs_basic`` run, which carries no traffic. The first two runs, each
+compiled and run at once, took 80 s together before the order checker was
+added, and a repeat of the ``relock`` run took 17 s. Outside the target, a
+copy of the window checker with the schedule one slot too long failed in the
+``switch`` run, and a copy of the slot checker that expects every slot write
+to be accepted failed in the ``regs_basic`` run. A copy of the order checker
+with a bound of 5 cycles failed in the ``switch`` run. A copy of the window
+memory whose tags survive a loss of lock failed the window proof.
 
-6 Limits
+7 Limits
 ========
 
 The proofs leave out the following, which are listed as known issues:
@@ -165,5 +278,9 @@ The proofs leave out the following, which are listed as known issues:
   checked by the simulation runs only.
 * The time a slot stays in use after its last exit word, which covers the
   deframer up to the client port, is not proved.
-* The order of client blocks at the deframer output has no proof. It is
-  checked by the testbench against the model.
+* The order proof is bounded at 76 cycles from reset. Because the exit stays
+  empty for the first 36, it reaches only the first block of a frame to
+  leave, and later blocks and frames are checked by the simulation runs
+  only. The prove task of
+  ``order.sby`` holds the k-induction with its lemmas, but its last step was
+  not decided, so it is not part of ``make formal``.

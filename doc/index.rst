@@ -44,7 +44,7 @@ Functional Specification       Code, frame, decoder arithmetic and schedule
 Interface Specification        Ports, registers, collisions and resets
 Reference Profiles             The two reference profiles and the AW
 Protocol Check                 Murphi models of the profile switch
-Formal Proofs                  Proved properties of window control and slots
+Formal Proofs                  Proved properties of window, slots and blocks
 Design Review                  Findings against the plan and their fixes
 Synthesis Results              Cell counts and timing estimates per build
 Layout Results                 Routed units, corner timing and netlist checks

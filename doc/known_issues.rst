@@ -26,14 +26,24 @@ marked as accepted.
        assignments or the terms of an expression, and code that no bench
        elaborates is not counted.
    * - 2
-     - ``make formal`` proves the window schedule and slot ownership only.
-     - The order of client blocks at the deframer output has no proof and is
-       checked only by the testbench against the model. The window proof runs
-       with one processor and assumes the aligner's delivery rules. The time a
-       slot stays in use after its last exit word, for the deframer, is not
-       proved. The slot profile task took 771 s of its 900 s limit on a loaded
-       machine (436 s on a quieter one), so a slower machine can end it as a
-       time-out, which fails the target.
+     - ``make formal`` proves the client block order at the deframer only to a
+       depth of 76 cycles from reset.
+     - The order proof counts selected blocks against the blocks that leave,
+       with one watched block standing for every block, and passes to 76
+       cycles. The exit stays empty for the first 36 of them, so the depth
+       reaches only the first block of a frame to leave (at step 69 at the
+       earliest), with a reset or a clear in any cycle. Its k-induction over
+       8 steps, with 37 lemmas of the deframer's state, was not decided in
+       10 minutes with yices and in 4 minutes each with boolector and
+       bitwuzla, so it is kept in the script and left out of the target. The
+       simulation checker of the same properties compares every block in the
+       ``switch``, ``regs_basic`` and ``relock`` runs. The window proof runs
+       with one processor and assumes the aligner's delivery rules, and the
+       time a slot stays in use after its last exit word is not proved. With
+       two load engine lemmas the slot profile task closes its induction in 4
+       steps and took 92 s, where it took 771 s (436 s on a quieter machine)
+       and, in a run made the same way as the 92 s one, was stopped by the
+       900 s limit.
    * - 3
      - ``make pnr`` does not pass, and the decoder units are not laid out.
      - Four units of the reduced build close: ``scw_regs``, ``scw_rxalign``,

@@ -61,7 +61,7 @@ make test coverage formal mutants
 | `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors and of the receive-only build at the same size |
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
 | `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test` (which runs again only if a source changed); fails under 90% of lines or branches, on a bin never hit, or on missing data |
-| `make formal` | SymbiYosys proofs of the window schedule and of slot ownership at small sizes, and a simulator run of the same properties as bound assertions (Formal Verification document) |
+| `make formal` | SymbiYosys proofs at small sizes of the window schedule and of slot ownership (unbounded) and of the client block order at the deframer (bounded, 76 cycles), and simulator runs of the same properties as bound assertions in three top-level tests (Formal Proofs document) |
 | `make mutants` | every row of the mutant table, as many at once as there are cores |
 | `make mutants-refresh` | after an RTL change, follows the mutant rows to their lines and redraws the rows whose line is gone (`dv/mutants/README.rst`) |
 | `make model` | Murphi models of the profile switch protocol (needs the Debian package rumur) |
@@ -115,7 +115,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly` |
 | Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
 | Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage` |
-| Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR and the held profile by k-induction, all unbounded; block order at the deframer not proved | `make formal` |
+| Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR and the held profile by k-induction, all unbounded; client block order at the deframer proved to 76 cycles from reset, its unbounded proof undecided | `make formal` |
 | Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36), none survives or is waived; the processor rows come from a second run after a bench fix | `make mutants` |
 | Reduced build size | at most 1.2 million cells | 1,421,012 cells by the sum of its units (missed) | `make synth-units` |
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
