@@ -2,10 +2,13 @@
 # ============================================================================
 # suite.sh : run named checks and count the results
 # ============================================================================
-# Each argument is NAME:COMMAND. Up to SUITE_JOBS checks run at once, in the
-# order given, and each one's output is printed whole when it ends. A check
-# that cannot run counts as failed. With SUITE_FAIL_FAST set, no check starts
-# after the first failure, and the rest count as failed.
+# Each argument is NAME:COMMAND or NAME@FIRST:COMMAND. Up to SUITE_JOBS checks
+# run at once, and each one's output is printed whole when it ends. A free
+# place goes to the first check in the order given that can start. A check
+# named with @FIRST starts only after check FIRST has passed, and counts as
+# failed without running if FIRST failed. A check that cannot run counts as
+# failed. With SUITE_FAIL_FAST set, no check starts after the first failure,
+# and the rest count as failed.
 
 jobs=${SUITE_JOBS:-1}
 logs=$(mktemp -d)
@@ -15,7 +18,8 @@ passed=0
 failed=0
 failures=()
 index=0
-declare -A names logfiles starts
+declare -A names logfiles starts outcome
+pending=("$@")
 
 # Print and count one finished check
 collect() {
@@ -24,32 +28,67 @@ collect() {
   cat "${logfiles[$pid]}"
   if [ "$status" -eq 0 ]; then
     passed=$((passed + 1))
+    outcome[$name]=passed
   else
     failed=$((failed + 1))
     failures+=("$name")
+    outcome[$name]=failed
   fi
   unset "names[$pid]" "logfiles[$pid]" "starts[$pid]"
 }
 
-for item in "$@"; do
-  while [ "${#names[@]}" -ge "$jobs" ]; do
-    wait -n -p done_pid
-    collect "$done_pid" $?
+# Count a check that is not run
+drop() {
+  failed=$((failed + 1))
+  failures+=("$1 (not run)")
+  outcome[$1]=failed
+}
+
+# Start the first pending check whose first check has passed, drop those
+# whose first check failed, and return 1 when none can start now
+start_next() {
+  local position item label name first command
+  for position in "${!pending[@]}"; do
+    item=${pending[$position]}
+    label=${item%%:*}
+    name=${label%%@*}
+    first=
+    [ "$label" != "$name" ] && first=${label#*@}
+    if [ -n "${SUITE_FAIL_FAST:-}" ] && [ "$failed" -gt 0 ]; then
+      unset "pending[$position]"
+      drop "$name"
+      continue
+    fi
+    if [ -n "$first" ]; then
+      case ${outcome[$first]:-} in
+        passed) ;;
+        failed) unset "pending[$position]"; drop "$name"; continue ;;
+        *) continue ;;
+      esac
+    fi
+    unset "pending[$position]"
+    command=${item#*:}
+    index=$((index + 1))
+    bash -c "$command" > "$logs/$index.log" 2>&1 &
+    names[$!]=$name
+    logfiles[$!]=$logs/$index.log
+    starts[$!]=$SECONDS
+    return 0
   done
-  if [ -n "${SUITE_FAIL_FAST:-}" ] && [ "$failed" -gt 0 ]; then
-    failed=$((failed + 1))
-    failures+=("${item%%:*} (not run)")
-    continue
+  return 1
+}
+
+while [ "${#pending[@]}" -gt 0 ] || [ "${#names[@]}" -gt 0 ]; do
+  while [ "${#names[@]}" -lt "$jobs" ] && start_next; do :; done
+  if [ "${#names[@]}" -eq 0 ]; then
+    # Only checks whose first check never ran are left
+    for item in "${pending[@]}"; do
+      label=${item%%:*}
+      drop "${label%%@*}"
+    done
+    pending=()
+    break
   fi
-  name=${item%%:*}
-  command=${item#*:}
-  index=$((index + 1))
-  bash -c "$command" > "$logs/$index.log" 2>&1 &
-  names[$!]=$name
-  logfiles[$!]=$logs/$index.log
-  starts[$!]=$SECONDS
-done
-while [ "${#names[@]}" -gt 0 ]; do
   wait -n -p done_pid
   collect "$done_pid" $?
 done
