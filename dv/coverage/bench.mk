@@ -10,7 +10,12 @@ BENCH_JOBS ?= $(shell nproc)
 # Every bench counts lines, branches and cover points, so the build that
 # make test runs also gives the data of make coverage. Each run moves its
 # coverage.dat to SCW_COVERAGE_DIR when that is set.
-SCW_BENCH_FLAGS := --coverage-line --coverage-user --build-jobs $(BENCH_JOBS) \
+#
+# Each generated C++ file is compiled on its own (--output-groups 0). With
+# the default of one group per build job, a one-line fault in a mutant copy
+# changed a whole group, which then missed the compiler cache, and the
+# largest group of the top-level testbench held the build on one core.
+SCW_BENCH_FLAGS := --coverage-line --coverage-user --build-jobs $(BENCH_JOBS) --output-groups 0 \
                    $(BENCH_HOME)/scw_coverage_file.cpp
 
 # ----------------------------------------------------------------------------
