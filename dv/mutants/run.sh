@@ -2,7 +2,11 @@
 # ============================================================================
 # run.sh : apply each mutant to a copy and run its test
 # ============================================================================
-# Usage: run.sh TABLE [UNIT...]
+# Usage: run.sh TABLE [UNIT...]      rows of the units (all when none), then
+#                                    the tally
+#        run.sh --id ID TABLE        one row
+#        run.sh --order TABLE        ID:BENCH of every row, in run order
+#        run.sh --tally TABLE [UNIT...]
 # A mutant is killed when its test fails after a clean build, the bench's
 # cycle watchdog included. A build error, a lint failure or a wall-clock
 # time-out is reported and never counts as a kill, and fails the run.
@@ -13,11 +17,54 @@ set -uo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 work=$root/build/mutants
+rows=$work/rows
 time_limit=${MUTANT_TIME_LIMIT:-1800}
 
-# One row, run by the loop below
-if [ "${1:-}" = --row ]; then
-  IFS=$'\037' read -r id unit file line old new test waiver <<< "$2"
+# Benches by the time that one of their rows takes, longest first. Rows start
+# in this order, and within a bench the survivors come first because they
+# run the whole test, so that the last rows to end are short.
+bench_order=${BENCH_ORDER:-proc wmem regs txfrm enc ohp stat rxalign}
+
+mode=all
+case ${1:-} in
+  --id | --order | --tally) mode=${1#--}; shift ;;
+esac
+if [ "$mode" = id ]; then
+  id=$1
+  shift
+fi
+table=$(cd "$(dirname "$1")" && pwd)/$(basename "$1")
+shift
+units=" $* "
+
+# ----------------------------------------------------------------------------
+# Run order
+# ----------------------------------------------------------------------------
+if [ "$mode" = order ]; then
+  awk -F'\t' -v order="$bench_order" 'BEGIN { count = split(order, names, " ");
+      for (i = 1; i <= count; i++) rank[names[i]] = i }
+    NR > 1 { bench = $8; sub(/.*\//, "", bench);
+      printf "%d %d %d %s:%s\n", (bench in rank) ? rank[bench] : 0, ($9 == "") ? 1 : 0, NR, $1, bench }' "$table" |
+    sort -k1,1n -k2,2n -k3,3n | cut -d' ' -f4
+  exit 0
+fi
+
+# The table must be committed before it is run
+if [ "$mode" != tally ] && git -C "$root" rev-parse --git-dir > /dev/null 2>&1 &&
+    ! git -C "$root" diff --quiet HEAD -- "${table#"$root"/}" 2>/dev/null; then
+  echo "mutants: $table has changes that are not committed" >&2
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# One row
+# ----------------------------------------------------------------------------
+run_row() {
+  local id=$1 unit file line old new test waiver copy steps step failed_step
+  local started status elapsed
+  IFS=$'\037' read -r id unit file line old new test waiver < <(awk -F'\t' -v id="$id" \
+    '$1 == id { printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9 }' "$table")
+  [ -n "${file:-}" ] || { echo "broken $1 not in the table"; return; }
   copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
@@ -29,7 +76,8 @@ if [ "${1:-}" = --row ]; then
   export SUITE_FAIL_FAST=1
 
   # Build and lint everything that the test target compiles or lints first,
-  # so that only a failure of the bench itself is a kill
+  # so that only a failure of the bench itself is a kill. The test target
+  # then skips the lint that passed here.
   case $test in
     dv/unit/proc) steps=("build" "lint Z=40" "lint Z=160") ;;
     dv/unit/regs) steps=("build" "lint") ;;
@@ -46,7 +94,7 @@ if [ "${1:-}" = --row ]; then
     done); then
     echo "broken $id $file:$line build error in make $failed_step (not a kill)"
   else
-    timeout -k 30 "$time_limit" make -s -C "$copy/$test" test > "$copy/test.log" 2>&1
+    timeout -k 30 "$time_limit" make -s -C "$copy/$test" test LINTED=1 > "$copy/test.log" 2>&1
     status=$?
     elapsed=$((SECONDS - started))
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
@@ -64,26 +112,34 @@ if [ "${1:-}" = --row ]; then
       rm -rf "$copy"
     fi
   fi
+}
+
+if [ "$mode" = id ]; then
+  mkdir -p "$rows"
+  result=$(run_row "$id")
+  echo "$result" | tee "$rows/$id.txt"
   exit 0
 fi
 
-table=$(cd "$(dirname "$1")" && pwd)/$(basename "$1")
-shift
-units=" $* "
-jobs=${MUTANT_JOBS:-$(nproc)}
-mkdir -p "$work"
-results=$work/results.txt
-
-# The table must be committed before it is run
-if git -C "$root" rev-parse --git-dir > /dev/null 2>&1 &&
-    ! git -C "$root" diff --quiet HEAD -- "${table#"$root"/}" 2>/dev/null; then
-  echo "mutants: $table has changes that are not committed" >&2
-  exit 1
+# ----------------------------------------------------------------------------
+# Every row of the units, longest bench first
+# ----------------------------------------------------------------------------
+selected=$(awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " ")) { print $1 }' "$table")
+if [ "$mode" = all ]; then
+  rm -rf "$rows"
+  mkdir -p "$rows"
+  jobs=${MUTANT_JOBS:-$(nproc)}
+  bash "$0" --order "$table" | cut -d: -f1 | grep -Fxf <(echo "$selected") |
+    xargs -P "$jobs" -I '{}' bash "$0" --id '{}' "$table"
 fi
 
-awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " ")) {
-  printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9 }' "$table" |
-  tr '\n' '\0' | xargs -0 -P "$jobs" -n 1 bash "$0" --row | tee "$results"
+# ----------------------------------------------------------------------------
+# Tally
+# ----------------------------------------------------------------------------
+results=$work/results.txt
+for id in $selected; do
+  cat "$rows/$id.txt" 2>/dev/null
+done > "$results"
 
 # A survivor counts as equivalent only while its proof holds. A proof whose
 # inputs (row, RTL files, proof files) differ from those of its recorded run
@@ -100,16 +156,16 @@ if [ -n "$proved" ]; then
   fi
 fi
 
-rows=$(wc -l < "$results")
-expected=$(awk -F'\t' -v units="$units" 'NR > 1 && (units == "  " || index(units, " " $2 " "))' "$table" | wc -l)
+count=$(wc -l < "$results")
+expected=$(echo "$selected" | grep -c .)
 killed=$(grep -c '^killed' "$results")
 survived=$(grep -c '^survived' "$results")
 waived=$(grep -c '^waived' "$results")
 broken=$(grep -c '^broken' "$results")
 timeouts=$(grep -c '^timeout' "$results")
 equivalent=$(grep -c '^equivalent' "$results")
-echo "mutants: $rows of $expected run, $killed killed, $equivalent proved equivalent, $survived survived," \
+echo "mutants: $count of $expected run, $killed killed, $equivalent proved equivalent, $survived survived," \
   "$waived waived, $broken not built, $timeouts timed out"
 [ "$proofs_failed" -eq 0 ] || echo "mutants: a proof of equivalence no longer holds"
-[ "$rows" -gt 0 ] && [ "$rows" -eq "$expected" ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] &&
+[ "$count" -gt 0 ] && [ "$count" -eq "$expected" ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] &&
   [ "$timeouts" -eq 0 ] && [ "$waived" -le 2 ] && [ "$proofs_failed" -eq 0 ]

@@ -46,10 +46,12 @@ build:
 	$(MAKE) --no-print-directory $(BUILD)/z40/Vtb_proc Z=40 SLOTS=$(SLOTS_40)
 	$(MAKE) --no-print-directory $(BUILD)/z160/Vtb_proc Z=160 SLOTS=$(SLOTS_160)
 
+# A mutant run lints its copy before the test, and passes LINTED so that the
+# same lint does not run twice.
 test:
 	bash $(ROOT)/dv/suite.sh \
-	  "lint_z40:$(MAKE) --no-print-directory lint Z=40" \
-	  "lint_z160:$(MAKE) --no-print-directory lint Z=160" \
+	  $(if $(LINTED),,"lint_z40:$(MAKE) --no-print-directory lint Z=40") \
+	  $(if $(LINTED),,"lint_z160:$(MAKE) --no-print-directory lint Z=160") \
 	  "proc_z40:$(MAKE) --no-print-directory run Z=40 SLOTS=$(SLOTS_40)" \
 	  "proc_z160:$(MAKE) --no-print-directory run Z=160 SLOTS=$(SLOTS_160)"
 

@@ -35,9 +35,11 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 
 build: $(foreach b,$(BUILDS),$(BUILD)/$(word 1,$(subst :, ,$(b)))/tb_regs) $(BUILD)/ram/tb_ram
 
+# A mutant run lints its copy before the test, and passes LINTED so that the
+# same lint does not run twice.
 test: $(foreach b,$(BUILDS),$(BUILD)/$(word 1,$(subst :, ,$(b)))/tb_regs) $(BUILD)/ram/tb_ram
 	@pass=0; fail=0; \
-	for z in 40 160; do \
+	for z in $(if $(LINTED),,40 160); do \
 	  if $(MAKE) --no-print-directory lint-z$$z; then pass=$$((pass+1)); \
 	  else echo "FAIL lint at Z=$$z"; fail=$$((fail+1)); fi; \
 	done; \
