@@ -30,7 +30,7 @@ PARAM_reduced       := -GTX_PATH=1 -GHISTOGRAM=1
 VERILATOR_LINT := verilator --lint-only -Wall --top-module scw_top rtl/lint/waivers.vlt
 SLANG_LINT     := slang --top scw_top -Wextra
 
-.PHONY: all lint test test-top elab coverage formal mutants mutants-refresh model synth pnr clean
+.PHONY: all ci lint test test-top elab coverage formal mutants mutants-refresh model synth pnr clean
 
 all: lint test elab
 
@@ -54,31 +54,42 @@ UNIT_BENCHES := $(sort $(dir $(wildcard dv/unit/*/Makefile)))
 TB_BUILDS    ?= z40p12 z40p12_rxonly
 TB_BUILD     ?= $(firstword $(TB_BUILDS))
 
-# Every bench run leaves its coverage data here. The top-level tests of each
-# build in TB_BUILDS take longest, so they start first, and after their one
-# build they run in JOBS parts (every JOBS-th test of the list) beside the
-# other checks.
+# Every bench run leaves its coverage data here
 COVERAGE_DIR := $(abspath $(BUILD))/coverage
 export SCW_COVERAGE_DIR := $(COVERAGE_DIR)/data
 
-TOP_TESTS = $(shell awk -F'|' '!/^\#/ && NF >= 6 { gsub(/ /, "", $$1); gsub(/ /, "", $$5); \
-              if ($$5 == "$(TB_BUILD)") print $$1 }' $(TB_LIST))
-top_part  = $(foreach i,$(shell seq $(1) $(JOBS) $(words $(TOP_TESTS))),$(word $(i),$(TOP_TESTS)))
+# Checks run from one list, JOBS at a time. A free place goes to the first
+# check in the list that can start, so the longest come first: the build of
+# each testbench, then its tests by watchdog limit, then the unit benches in
+# the order of BENCH_ORDER, which the mutant rows follow too. Builds and
+# checks without a wall-clock limit run at a lower priority than the proofs
+# and tests, which have one.
+export BENCH_ORDER := proc wmem regs txfrm enc ohp stat rxalign
+NICE         := nice -n 5
+UNIT_NAMES   := $(notdir $(patsubst %/,%,$(UNIT_BENCHES)))
+UNIT_ORDER   := $(filter $(UNIT_NAMES),$(BENCH_ORDER)) $(filter-out $(BENCH_ORDER),$(UNIT_NAMES))
+
+top_tests = $(shell awk -F'|' '!/^\#/ && NF >= 6 { gsub(/ /, "", $$1); gsub(/ /, "", $$4); \
+              gsub(/ /, "", $$5); if ($$5 == "$(1)") print $$4, NR, $$1 }' $(TB_LIST) | \
+              sort -k1,1nr -k2,2n | cut -d' ' -f3)
+TOP_TESTS  = $(call top_tests,$(TB_BUILD))
+
+TOP_BUILD_ITEMS = $(foreach b,$(1),"build-$(b):$(NICE) make --no-print-directory tb-build BUILD_NAME=$(b)")
+TOP_TEST_ITEMS  = $(foreach b,$(1),$(foreach t,$(call top_tests,$(b)), \
+                    "$(b)/$(t)@build-$(b):make --no-print-directory tb-test BUILD_NAME=$(b) TESTS=$(t)"))
+UNIT_ITEMS      = $(foreach u,$(UNIT_ORDER),"$(u):$(NICE) make -C dv/unit/$(u) test") \
+                  "model:$(NICE) make -C dv/model test" \
+                  "profiles:$(NICE) make -C sw check"
+TEST_ITEMS      = $(call TOP_BUILD_ITEMS,$(TB_BUILDS)) $(call TOP_TEST_ITEMS,$(TB_BUILDS)) $(UNIT_ITEMS)
 
 test:
 	rm -rf $(SCW_COVERAGE_DIR)
 	mkdir -p $(SCW_COVERAGE_DIR)
-	SUITE_JOBS=$(JOBS) bash dv/suite.sh \
-	  $(foreach b,$(TB_BUILDS),"top-$(b):make --no-print-directory test-top TB_BUILD=$(b)") \
-	  "profiles:make -C sw check" \
-	  "model:make -C dv/model test" \
-	  $(foreach u,$(UNIT_BENCHES),"$(notdir $(patsubst %/,%,$(u))):make -C $(u) test")
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(TEST_ITEMS)
 	touch $(SCW_COVERAGE_DIR)/complete
 
 test-top:
-	$(MAKE) --no-print-directory tb-build BUILD_NAME=$(TB_BUILD)
-	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(foreach p,$(shell seq 1 $(JOBS)),$(if $(call top_part,$(p)), \
-	  "part-$(p):$(MAKE) --no-print-directory tb-test BUILD_NAME=$(TB_BUILD) TESTS='$(strip $(call top_part,$(p)))'"))
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(call TOP_BUILD_ITEMS,$(TB_BUILD)) $(call TOP_TEST_ITEMS,$(TB_BUILD))
 
 -include dv/tb/tests.mk
 
@@ -107,12 +118,23 @@ FORMAL_SIM_RUNS  := switch regs_basic
 FORMAL_SIM_switch     := 61 +test=switch +prof=0 +ebn0=6.0 +lead=8 +switches=1 +watchdog=40000
 FORMAL_SIM_regs_basic := 81 +test=regs_basic +watchdog=20000
 
-.PHONY: formal-proofs formal-sim
+.PHONY: formal-proofs formal-sim formal-tools
 
-formal: formal-proofs formal-sim
+# Each task runs alone into its own folder, the longest first. The two
+# simulator runs share a build folder, so they run one after the other.
+FORMAL_FIRST := slots:profile slots:prove window:cover
+FORMAL_ORDER := $(foreach t,$(FORMAL_FIRST),$(filter $(t)%,$(FORMAL_TASKS))) \
+                $(filter-out $(addsuffix %,$(FORMAL_FIRST)),$(FORMAL_TASKS))
+FORMAL_ITEMS  = $(foreach t,$(FORMAL_ORDER),"formal-$(subst :,-,$(t)):bash dv/formal/run.sh \
+                  $(CURDIR)/$(BUILD)/formal/$(subst :,_,$(t)) $(t)")
 
-formal-proofs: tool-check-sby tool-check-yosys-abc tool-check-yices-smt2
-	bash dv/formal/run.sh $(CURDIR)/$(BUILD)/formal $(FORMAL_TASKS)
+formal: formal-tools
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(FORMAL_ITEMS) "formal-sim:make --no-print-directory formal-sim"
+
+formal-tools: tool-check-sby tool-check-yosys-abc tool-check-yices-smt2 tool-check-$(SIM_TOOL)
+
+formal-proofs: formal-tools
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(FORMAL_ITEMS)
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
 
@@ -150,8 +172,13 @@ $(SCW_COVERAGE_DIR)/complete: $(COVERAGE_INPUTS)
 # ----------------------------------------------------------------------------
 # Mutants
 # ----------------------------------------------------------------------------
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_ROWS   = $(shell bash dv/mutants/run.sh --order $(MUTANT_TABLE))
+MUTANT_ITEMS  = $(foreach r,$(MUTANT_ROWS),"$(subst :,@,$(r)):bash dv/mutants/run.sh --id \
+                  $(firstword $(subst :, ,$(r))) $(MUTANT_TABLE)")
+
 mutants:
-	MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh dv/mutants/mutants.tsv
+	MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh $(MUTANT_TABLE)
 
 # After an RTL change: follow every row to its line, move the rows whose line
 # is gone (or that did not build in RESULTS, a results.txt of make mutants)
@@ -159,6 +186,29 @@ mutants:
 # make mutants.
 mutants-refresh:
 	bash dv/mutants/draw.sh --refresh $(abspath $(RESULTS))
+
+# ----------------------------------------------------------------------------
+# CI: lint, test, elab, coverage, formal and mutants in one run
+# ----------------------------------------------------------------------------
+# The checks of all six targets share one list, so that a core that one
+# check leaves idle goes to the next. The first testbench build and the
+# proofs start first because they are the longest. Each mutant row starts
+# once the bench that it runs has passed in the main tree, so that its copy
+# finds the objects of the unchanged units in the compiler cache.
+LINT_ITEMS = $(foreach b,$(SHIPPED),"lint-$(b):$(NICE) make --no-print-directory lint-$(b)")
+ELAB_ITEMS = $(foreach b,$(ELAB_BUILDS),"elab-$(b):$(NICE) make --no-print-directory elab-$(b)")
+CI_ITEMS   = $(call TOP_BUILD_ITEMS,$(firstword $(TB_BUILDS))) $(FORMAL_ITEMS) \
+             $(call TOP_BUILD_ITEMS,$(wordlist 2,99,$(TB_BUILDS))) \
+             "formal-sim:$(NICE) make --no-print-directory formal-sim" $(LINT_ITEMS) $(ELAB_ITEMS) \
+             $(call TOP_TEST_ITEMS,$(TB_BUILDS)) $(UNIT_ITEMS) $(MUTANT_ITEMS)
+
+ci: formal-tools tool-check-$(SYNTH_TOOL)
+	rm -rf $(SCW_COVERAGE_DIR) $(BUILD)/mutants/rows
+	mkdir -p $(SCW_COVERAGE_DIR)
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(CI_ITEMS)
+	touch $(SCW_COVERAGE_DIR)/complete
+	$(MAKE) --no-print-directory coverage
+	bash dv/mutants/run.sh --tally $(MUTANT_TABLE)
 
 # ----------------------------------------------------------------------------
 # Murphi models of the profile switch protocol, outside CI
