@@ -20,6 +20,11 @@ work=$root/build/mutants
 rows=$work/rows
 time_limit=${MUTANT_TIME_LIMIT:-1800}
 
+# The copies share the compiler cache of the main tree, with paths taken
+# relative to it, also when this script runs outside make
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
+
 # Benches by the time that one of their rows takes, longest first. Rows start
 # in this order, and within a bench the survivors come first because they
 # run the whole test, so that the last rows to end are short.
