@@ -144,13 +144,21 @@ marked as accepted.
        in the design and bin 1 in the model after an offset change during a
        pending switch, which is not yet traced.
    * - 14
-     - The CI run takes longer than the half-hour aim on two cores.
-     - On two shared cores under load, ``make test`` took 2,350 s and
-       ``make mutants`` 1,400 s. The top-level tests run at about 60 cycles
-       a second there, and ``align_offsets`` was cut by the runner's 900 s
-       wall-clock limit after 330 s of processor time. A proof of
-       equivalence runs again in ``make mutants`` when its inputs change,
-       and the one of M9 alone takes longer than the aim.
+     - The CI run is not shown to meet the half-hour aim on two cores.
+     - ``make ci`` runs every check of the six targets from one list, with
+       each generated C++ file compiled alone so that mutant copies hit the
+       compiler cache. Measured once on two cores of a machine loaded to a
+       load average of 13 to 26 by other jobs, ``.ci/run`` took 5,250 s and
+       6,533 s of processor time, against the aim of 1,800 s. The two
+       top-level testbench builds took 1,963 s and 1,347 s there, and the
+       42 top-level tests 2,689 s. The slot profile proof and
+       ``align_offsets`` reached their 900 s wall-clock limits in that run,
+       which then failed. Each needs several hundred seconds of one core,
+       so any load beside them on two cores brings them near their limits.
+       What is left is processor time: the two testbench builds, the
+       top-level tests and the proofs. A proof of equivalence runs again in
+       ``make mutants`` when its inputs change, and the one of M9 alone
+       takes longer than the aim.
    * - 15
      - Closed. The proof of mutant M19 held under the processor's slot timing
        only.

@@ -46,17 +46,16 @@ iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
 
 The CI entry point is `.ci/run`. It installs the Debian packages that the
 checks use (ccache among them), stops if a tool of the machine image is
-missing, and then runs the equivalent of `make lint test elab coverage formal
-mutants` in two steps, so that the independent reads of lint and elab share
-the cores:
+missing, and then runs every check of `make lint test elab coverage formal
+mutants` through one target:
 
 ```
-make -j$(nproc) --output-sync=target lint elab
-make test coverage formal mutants
+make ci
 ```
 
 | Target | What it runs |
 | --- | --- |
+| `make ci` | the checks of all six targets below, from one list that keeps every core busy, then the coverage report and the mutant tally |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors and of the receive-only build at the same size |
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
@@ -69,19 +68,45 @@ make test coverage formal mutants
 
 Every bench is built once, with line, branch and cover-point counting, and
 that build serves both `make test` and `make coverage`. Parallel jobs follow
-`nproc` (`JOBS` overrides them), and the C++ objects of the benches go through
-ccache in `build/ccache`, so that the mutant copies reuse the objects of the
-unchanged units. The coverage report is written to `build/coverage/report.txt`
-and the exclusions, each with its reason, are listed in
-`dv/coverage/exclusions.txt`.
+`nproc` (`JOBS` overrides them). `make ci`, `make test` and `make formal` run
+their checks from one list, as many at once as there are jobs, and a free
+place goes to the first check in the list that can start: the top-level
+testbench builds and the proofs first, then lint and elab, each top-level test
+alone after its build (the longest watchdog first), the unit benches, and each
+mutant row once its bench has passed. Builds and checks without a wall-clock
+limit run at a lower priority (`nice -n 5`) than the proofs and tests, which
+have one. Every generated C++ file is compiled on its own and goes through
+ccache in `build/ccache`, so that a mutant copy compiles only the files that
+its fault changed. The coverage report is written to
+`build/coverage/report.txt` and the exclusions, each with its reason, are
+listed in `dv/coverage/exclusions.txt`.
 
-The CI time was measured with the work held to two cores of a shared
-machine that other jobs loaded (load average 15 to 20 on eight cores):
-`make lint elab` with two jobs took 269 s, `make test` 2,350 s (445 s of it
-the top-level testbench build), `make coverage` 2 s and `make mutants`
-1,400 s for its 30 rows, about 67 minutes in all against the half-hour aim.
-`make formal` was not part of that run. The Known Issues document lists the
-causes.
+The CI time was measured once with `bash .ci/run` (`CI=true`, an empty
+`HOME` and an empty compiler cache) on a clean clone of this tree, held to two
+cores by `taskset`, on an eight-core machine that other jobs loaded to a load
+average of 13 to 26 for the whole run. Those jobs also ran on the same two
+cores, and the checks at lower priority lost most of their share to them, so
+every figure below is pessimistic. The steps share one list, so each time
+below is the sum of the run times of that step's checks.
+
+| Step | Checks | Time |
+| --- | --- | --- |
+| `make lint` | 5 shipped builds | 392 s |
+| `make elab` | 2 builds | 143 s |
+| `make formal` | 5 proofs, then the 2 simulator runs | 1,263 s and 129 s (the slot profile proof reached its 900 s limit) |
+| `make test` | 2 top-level testbench builds | 1,963 s (Z = 40, 12 processors) and 1,347 s (receive-only) |
+| `make test` | 42 top-level tests | 2,689 s (`align_offsets` reached the runner's 900 s limit) |
+| `make test` | 8 unit benches, C model, profile check | 1,289 s |
+| `make coverage` | report | 3 s (run afterwards, see below) |
+| `make mutants` | 30 rows | 1,268 s |
+| `.ci/run` | all | 5,250 s, with 6,533 s of processor time |
+
+The run failed on the two wall-clock limits, so `make coverage` and the
+mutant tally were run by hand on its results. The tally gave 25 rows killed
+and 5 proved equivalent, and the coverage report missed only the straddling
+bin of `cg_align`, which no test but `align_offsets` hit in that run. The aim is half an hour
+(1,800 s) on two cores, and this run does not show that it is met. The
+Known Issues document lists what is left.
 
 The tools that run each step are named in `tools/README.rst`. The register
 header is `sw/scw_regs.h` and the reference profiles are in
