@@ -104,9 +104,9 @@ below is the sum of the run times of that step's checks.
 The run failed on the two wall-clock limits, so `make coverage` and the
 mutant tally were run by hand on its results. The tally gave 25 rows killed
 and 5 proved equivalent, and the coverage report missed only the straddling
-bin of `cg_align`, which no test but `align_offsets` hit in that run. The aim is half an hour
-(1,800 s) on two cores, and this run does not show that it is met. The
-Known Issues document lists what is left.
+bin of `cg_align`, which no test but `align_offsets` hit in that run. The aim
+is half an hour (1,800 s) on two cores, and this run does not show that it is
+met. The Known Issues document lists what is left.
 
 The tools that run each step are named in `tools/README.rst`. The register
 header is `sw/scw_regs.h` and the reference profiles are in
