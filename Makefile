@@ -124,7 +124,7 @@ FORMAL_SIM_relock     := 32 +test=relock +prof=0 +ebn0=6.0 +watchdog=30000
 
 # Each task runs alone into its own folder, the longest first. The two
 # simulator runs share a build folder, so they run one after the other.
-FORMAL_FIRST := slots:profile slots:prove window:cover
+FORMAL_FIRST := order:bmc slots:prove order:cover window:cover
 FORMAL_ORDER := $(foreach t,$(FORMAL_FIRST),$(filter $(t)%,$(FORMAL_TASKS))) \
                 $(filter-out $(addsuffix %,$(FORMAL_FIRST)),$(FORMAL_TASKS))
 FORMAL_ITEMS  = $(foreach t,$(FORMAL_ORDER),"formal-$(subst :,-,$(t)):bash dv/formal/run.sh \
