@@ -112,8 +112,11 @@ the claim wins a collision with a slot write or a load command.
 The results of ``make formal`` are listed below, with the wall-clock time of
 each task on a shared machine, where times vary with the load. The window
 tasks and the slot cover task come from one run of the target. The slot
-prove and profile tasks come from later runs of those tasks alone, after the
-refusal moved to the setup cycle, with the machine loaded by other jobs. A prove task is
+profile task comes from a later run of that task alone, after the refusal
+moved to the setup cycle, and the slot prove task from a run alone after the
+receive claim was merged into ``STATUS``, both with the machine loaded by
+other jobs. The profile and cover tasks were not run again after that change,
+which leaves the refusal and the profile logic as they were. A prove task is
 unbounded, either by k-induction at the stated depth or by property-directed
 reachability (PDR). A cover task finds a trace to each listed event, which
 shows that the assumptions leave the assertions something to check.
@@ -123,7 +126,7 @@ Proof      Task         Properties              Kind                      Depth 
 =========  ===========  ======================  ========================  =====  ======  =======
 window     ``prove``    all of section 2        unbounded, k-induction    38     pass    65
 window     ``cover``    4 events                cover                     64     pass    113
-slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    212
+slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    108
 slots      ``profile``  held_profile            unbounded, k-induction    34     pass    771
 slots      ``cover``    3 events                cover                     12     pass    76
 =========  ===========  ======================  ========================  =====  ======  =======
@@ -153,11 +156,20 @@ Test            Seed   Exercises                                          Result
 ``regs_basic``  81     slot writes refused while the TX path uses a slot  pass
 ==============  =====  =================================================  ======
 
-The two runs, each compiled and run at once, took 80 s together. Outside the
+The two runs, each compiled and run at once, took 96 s together. Outside the
 target, a copy of the window checker with the schedule one slot too long
 failed in the ``switch`` run, and a copy of the slot checker that expects
 every slot write to be accepted failed in the ``regs_basic`` run. A copy of the
 window memory whose tags survive a loss of lock failed the window proof.
+
+Neither run ends a chain with a block in its last valid position, which is
+the case that sets the slot-use bound. A run of ``exit_latency`` with
+``+mode=unannounced +prof=1`` (seed 116) does, because the far end restarts
+after a full rate 7/8 frame whose last block ends in position 11. There
+``block_slot_in_use`` held, and it failed with a copy of the window memory
+that keeps a slot in use for three slots after its last exit word. That run
+is not one of the target's runs, because the test fails on the testbench's
+latency check (Known Issues, item 13).
 
 6 Limits
 ========
