@@ -31,9 +31,9 @@ marked as accepted.
        checked only by the testbench against the model. The window proof runs
        with one processor and assumes the aligner's delivery rules. The time a
        slot stays in use after its last exit word, for the deframer, is not
-       proved (item 17). The slot profile task took 771 s of its 900 s limit on a loaded
-       machine (436 s on a quieter one), so a slower machine can end it as a
-       time-out, which fails the target.
+       proved (item 17). The slot profile task took 771 s of its 900 s limit
+       on a loaded machine (436 s on a quieter one), so a slower machine can
+       end it as a time-out, which fails the target.
    * - 3
      - ``make pnr`` does not pass, and the decoder units are not laid out.
      - Four units of the reduced build close: ``scw_regs``, ``scw_rxalign``,
@@ -175,8 +175,10 @@ marked as accepted.
        at most 23 cycles after that word, so the slot stays in use at least
        one cycle longer (Interface Specification, section 2.5). The bound
        follows from the deframer's fixed pipeline and is not proved. The
-       assertion ``block_slot_in_use`` checks it for every block in the
-       simulation runs of ``make formal``.
+       assertion ``block_slot_in_use`` checks every block in the simulation
+       runs of ``make formal``, which do not reach the case that sets the
+       bound. A run outside the target reaches it (Formal Proofs,
+       section 5).
    * - 18
      - Bench cases for three findings of the storage review are not written.
      - The design review (findings 15 to 17) names a window bench case with a
@@ -190,3 +192,11 @@ marked as accepted.
      - The register block fills it and the register, encoder, framer and
        deframer benches check it, so it was kept. It costs lane-table
        registers in the register block.
+   * - 20
+     - The model marks a selected block that ends in a termination position
+       only when a verdict marks it.
+     - The Functional Specification (section 5.4) marks every such block,
+       because its bits there were replaced by known zeros that the verdict
+       need not show, and the design does. The two differ only when the far
+       end starts a new chain after a full frame and both termination
+       positions pass their row blocks, which no test reaches.
