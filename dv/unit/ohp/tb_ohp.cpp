@@ -69,6 +69,7 @@ struct FrameSpec {
   bool priming = false;
   bool chain_start = false;
   bool last = false;
+  bool restart_after = false;
   bool announce = false;
   int announce_slot = 0;
   int countdown = 0;
@@ -195,8 +196,8 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       pos.slot = spec.slot;
       pos.tag_valid = spec.valid;
       pos.deliver = spec.valid && !spec.priming;
-      pos.term = spec.last && p >= 10;
-      pos.last = spec.last;
+      pos.term = (spec.last || spec.restart_after) && p >= 10;
+      pos.last = spec.last || spec.restart_after;
       pos.chain_start = spec.chain_start;
       pos.frame_idx = frame_idx;
       pos.desc_valid = spec.valid;
@@ -343,7 +344,8 @@ Reference Judge(const std::vector<Position> &stream) {
       bool all_judged = true;
       ExpectedBlock block;
       block.data.assign(info.begin() + first_bit, info.begin() + first_bit + kBlockBits);
-      block.marked = !trusted;
+      // Bits in a termination position were replaced at window entry
+      block.marked = !trusted || stream[base + last_pos].term;
       for (int p = first_pos; p <= last_pos; p++) {
         all_judged = all_judged && ref.judged[base + p];
         block.marked = block.marked || ref.uncorrectable[base + p];
@@ -474,6 +476,28 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
     s.frames.push_back(next);
     s.frames.push_back(Plain(1));
     s.frames.push_back(Plain(1));
+    list.push_back(s);
+  }
+
+  // A new chain after a full frame, whose positions 10 and 11 enter as
+  // termination positions while its blocks fill them. At rate 7/8 the last
+  // block lies in positions 10 and 11 only.
+  {
+    Scenario s;
+    s.name = "restart after a full frame";
+    FrameSpec first = Plain(1);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    s.frames.push_back(Plain(1));
+    FrameSpec full = Plain(1);
+    full.restart_after = true;
+    s.frames.push_back(full);
+    FrameSpec next = Plain(0);
+    next.chain_start = true;
+    s.frames.push_back(next);
+    s.frames.push_back(Plain(0));
+    s.frames.push_back(Plain(0));
     list.push_back(s);
   }
 
