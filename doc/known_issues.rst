@@ -199,4 +199,5 @@ marked as accepted.
        because its bits there were replaced by known zeros that the verdict
        need not show, and the design does. The two differ only when the far
        end starts a new chain after a full frame and both termination
-       positions pass their row blocks, which no test reaches.
+       positions pass their row blocks, which no top-level test reaches. The
+       deframer bench checks the rule in the design.
