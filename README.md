@@ -111,7 +111,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Throughput across a profile switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles (290 positions in 290 slots) | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Latency across a profile switch, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Profile switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
-| Top-level tests at Z = 40, 12 processors | all pass | 37 of 40 pass, the other 3 are expected failures listed in Known Issues; `align_offsets` passed only in a second run with `TB_WALL_LIMIT=3000`, after the 900 s wall-clock limit cut the first on a loaded machine | `make tb-test BUILD_NAME=z40p12` |
+| Top-level tests at Z = 40, 12 processors | all pass | 37 of 40 pass, and the other 3 are expected failures listed in Known Issues. `align_offsets` passed only in a second run with `TB_WALL_LIMIT=3000`, after the 900 s wall-clock limit cut the first on a loaded machine | `make tb-test BUILD_NAME=z40p12` |
 | Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly` |
 | Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
 | Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage` |
