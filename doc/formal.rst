@@ -111,12 +111,13 @@ the claim wins a collision with a slot write or a load command.
 
 The results of ``make formal`` are listed below, with the wall-clock time of
 each task on a shared machine, where times vary with the load. The window
-tasks and the slot cover task come from one run of the target. The slot
-profile task comes from a later run of that task alone, after the refusal
-moved to the setup cycle, and the slot prove task from a run alone after the
-receive claim was merged into ``STATUS``, both with the machine loaded by
-other jobs. The profile and cover tasks were not run again after that change,
-which leaves the refusal and the profile logic as they were. A prove task is
+tasks come from one run of the target. The slot profile task comes from a
+later run of that task alone, after the refusal moved to the setup cycle. The
+slot prove and cover tasks come from runs alone after the receive claim was
+merged into ``STATUS``, a change that leaves the refusal and the profile logic
+as they were. All of them ran with the machine loaded by other jobs. The
+profile task was run once more after that change and was cut by the 900 s
+limit, which fails it (Known Issues, item 2). A prove task is
 unbounded, either by k-induction at the stated depth or by property-directed
 reachability (PDR). A cover task finds a trace to each listed event, which
 shows that the assumptions leave the assertions something to check.
@@ -128,7 +129,7 @@ window     ``prove``    all of section 2        unbounded, k-induction    38    
 window     ``cover``    4 events                cover                     64     pass    113
 slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    108
 slots      ``profile``  held_profile            unbounded, k-induction    34     pass    771
-slots      ``cover``    3 events                cover                     12     pass    76
+slots      ``cover``    3 events                cover                     12     pass    46
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an

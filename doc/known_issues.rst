@@ -32,8 +32,9 @@ marked as accepted.
        with one processor and assumes the aligner's delivery rules. The time a
        slot stays in use after its last exit word, for the deframer, is not
        proved (item 17). The slot profile task took 771 s of its 900 s limit
-       on a loaded machine (436 s on a quieter one), so a slower machine can
-       end it as a time-out, which fails the target.
+       on a loaded machine (436 s on a quieter one). Its run after the
+       receive claim was merged into ``STATUS`` was cut by that limit, which
+       fails the target.
    * - 3
      - ``make pnr`` does not pass, and the decoder units are not laid out.
      - Four units of the reduced build close: ``scw_regs``, ``scw_rxalign``,

@@ -115,7 +115,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly` |
 | Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
 | Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage` |
-| Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR and the held profile by k-induction, all unbounded; block order at the deframer not proved | `make formal` |
+| Formal proofs | every proof passes | window schedule proved by k-induction and slot ownership by PDR, both unbounded. The held profile was proved by k-induction before the last register change, and its last run was cut by the 900 s limit (failed). Block order at the deframer is not proved | `make formal` |
 | Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36), none survives or is waived; the processor rows come from a second run after a bench fix | `make mutants` |
 | Reduced build size | at most 1.2 million cells | 1,421,012 cells by the sum of its units (missed) | `make synth-units` |
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
