@@ -219,8 +219,10 @@ marked as accepted.
        at most 23 cycles after that word, so the slot stays in use at least
        one cycle longer (Interface Specification, section 2.5). The bound
        follows from the deframer's fixed pipeline and is not proved. The
-       assertion ``block_slot_in_use`` checks it for every block in the
-       simulation runs of ``make formal``.
+       assertion ``block_slot_in_use`` checks every block in the simulation
+       runs of ``make formal``, which do not reach the case that sets the
+       bound. A run outside the target reaches it (Formal Proofs,
+       section 5).
    * - 18
      - Closed. Bench cases for three findings of the storage review were not
        written.
