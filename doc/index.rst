@@ -48,6 +48,7 @@ Formal Proofs                  Proved properties of window, slots and blocks
 Design Review                  Findings against the plan and their fixes
 Synthesis Results              Cell counts and timing estimates per build
 Layout Results                 Routed units, corner timing and netlist checks
+Verification Summary           Benches, what is run and what is not
 Known Issues                   Open faults, missed targets and missing parts
 =============================  ===============================================
 

@@ -1,0 +1,86 @@
+=====================
+Verification Summary
+=====================
+
+The lane is verified against one C reference model, written from the
+Functional Specification and the Interface Specification and called from the
+SystemVerilog testbench over DPI-C. The testbench drives the client, line and
+APB ports of ``scw_top`` and compares every client block, every ``tx_data``
+word, every counter word and histogram bin read after a snapshot, the error
+bits and the slot-use status with the model. Expected values come from the
+model only. Tests start from random initial state and run with their
+assertions on.
+
+1 Benches
+=========
+
+The benches are listed below. The top-level testbench runs in four builds
+(Z = 40 with 12 processors, its receive-only variant, Z = 40 with 3
+processors, and Z = 160 with 12 processors).
+
+=======================  =========================================================
+Bench                    Contents
+=======================  =========================================================
+``dv/tb``                Top-level testbench, its test list in
+                         ``dv/tests/cases/testlist.txt``
+``dv/unit/regs``         Register block, profile loads, lane tables, arm rules
+``dv/unit/txfrm``        Framer, FIFO and gearbox against the model's frames
+``dv/unit/enc``          Encoder, parity and termination against the model
+``dv/unit/rxalign``      Aligner at every offset, lock and loss of lock
+``dv/unit/wmem``         Window control and window memory, flushes, termination
+``dv/unit/proc``         Check processor against the model's check update
+``dv/unit/ohp``          Deframer, syndromes, trust, vote and blocks
+``dv/unit/stat``         Counters, snapshot and histogram
+``dv/model``             Model self-tests, the fixed against floating point
+                         accuracy run and the alignment-word look-alike search
+=======================  =========================================================
+
+2 What Is Run
+=============
+
+The make targets below run the checks. ``make lint``, ``make test``,
+``make elab``, ``make coverage``, ``make formal`` and ``make mutants`` form the
+CI set. The others run outside CI.
+
+==========================================  ====================================================
+Target                                      Checks
+==========================================  ====================================================
+``make lint``                               Verilator and slang on every shipped build
+``make test``                               Unit benches, model tests, top-level tests at
+                                            Z = 40 (12 processors and receive-only)
+``make elab``                               Synthesis read of the full and reduced builds
+``make coverage``                           Line, branch and cover-point totals of the runs
+                                            of ``make test``
+``make formal``                             Window schedule, slot ownership and block order
+                                            proofs, and their checkers in the simulator
+``make mutants``                            The 30 rows of the mutant table
+``make tb-test BUILD_NAME=z160p12``         Smoke, throughput and latency at full size
+``make tb-test BUILD_NAME=z40p3``           Two tests of the reduced build
+``make model``                              Murphi models of the profile switch
+``make synth``, ``make synth-units``        Cell counts and timing estimates
+``make pnr``                                Layout of the reduced build, unit by unit, and
+                                            the top netlist in the simulator
+==========================================  ====================================================
+
+The figures of each target are given in the README's results table, the
+Formal Proofs, Synthesis Results and Layout Results documents, and the
+failing tests with their reasons in the Known Issues document.
+
+3 What Is Not Run
+=================
+
+The following are not run or not checked:
+
+- The full-size build (Z = 160) runs four top-level tests only, outside CI.
+  Every other test runs at Z = 40.
+- No simulation of a netlist with timing. The synthesized reduced top runs
+  two top-level tests without delays.
+- No layout of the whole reduced build. Units are laid out alone, and the
+  paths between them are covered only by the port delays of the unit
+  constraints.
+- No DRC or LVS outside the router's own checks.
+- Four-lane striping and the other later work of the requirements are not
+  built, so nothing of them is tested.
+- The block order at the deframer is proved only to a bounded depth, and the
+  time a slot stays in receive use after its last exit word is checked by an
+  assertion in simulation, not proved.
