@@ -117,7 +117,8 @@ slot prove and cover tasks come from runs alone after the receive claim was
 merged into ``STATUS``, a change that leaves the refusal and the profile logic
 as they were. All of them ran with the machine loaded by other jobs. The
 profile task was run once more after that change and was cut by the 900 s
-limit, which fails it (Known Issues, item 2). A prove task is
+limit, and again by a raised limit of 1,080 s, which fails it (Known Issues,
+item 2). A prove task is
 unbounded, either by k-induction at the stated depth or by property-directed
 reachability (PDR). A cover task finds a trace to each listed event, which
 shows that the assumptions leave the assertions something to check.

@@ -34,7 +34,9 @@ marked as accepted.
        proved (item 17). The slot profile task took 771 s of its 900 s limit
        on a loaded machine (436 s on a quieter one). Its run after the
        receive claim was merged into ``STATUS`` was cut by that limit, which
-       fails the target.
+       fails the target, and a second run with the limit raised to 1,080 s
+       was cut too. Whether the change or the machine's load made it slower
+       is not known.
    * - 3
      - ``make pnr`` does not pass, and the decoder units are not laid out.
      - Four units of the reduced build close: ``scw_regs``, ``scw_rxalign``,
