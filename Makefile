@@ -115,10 +115,12 @@ elab-%: tool-check-$(SYNTH_TOOL)
 FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover order:bmc order:cover
 FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv dv/sva/scw_order_sva.sv
 FORMAL_SIM_FILES := rtl/scw_reduced.f
-FORMAL_SIM_RUNS  := switch regs_basic relock
+FORMAL_SIM_RUNS  := switch regs_basic relock unannounced
 FORMAL_SIM_switch     := 61 +test=switch +prof=0 +ebn0=6.0 +lead=8 +switches=1 +watchdog=40000
 FORMAL_SIM_regs_basic := 81 +test=regs_basic +watchdog=20000
 FORMAL_SIM_relock     := 32 +test=relock +prof=0 +ebn0=6.0 +watchdog=30000
+# The one run known to reach the slot-use bound of the last block
+FORMAL_SIM_unannounced := 116 +test=exit_latency +mode=unannounced +prof=1 +ebn0=6.0 +load=1000000 +watchdog=12000
 
 .PHONY: formal-proofs formal-sim formal-tools
 

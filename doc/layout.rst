@@ -295,35 +295,65 @@ cycles. Any X or Z on any of them at any sample fails it.
 
 The window decoder's units (``scw_wctl``, ``scw_wmem`` and ``scw_proc`` with
 ``PROC_INDEX`` 0 and 1) are laid out by the same rules as the other units,
-each with its index parameter, by ``make pnr-unit-UNIT``. None of them was
-laid out on the released RTL for this document, and the table below holds no
-figure yet.
+each with its index parameter, by ``make pnr-unit-UNIT``. Their figures are
+listed below. ``scw_wctl`` and ``scw_wmem`` were run on the RTL in which the
+window control registers the entering word, before the slot release moved
+from three to four slots (a constant of ``scw_wmem``). The processors were
+run on the RTL before the edge index left the lane tables, which the
+processors never read. For ``scw_wctl`` and ``scw_wmem`` the figures of the
+second of two runs are given, and the processors had one run each.
 
-========================  ============  ============  ==============  ==============
-Figure                    ``scw_wctl``  ``scw_wmem``  ``scw_proc.0``  ``scw_proc.1``
-========================  ============  ============  ==============  ==============
-Synthesized cells         not run       not run       not run         not run
-Routed cells              not run       not run       not run         not run
-Macros                    not run       not run       not run         not run
-Die (um2)                 not run       not run       not run         not run
-WC setup (ps)             not run       not run       not run         not run
-WC hold (ps)              not run       not run       not run         not run
-BC setup (ps)             not run       not run       not run         not run
-BC hold (ps)              not run       not run       not run         not run
-DRC                       not run       not run       not run         not run
-Unrouted nets             not run       not run       not run         not run
-Equivalence               not run       not run       not run         not run
-========================  ============  ============  ==============  ==============
+========================  ============  ================  ==============  ==============
+Figure                    ``scw_wctl``  ``scw_wmem``      ``scw_proc.0``  ``scw_proc.1``
+========================  ============  ================  ==============  ==============
+Synthesized cells         26,359        229,690           254,989         354,851
+Routed cells              44,596        389,591           374,721         595,080
+Macros                    0             3                 28              42
+Die (um2)                 11,864        93,786            88,712          124,825
+WC setup (ps)             101.18        not reported      91.40           -381.73
+WC hold (ps)              8.00          not reported      72.14           59.86
+BC setup (ps)             293.27        not reported      891.69          614.94
+BC hold (ps)              -23.19        not reported      12.23           2.93
+DRC                       0             261               0               0
+Unrouted nets             0             not reported      0               0
+Equivalence               proved        proved            proved          proved
+Layout time (min)         3.5           35                57              68
+Peak memory (GB)          0.65          3.9               5.1             7.8
+========================  ============  ================  ==============  ==============
 
-``scw_wctl`` was tried once in a scratch copy before the window memory rework
-was merged, and that trial is no result of the shipped design. It missed WC
-setup by 24.07 ps on a path from input to output through logic
-(``arm.frame_idx[1]`` to ``entry.word[523]``), which the port delays leave
-20 % of the period, so the path must be registered in ``scw_wctl``. It missed
-BC hold by 27.61 ps on the entry delay registers (``llr_q[8][880]`` to
-``llr_q[9][880]``), where each stage feeds the next directly and hold repair
-reached its buffer limit. It routed with no DRC violation and its netlist was
-proved equal to its RTL.
+``scw_proc.0`` closes. The others do not.
+
+``scw_wctl`` registers the entering word in a register that is cell 0 of the
+conveyor, so no path runs from the arm input to the entry output. The first
+run, with the settings of section 2, missed BC hold by 27.58 ps. The second
+let the platform's hold buffers through and set a hold margin of 10 ps for
+this unit, and missed BC hold by 23.19 ps with 2,829 failing ends. Both hold
+repairs stopped at their limit of inserted cells, while about 12,800 ends
+needed one: the 10,560 entry delay registers, the 960-bit entering word and
+960 LLR inputs. The next attempt raises the repair limit of hold repair
+(``repair_timing -max_buffer_percent``) in a hook of the clock tree step.
+
+``scw_wmem`` routed with DRC violations both times (479 with a 2 um macro
+halo, 261 with 10 um), at the pin edge of each ``fakeregfile_128x64``
+between the M4 pins and the macro's power stripes, as in ``scw_txfrm``. The
+extraction refused the shorts, so the sign-off timing was not written. After
+global routing the second run had 16.98 ps of WC setup slack and -327.87 ps
+of WC hold slack, with a clock tree of 90,000 sinks and about 267 ps of
+skew. The next attempt builds the channel sign store from 64x64 or 32x46
+macros, which route clean in ``scw_ohp``.
+
+``scw_proc.1`` misses WC setup by 381.73 ps (total -4,981.85 ps) on a path
+from ``rd_post`` through the first stage of the permutation network, which
+carries 33 hold buffers. Its clock tree delays the registers by 400 to
+500 ps at BC, so every path from an input port needs a chain of hold buffers
+against the 50 ps minimum input delay, and 167,883 were inserted. The next
+attempt repairs hold with a higher buffer limit after the clock tree and a
+lower placement density for this unit, and then, if needed, registers
+``rd_post`` ahead of the permutation network with the same cycle count.
+
+The final report and GDS steps of ``scw_proc.1`` were run a second time with
+the same settings after the disk filled during the first. A run of a
+processor unit needs about 8 GB of free disk.
 
 8 Not Run
 =========
