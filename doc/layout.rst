@@ -126,14 +126,16 @@ writes its constraints, so no later step and no report sees it.
 The layout units are those of the reduced build's synthesis partition, less
 the top level, read from one make variable (``PNR_UNITS``): ``scw_regs``,
 ``scw_rxalign``, ``scw_wctl``, ``scw_wmem``, ``scw_proc.0``, ``scw_proc.1``,
-``scw_ohp``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc``. ``scw_regs`` was
-laid out on the released RTL. The other units below were laid out while the
-window decoder was still one unit of 2.2 million cells, before it was split
-into ``scw_wctl``, ``scw_wmem`` and the processors. The RTL files of
-``scw_rxalign``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` have not changed
-since their runs. Those of ``scw_ohp`` have (its rule for judging exit
-slots), and the common package has gained the types of the check
-processors. The decoder units are covered in section 7.
+``scw_ohp``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc``. ``scw_regs`` and
+``scw_ohp`` were laid out on the RTL of commit ``ac5f7d6``, which holds their
+last changes: the slot claim timing and the lane tables without the edge
+index in ``scw_regs``, and the judging of exit slots and the marking of
+termination blocks in ``scw_ohp``. The other units below were laid out while
+the window decoder was still one unit of 2.2 million cells, before it was
+split into ``scw_wctl``, ``scw_wmem`` and the processors. The RTL files of
+``scw_rxalign``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` are the same in
+that commit as in their runs, but the common package has since gained the
+types of the check processors. The decoder units are covered in section 7.
 
 The units, with the size of their netlists before layout
 (``make pnr-synth-UNIT``) and after routing (``make pnr-flow-UNIT``), are
@@ -143,9 +145,9 @@ tap, clock tree and repair cells.
 ===============  =================================  ===========  ==========  ======  =========
 Unit             Function                           Synthesized  Routed      Macros  Die (um2)
 ===============  =================================  ===========  ==========  ======  =========
-``scw_regs``     APB4 registers, profile slots      37,228       62,559      0       14,339
+``scw_regs``     APB4 registers, profile slots      33,152       55,616      0       12,713
 ``scw_rxalign``  Alignment hunt, descrambling       45,766       71,483      0       17,927
-``scw_ohp``      Syndromes, vote, client blocks     39,843       65,349      23      20,999
+``scw_ohp``      Syndromes, vote, client blocks     39,890       65,819      23      21,087
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
 ``scw_txfrm``    Client FIFO, framer, line stage    19,872       not routed  20      20,991
 ``scw_enc``      Coupled encoder                    49,292       75,600      0       17,538
@@ -162,9 +164,9 @@ are in picoseconds.
 ===============  ========  =======  ========  =======  =====  ========  ==============
 Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
 ===============  ========  =======  ========  =======  =====  ========  ==============
-``scw_regs``     238.11    89.97    355.73    14.16    0      0         proved
+``scw_regs``     126.91    98.92    308.53    16.64    0      0         proved
 ``scw_rxalign``  876.17    82.92    1,238.18  12.86    0      0         proved
-``scw_ohp``      518.71    84.14    1,060.40  12.32    0      0         proved
+``scw_ohp``      79.19     89.21    285.45    13.93    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
 ``scw_txfrm``    stopped   stopped  stopped   stopped  625    not run   not run
 ``scw_enc``      567.10    83.71    1,072.80  15.83    0      0         no answer
@@ -189,11 +191,32 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 ``scw_regs``, ``scw_stat`` and ``scw_enc`` have no macros, so the fence does
 not touch them.
 
+The runs of ``scw_regs`` and ``scw_ohp`` on commit ``ac5f7d6`` used three
+threads (``PNR_CORES=3``). Their run times and the peak memory of the largest
+process of each run are listed below.
+
+===============  =========  ==========  ===========  ==========  ===========
+Unit             Synthesis  Layout      Equivalence  Whole run   Peak memory
+===============  =========  ==========  ===========  ==========  ===========
+``scw_regs``     21 s       3.7 min     426 s        11.2 min    1.1 GB
+``scw_ohp``      11 s       3.8 min     32 s         4.5 min     1.0 GB
+===============  =========  ==========  ===========  ==========  ===========
+
+The WC setup slack of ``scw_ohp`` fell from 518.71 ps on its earlier RTL to
+79.19 ps. Its worst path now runs from the ``rst`` input through logic to the
+``m_axis.tuser`` output, in the 20 % of the period that the port delays leave
+to such a path, and nine of its cells are buffers that hold repair placed on
+the reset net. BC setup fell from 1,060.40 ps to 285.45 ps on the same path.
+
 ``scw_regs`` first closed with pins on every second track, no hold margin and
 the reset left out of its equivalence check, at 70.73 ps of WC setup slack and
-4.46 ps of BC hold slack. The row above is its run with the settings of
-section 2 on the released RTL. Its routed netlist holds 9,360 registers, and
-the proof of it, with the reset held for two cycles, took 829 s and 1.3 GB.
+4.46 ps of BC hold slack. Its run with the settings of section 2 on the RTL
+before the slot claim and lane table changes gave 238.11 ps of WC setup slack
+and 14.16 ps of BC hold slack from 37,228 synthesized cells. The row above is
+its run on commit ``ac5f7d6``. Its routed netlist holds 8,016 registers, and
+the proof of it, with the reset held for two cycles, took 426 s. Its worst WC
+setup path runs from the ``rst`` input through logic to the ``apb.pready``
+output.
 
 ``scw_rxalign`` first stopped at a pin placement error, because its 5,812
 pins did not fit on every second track of its die edge. Its second run, with
@@ -248,7 +271,7 @@ search without an answer. Neither result is a pass.
 6 Top Netlist
 =============
 
-The whole reduced top is synthesized flat from the released RTL
+The whole reduced top is synthesized flat from the RTL of commit ``ac5f7d6``
 (``make pnr-netlist-synth``) with the same libraries and constraints as the
 units. The testbench runs it in place of the RTL inside a shell of the same
 name and parameters, which refuses any parameters other than those that the
@@ -259,8 +282,8 @@ models. The results are listed below.
 ==========================  ==========================  ====================  ============================
 Check                       Target                      Result                Measured by
 ==========================  ==========================  ====================  ============================
-Top netlist                 one netlist of the top      1,395,617 cells       ``make pnr-netlist-synth``
-                                                        (230,573 registers,
+Top netlist                 one netlist of the top      1,395,037 cells       ``make pnr-netlist-synth``
+                                                        (230,606 registers,
                                                         144 macros)
 Test ``regs_basic_z40p3``   passes                      passes at cycle 6496  ``make pnr-netlist-test``
 Test ``e2e_awgn_z40p3``     passes                      passes at cycle 3439  ``make pnr-netlist-test``
@@ -275,14 +298,15 @@ the transmitter, the model's AWGN channel at 6.0 dB and the receiver, with the
 decoder at 3 iterations. On the netlist it checked 348 transmitted positions
 against their checks and the model, matched 76 client blocks and 17 counter
 words with the model (299,520 decoded bits, 1,407 corrected), and lost or
-duplicated no block. Both tests were also run on the RTL in the simulator, by
-hand with the RTL file list in place of the netlist, and passed at the same
-cycles with the same figures.
+duplicated no block. Both tests were also run on the RTL of the same commit in
+the simulator, by hand with the RTL file list in place of the netlist, and
+passed at the same cycles with the same figures.
 
-The synthesis of the flat top took 8.5 minutes on two threads and peaked at
-3.5 GB of memory. The netlist before the decoder rework held 2,384,511 cells
+The synthesis of the flat top took 3.8 minutes on three threads and peaked at
+3.9 GB of memory. The netlist before the decoder rework held 2,384,511 cells
 (367,752 registers) and took 6.3 GB. On the netlist, ``regs_basic_z40p3``
-took 3.0 minutes and ``e2e_awgn_z40p3`` 1.8 minutes, each within 4.7 GB.
+took 1.0 minute and ``e2e_awgn_z40p3`` 37 s, within 2.1 GB, and the reset
+check took 15 s and 1.7 GB.
 
 The reset check starts every register of the netlist at X, holds ``rst_n`` low
 for 16 cycles with the APB, client and line controls idle and every data input
@@ -338,8 +362,6 @@ The following were not run or did not pass:
 - A proof of the routed ``scw_enc`` netlist. Two checks gave no answer in 16
   and 20 minutes, and the next attempt is a synthesis that keeps its registers
   as the RTL writes them, with the whole one-hour budget (section 5.1).
-- Layout of ``scw_ohp`` on the released RTL. Its row was measured before its
-  rule for judging exit slots changed (section 4).
 - One ``make pnr`` from start to end. The figures come from the per-unit
   targets that it runs.
 - The layout of the top level with the units as blocks. The units are
