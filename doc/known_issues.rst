@@ -48,10 +48,10 @@ marked as accepted.
        laid out on the released RTL. A trial of ``scw_wctl`` missed WC setup
        by 24.07 ps on a path from its arm input to its entry output and BC
        hold by 27.61 ps on the entry delay registers. The rows of ``scw_regs``
-       and ``scw_ohp`` were measured before the last changes of their RTL (the
-       slot claim, the lane tables without edge index, and the judging of
-       exit slots). The
-       synthesized reduced top of the released RTL passes
+       and ``scw_ohp`` were measured on the RTL of commit ``ac5f7d6``, after
+       the slot claim and lane table changes of ``scw_regs`` and the exit
+       slot and termination block changes of ``scw_ohp``. The synthesized
+       reduced top of the same commit (1,395,037 cells) passes
        ``regs_basic_z40p3``, ``e2e_awgn_z40p3`` and the reset check from
        unknown state (``make pnr-netlist``). The Layout Results document gives
        every figure.
