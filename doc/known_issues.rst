@@ -45,26 +45,26 @@ marked as accepted.
        and, in a run made the same way as the 92 s one, was stopped by the
        900 s limit.
    * - 3
-     - ``make pnr`` does not pass, and the decoder units are not laid out.
-     - Four units of the reduced build close: ``scw_regs``, ``scw_rxalign``,
-       ``scw_ohp`` and ``scw_stat`` route with no DRC violation and no unrouted
-       net, meet setup and hold at the WC and BC corners, and their routed
-       netlists are proved equal to their RTL (``make pnr-unit-UNIT``).
-       ``scw_txfrm`` was stopped in detailed routing after two
-       attempts, with at best 625 DRC violations around the pins of its
-       128x64 register file macro. ``scw_enc`` routes clean and meets timing,
-       but the equivalence check of its routed netlist gave no answer. The
-       decoder units (``scw_wctl``, ``scw_wmem`` and the processors) were not
-       laid out on the released RTL. A trial of ``scw_wctl`` missed WC setup
-       by 24.07 ps on a path from its arm input to its entry output and BC
-       hold by 27.61 ps on the entry delay registers. The rows of ``scw_regs``
-       and ``scw_ohp`` were measured on the RTL of commit ``ac5f7d6``, after
-       the slot claim and lane table changes of ``scw_regs`` and the exit
-       slot and termination block changes of ``scw_ohp``. The synthesized
-       reduced top of the same commit (1,395,037 cells) passes
-       ``regs_basic_z40p3``, ``e2e_awgn_z40p3`` and the reset check from
-       unknown state (``make pnr-netlist``). The Layout Results document gives
-       every figure.
+     - ``make pnr`` does not pass. Five of the ten layout units close.
+     - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat`` and
+       ``scw_proc.0`` route with no DRC violation and no unrouted net, meet
+       setup and hold at the WC and BC corners, and their routed netlists are
+       proved equal to their RTL (``make pnr-unit-UNIT``). The misses, with
+       the best figure of each, are: ``scw_txfrm`` 625 DRC violations at the
+       pins of its 128x64 register file macros (two runs), ``scw_enc`` no
+       answer from the equivalence check of a clean and timed layout (two
+       runs), ``scw_wctl`` BC hold -23.19 ps on its entry delay registers
+       (two runs), ``scw_wmem`` 261 DRC violations at the same macro pins as
+       ``scw_txfrm``, so no sign-off timing (two runs), and ``scw_proc.1`` WC
+       setup -381.73 ps on a path laden with hold buffers from ``rd_post``
+       (one run). Hold repair against the 50 ps minimum input delay and clock
+       trees of 230 to 500 ps latency reaches its buffer limit in the decoder
+       units. The synthesized reduced top passes ``regs_basic_z40p3``,
+       ``e2e_awgn_z40p3`` and the reset check from unknown state
+       (``make pnr-netlist-synth``, ``make pnr-netlist-test``,
+       ``make pnr-netlist-reset``). The Layout Results document gives every
+       figure, the RTL each unit was run on, and the next attempt for each
+       miss.
    * - 4
      - The reduced build is 1,416,903 cells by the sum of its units, against a
        budget of 1,200,000 (``make synth-units``, with ``scw_regs`` from
