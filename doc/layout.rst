@@ -384,8 +384,9 @@ processor unit needs about 8 GB of free disk.
 
 The following were not run or did not pass:
 
-- Layout of ``scw_wctl``, ``scw_wmem`` and ``scw_proc`` on the released RTL
-  (section 7).
+- A layout of ``scw_wctl``, ``scw_wmem`` and ``scw_proc.1`` that closes, and
+  a second run of ``scw_proc.1`` (section 7). The decoder units were not run
+  again on the final RTL, whose changes to them are listed in section 7.
 - A clean route of ``scw_txfrm``. Its best run left 625 DRC violations, and
   the next attempt is a wider macro halo beside the pin edge of its 128x64
   macros (section 5.1).
