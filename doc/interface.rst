@@ -132,8 +132,11 @@ their path in reset for as long as they are 1 (section 4).
 ``DEC.ITERS`` is the iteration count, 1 to N_PROC, and ``DEC.OFFSET`` the
 min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
 refused and sets ``ERR.ITER_RANGE``. Both values are tagged onto each
-position as its word 0 enters the window. A position whose word 0 enters in
-the access cycle of the write takes the old values.
+position in its tag cycle, which is 12 cycles after the closing word of the
+position's word 0 (section 2.6) and one slot before that word enters the
+window. A position takes the values held at the start of its tag cycle, so a
+write whose access cycle is the tag cycle or later reaches only later
+positions. ``OFFSET`` and ``ITERS`` follow the same rule.
 
 2.3 Status
 ----------

@@ -149,27 +149,24 @@ marked as accepted.
        release of frames that deliver no block have no cycle at the ports and
        are not compared. The mismatches are in item 13.
    * - 13
-     - The tests ``slot_claim_write``, ``slot_claim_load``, ``switch_dec_change``,
-       ``switch_min``, ``switch_leads`` and ``status_fields`` fail.
+     - The tests ``slot_claim_write``, ``slot_claim_load``, ``switch_min``,
+       ``switch_leads`` and ``status_fields`` fail.
      - A slot write or load command whose setup cycle comes one or two cycles
        before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
        although the Interface Specification (section 2.5) lets only a setup
        cycle that meets the claim lose to it. A claim and a write never both
-       succeed. In ``switch_dec_change`` (seed 110) a ``DEC`` write that sets
-       ``OFFSET`` 0 has its access cycle at cycle 2457, and word 0 of position
-       0 of the next frame has its closing word at cycle 2446, so it enters the
-       window in cycle 2458 at the earliest and must take the new offset. The
-       design gives it the old offset 2, and its row block falls in histogram
-       bin 2 where the model has bin 1. When the model keys the change one
-       input word later, it matches all 485 snapshot words of the test. In
-       ``switch_min`` (seed 62), ``switch_leads`` (seed 109) and
+       succeed. In ``switch_min`` (seed 62), ``switch_leads`` (seed 109) and
        ``status_fields`` (seed 104) the old slot stays in
        ``STATUS.RX_IN_USE`` after the last block of the old chain has left
        (last block at cycle 2993 and the bit still set in the read with setup
        cycle 3012 in ``switch_min``, last block at cycle 2995 and the bit set
        at 3000 in ``status_fields``). The last frame of a chain has no block
        in positions 10 and 11, so its last block leaves before the last
-       positions of the slot have left the window.
+       positions of the slot have left the window. ``switch_dec_change`` now
+       passes. The window control took the ``DEC`` values as word 0 entered,
+       one slot later than the tag cycle that the Interface Specification
+       (section 2.2) now states, so a position whose tag cycle came before
+       the access cycle of a write could still take the new values.
    * - 14
      - The CI run takes longer than the half-hour aim on two cores.
      - On two shared cores under load, ``make test`` took 2,350 s and

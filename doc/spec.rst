@@ -275,7 +275,9 @@ Every position carries a tag (valid, slot, deliver, termination, last frame,
 chain start, frame index, position in frame). Every row block r carries a
 descriptor made as position r enters: valid, slot, skip, mask B1 (r is
 position 0 of a chain), mask B2 (r is position 0 or 1 of a chain), iteration
-count and offset. Termination positions enter their information bits as +127.
+count and offset. The iteration count and offset are the ``DEC`` values of
+the position's tag cycle, one slot earlier, which the Interface Specification
+(section 2.2) times from the ports. Termination positions enter their information bits as +127.
 All other bits enter as their descrambled LLR, sign extended to 8 bits.
 
 5.3 Decoder schedule and arithmetic

@@ -231,6 +231,31 @@ module scw_wctl
   end
 
   // ==========================================================================
+  // Decoder settings
+  // ==========================================================================
+  // The DEC values are taken one slot before word 0 enters, because a write
+  // is timed from the closing word of word 0 plus the 12-cycle entry delay,
+  // and the aligner adds one more slot ahead of that delay.
+  typedef struct packed {
+    logic [ITER_W-1:0]   iters;
+    logic [OFFSET_W-1:0] offset;
+  } settings_t;
+
+  settings_t settings;
+  settings_t settings_q[NUM_PHASES];
+
+  assign settings = '{iters: cfg.iters, offset: cfg.offset};
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      for (int d = 0; d < NUM_PHASES; d++) settings_q[d] <= settings;
+    end else begin
+      settings_q[0] <= settings;
+      for (int d = 1; d < NUM_PHASES; d++) settings_q[d] <= settings_q[d-1];
+    end
+  end
+
+  // ==========================================================================
   // Entry word and record
   // ==========================================================================
   logic                   cur_slot;
@@ -299,8 +324,8 @@ module scw_wctl
           skip: cur_priming && (int'(enter_pos) < 2),
           mask_b1: cur_chain && (enter_pos == '0),
           mask_b2: cur_chain && (int'(enter_pos) < 2),
-          iters: cfg.iters,
-          offset: cfg.offset
+          iters: settings_q[NUM_PHASES-1].iters,
+          offset: settings_q[NUM_PHASES-1].offset
       };
     end
   end
