@@ -712,6 +712,9 @@ module tb_wmem;
       term_now = fr_term && pos >= POS_PER_FRAME - 2;
 
       if (k == 0) begin
+        // DEC values of the tag cycle, one slot before entry
+        int tag_cycle;
+        tag_cycle = cycle >= NUM_PHASES ? cycle - NUM_PHASES : 0;
         for (int q = top_pos + 1; q < p; q++) pos_dead[q] = 1'b1;
         top_pos = p;
         pos_entry[p] = cycle;
@@ -732,8 +735,8 @@ module tb_wmem;
             skip: fr_priming && pos < 2,
             mask_b1: fr_chain && pos == 0,
             mask_b2: fr_chain && pos < 2,
-            iters: ITER_W'(s_iters[cycle]),
-            offset: OFFSET_W'(s_offset[cycle])
+            iters: ITER_W'(s_iters[tag_cycle]),
+            offset: OFFSET_W'(s_offset[tag_cycle])
         };
       end
 
