@@ -135,22 +135,31 @@ marked as accepted.
        because the receiver descrambles LLRs before decoding. The same holds
        for a window of payload anywhere in the frame.
    * - 12
-     - Closed. The receive-path slot use and the cycles of the receive error
-       bits were not modelled.
-     - The model sets ``ERR.UNCORR``, ``ERR.LOCK_LOSS``, ``ERR.UNANNOUNCED`` and
-       ``ERR.RX_SLOT_INV`` in the cycles of the counter timing of the Interface
-       Specification (section 2.6), and every ``ERR`` read of a top-level test
-       is compared with the bits set before its setup cycle and since the last
-       write of 1. ``STATUS.RX_IN_USE`` is compared where the specification
-       gives its cycles: set from the first to the last block of a run of
-       frames under the slot, and clear after that block has left until a
-       later frame of the slot can enter or the vote arms a switch to it. The
-       claim cycle, the release after a loss of lock or an RX reset and the
-       release of frames that deliver no block have no cycle at the ports and
-       are not compared. The mismatches are in item 13.
+     - The Interface Specification does not give the cycle in which a word
+       enters the window, counted from its input word at ``rx_llr``.
+     - The claim of a slot, the release of a slot and the timing of every
+       delivery are given from window entry (Interface Specification,
+       section 2.5). The testbench takes the entry delay from the first
+       delivery of a test, where the first block whose last bit lies in a
+       position must leave 20 cycles after the exit slot of that position.
+       Every later delivery must keep that delay, and every ``STATUS`` read
+       is compared with the model's ``RX_IN_USE`` under it. The design gives
+       18 cycles after the closing word of aligned word 0 in
+       ``status_fields``, ``switch_min`` and ``switch_leads``, one slot more
+       than the window entry delay alone. The model does not state the
+       delay itself, so a fault that moved the claim, the release and every
+       delivery by the same amount would not be found. The release after a
+       loss of lock or an RX reset has no cycle in the specification, so
+       ``RX_IN_USE`` is not compared from the loss or the first reset cycle
+       until the slot would have been released without it. The cycles in
+       which a vote arm holds its slot are not compared either, from the
+       last input that the arm depends on to the claim of its target.
+       ``ERR.UNCORR``, ``ERR.LOCK_LOSS``, ``ERR.UNANNOUNCED`` and
+       ``ERR.RX_SLOT_INV`` are compared in every ``ERR`` read with the bits
+       set before its setup cycle and since the last write of 1.
    * - 13
-     - The tests ``slot_claim_write``, ``slot_claim_load``, ``switch_dec_change``,
-       ``switch_min``, ``switch_leads`` and ``status_fields`` fail.
+     - The tests ``slot_claim_write``, ``slot_claim_load`` and
+       ``switch_dec_change`` fail.
      - A slot write or load command whose setup cycle comes one or two cycles
        before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
        although the Interface Specification (section 2.5) lets only a setup
@@ -161,15 +170,9 @@ marked as accepted.
        window in cycle 2458 at the earliest and must take the new offset. The
        design gives it the old offset 2, and its row block falls in histogram
        bin 2 where the model has bin 1. When the model keys the change one
-       input word later, it matches all 485 snapshot words of the test. In
-       ``switch_min`` (seed 62), ``switch_leads`` (seed 109) and
-       ``status_fields`` (seed 104) the old slot stays in
-       ``STATUS.RX_IN_USE`` after the last block of the old chain has left
-       (last block at cycle 2993 and the bit still set in the read with setup
-       cycle 3012 in ``switch_min``, last block at cycle 2995 and the bit set
-       at 3000 in ``status_fields``). The last frame of a chain has no block
-       in positions 10 and 11, so its last block leaves before the last
-       positions of the slot have left the window.
+       input word later, it matches all 485 snapshot words of the test.
+       ``STATUS.RX_IN_USE`` matches the model in ``switch_min``,
+       ``switch_leads`` and ``status_fields``, which pass.
    * - 14
      - The CI run takes longer than the half-hour aim on two cores.
      - On two shared cores under load, ``make test`` took 2,350 s and

@@ -475,3 +475,34 @@ int scw_dpi_rx_arm(int h, int index, int *slot, long long *after)
     return rx && scw_rx_arm_info(rx, index, slot, after) == 0;
 }
 
+int scw_dpi_rx_in_use(int h, long long cycle, int entry_delay, int *defined)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    unsigned known = 0;
+    unsigned held = 0;
+
+    if (rx) held = scw_rx_in_use(rx, cycle, entry_delay, &known);
+    *defined = (int)known;
+    return (int)held;
+}
+
+long long scw_dpi_rx_exit_cycle(int h, long long number, int pos, int entry_delay)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? scw_rx_exit_cycle(rx, number, pos, entry_delay) : -1;
+}
+
+int scw_dpi_rx_frame_rows(int h, long long number)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    scw_rx_frame_info_t info;
+
+    if (!rx || scw_rx_frame_info(rx, number, &info) != 0) return 0;
+    return info.rows;
+}
+
+long long scw_dpi_rx_last_cycle(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? scw_rx_last_cycle(rx) : -1;
+}

@@ -137,6 +137,14 @@ long long scw_dpi_rx_frames(int h);
 int       scw_dpi_rx_frame(int h, long long number, int *slot, int *valid, int *deliver,
                            int *lock_start, long long *closing_cycle, int *blocks);
 int       scw_dpi_rx_arms(int h);
+
+/* STATUS.RX_IN_USE at a setup cycle, see scw_rx_in_use */
+int       scw_dpi_rx_in_use(int h, long long cycle, int entry_delay, int *defined);
+long long scw_dpi_rx_exit_cycle(int h, long long number, int pos, int entry_delay);
+int       scw_dpi_rx_frame_rows(int h, long long number);
+
+/* Cycle of the last input word given to the model */
+long long scw_dpi_rx_last_cycle(int h);
 int       scw_dpi_rx_arm(int h, int index, int *slot, long long *after);
 long long scw_dpi_rx_words(int h);
 

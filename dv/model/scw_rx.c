@@ -35,6 +35,9 @@
 #define LOSS_EXIT_LAST    9
 #define LOSS_JUDGE_LAST   7
 
+/* Hold of a slot after the exit slot of its last position */
+#define RELEASE_HOLD      24
+
 enum { ALIGN_HUNT, ALIGN_CHECK, ALIGN_LOCK };
 
 /* Aligned word on its way to the window */
@@ -197,6 +200,9 @@ struct scw_rx {
     arm_log_t     *arm_log;
     int            arm_log_count;
     int            arm_log_size;
+    long long     *flush_log;
+    int            flush_count;
+    int            flush_size;
     long long      exit_ref_cycle;
     int            status_slot;
     int            status_run;
@@ -395,6 +401,7 @@ void scw_rx_free(scw_rx_t *rx)
     free(rx->snaps);
     free(rx->frame_log);
     free(rx->arm_log);
+    free(rx->flush_log);
     scw_win_free(rx->win);
     free(rx);
 }
@@ -478,8 +485,14 @@ int scw_rx_pop(scw_rx_t *rx, scw_rx_block_t *block)
 /* Flush on loss of lock or reset                                             */
 /* -------------------------------------------------------------------------- */
 
-static void flush_receive(scw_rx_t *rx)
+static void flush_receive(scw_rx_t *rx, long long cycle)
 {
+    if (rx->flush_count == rx->flush_size) {
+        rx->flush_size = rx->flush_size ? 2 * rx->flush_size : 16;
+        rx->flush_log =
+            (long long *)realloc(rx->flush_log, sizeof(long long) * (size_t)rx->flush_size);
+    }
+    rx->flush_log[rx->flush_count++] = cycle;
     for (long long i = rx->queue_head; i < rx->queue_tail; i++)
         rx->queue[i % BLOCK_RING].block.at_risk = 1;
     scw_win_clear(rx->win);
@@ -497,7 +510,7 @@ static void flush_receive(scw_rx_t *rx)
 void scw_rx_reset_at(scw_rx_t *rx, long long cycle)
 {
     drop_events(rx, receive_word, cycle);
-    flush_receive(rx);
+    flush_receive(rx, cycle);
     rx->align_state = ALIGN_HUNT;
     memset(rx->prev, 0, sizeof(int) * 4 * (size_t)rx->z);
 }
@@ -810,6 +823,7 @@ static void frame_rules(scw_rx_t *rx, const aligned_t *a)
         info->chain_start = chain_start;
         info->closing_cycle = a->cycle;
         info->blocks = 0;
+        info->rows = rx->prof[slot].rows;
     }
 
     rx->prev_valid = valid;
@@ -1021,7 +1035,7 @@ void scw_rx_push_at(scw_rx_t *rx, long long cycle, const int *llr, int valid)
                     /* Positions whose count falls after the flush never count */
                     drop_events(rx, exit_word, cycle + LOSS_EXIT_LAST);
                     drop_events(rx, judge_word, cycle + LOSS_JUDGE_LAST);
-                    flush_receive(rx);
+                    flush_receive(rx, cycle);
                     hunt(rx);
                     break;
                 }
@@ -1103,6 +1117,11 @@ unsigned scw_rx_errors_between(const scw_rx_t *rx, long long from, long long to)
     return bits;
 }
 
+long long scw_rx_last_cycle(const scw_rx_t *rx)
+{
+    return rx->cycle;
+}
+
 long long scw_rx_frames_entered(const scw_rx_t *rx)
 {
     return rx->frame_number;
@@ -1126,4 +1145,88 @@ int scw_rx_arm_info(const scw_rx_t *rx, int index, int *slot, long long *after)
     *slot = rx->arm_log[index].slot;
     *after = rx->arm_log[index].after;
     return 0;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Receive slot use                                                           */
+/* -------------------------------------------------------------------------- */
+
+static long long claim_cycle(const scw_rx_frame_info_t *info, int entry_delay)
+{
+    return info->closing_cycle + entry_delay;
+}
+
+/* Last cycle of the exit slot of position pos of a frame */
+static long long exit_end(const scw_rx_t *rx, const scw_rx_frame_info_t *info, int pos,
+                          int entry_delay)
+{
+    return claim_cycle(info, entry_delay) +
+           (long long)SCW_WORDS_PER_POS * (pos + 3 * rx->n_proc + 3) + SCW_WORDS_PER_POS - 1;
+}
+
+long long scw_rx_exit_cycle(const scw_rx_t *rx, long long number, int pos, int entry_delay)
+{
+    if (number < 0 || number >= rx->frame_number) return -1;
+    return exit_end(rx, &rx->frame_log[number], pos, entry_delay);
+}
+
+/* First flush at or after cycle from, or -1 */
+static long long next_flush(const scw_rx_t *rx, long long from)
+{
+    for (int i = 0; i < rx->flush_count; i++)
+        if (rx->flush_log[i] >= from) return rx->flush_log[i];
+    return -1;
+}
+
+unsigned scw_rx_in_use(const scw_rx_t *rx, long long cycle, int entry_delay, unsigned *defined)
+{
+    unsigned held = 0;
+    unsigned open = 0;
+    long long horizon = (long long)SCW_WORDS_PER_POS * (SCW_POS_PER_FRAME + 3 * rx->n_proc + 4) +
+                        RELEASE_HOLD + entry_delay;
+
+    /* Frames from claim to release */
+    for (long long n = 0; n < rx->frame_number; n++) {
+        const scw_rx_frame_info_t *info = &rx->frame_log[n];
+        long long claim, release, flush;
+        if (!info->valid) continue;
+        claim = claim_cycle(info, entry_delay);
+        if (claim > cycle) break;
+        release = exit_end(rx, info, SCW_POS_PER_FRAME - 1, entry_delay) + RELEASE_HOLD + 1;
+        flush = next_flush(rx, claim);
+        if (flush >= 0 && flush < release) {
+            if (cycle < flush) held |= 1u << info->slot;
+            else if (cycle < release) open |= 1u << info->slot;
+        } else if (cycle < release) {
+            held |= 1u << info->slot;
+        }
+    }
+
+    /* Frames that were still in the entry delay at a flush, and tags that
+       the flush clears at a cycle of its own */
+    for (int i = 0; i < rx->flush_count; i++)
+        if (cycle >= rx->flush_log[i] && cycle < rx->flush_log[i] + horizon) open = 3;
+
+    /* Vote arms, held from some cycle after their last input until the
+       target claims the slot, or until they are cleared or dropped */
+    for (int a = 0; a < rx->arm_log_count; a++) {
+        const arm_log_t *arm = &rx->arm_log[a];
+        long long until = -1;
+        long long flush;
+        if (cycle < arm->after) continue;
+        for (long long n = 0; n < rx->frame_number; n++) {
+            const scw_rx_frame_info_t *info = &rx->frame_log[n];
+            if (info->valid && info->slot == arm->slot &&
+                claim_cycle(info, entry_delay) > arm->after) {
+                until = claim_cycle(info, entry_delay);
+                break;
+            }
+        }
+        flush = next_flush(rx, arm->after);
+        if (flush >= 0 && (until < 0 || flush < until)) until = flush + horizon;
+        if (until < 0 || cycle < until) open |= 1u << arm->slot;
+    }
+
+    *defined = 3u & ~(open & ~held);
+    return held;
 }

@@ -77,6 +77,7 @@ typedef struct {
     int       chain_start;
     long long closing_cycle;
     int       blocks;
+    int       rows;
 } scw_rx_frame_info_t;
 
 scw_rx_t *scw_rx_new(int z, int n_proc);
@@ -155,7 +156,20 @@ int       scw_rx_frame_info(const scw_rx_t *rx, long long number, scw_rx_frame_i
 int       scw_rx_arms_made(const scw_rx_t *rx);
 int       scw_rx_arm_info(const scw_rx_t *rx, int index, int *slot, long long *after);
 
+/* STATUS.RX_IN_USE in a read whose setup cycle is cycle, by the Interface
+   Specification (section 2.5). A valid frame claims its slot as word 0
+   enters the window, entry_delay cycles after its closing word, and holds
+   it up to 24 cycles after the exit slot of its position 11. Bits that the
+   specification leaves open are clear in defined: the release after a loss
+   of lock or an RX reset, and the cycles in which a vote arm holds its
+   slot. A returned bit is exact where defined is set. */
+unsigned  scw_rx_in_use(const scw_rx_t *rx, long long cycle, int entry_delay, unsigned *defined);
+
+/* Last cycle of the exit slot of position pos of frame number */
+long long scw_rx_exit_cycle(const scw_rx_t *rx, long long number, int pos, int entry_delay);
+
 long long scw_rx_input_words(const scw_rx_t *rx);
+long long scw_rx_last_cycle(const scw_rx_t *rx);
 
 /* Aligner offset while locked or checking, -1 in hunt */
 int       scw_rx_align_offset(const scw_rx_t *rx);

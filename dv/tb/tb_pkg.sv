@@ -216,6 +216,23 @@ package tb_pkg;
     output longint closing_cycle,
     output int blocks
   );
+  import "DPI-C" function int scw_dpi_rx_in_use(
+    input int h,
+    input longint cycle,
+    input int entry_delay,
+    output int defined
+  );
+  import "DPI-C" function longint scw_dpi_rx_exit_cycle(
+    input int h,
+    input longint number,
+    input int pos,
+    input int entry_delay
+  );
+  import "DPI-C" function int scw_dpi_rx_frame_rows(
+    input int h,
+    input longint number
+  );
+  import "DPI-C" function longint scw_dpi_rx_last_cycle(input int h);
   import "DPI-C" function int scw_dpi_rx_arms(input int h);
   import "DPI-C" function int scw_dpi_rx_arm(
     input int h,

@@ -264,6 +264,7 @@ module tb_top;
   typedef struct {
     int              model;
     longint          frame_number;
+    int              block;
     longint unsigned cycle;
     bit              at_risk;
   } delivered_t;
@@ -471,6 +472,7 @@ module tb_top;
     delivered_t entry;
     entry.model = rx_model;
     entry.frame_number = expected.frame_number;
+    entry.block = expected.block;
     entry.cycle = seen.cycle;
     entry.at_risk = expected.at_risk;
     delivered_log.push_back(entry);
@@ -690,126 +692,85 @@ module tb_top;
     err_clears.delete();
   endtask
 
-  // STATUS.RX_IN_USE against the model's frames and the cycles at which
-  // their blocks left. Blocks of one slot that follow each other in valid
-  // frames of that slot, with no lock start between, hold the slot from the
-  // first to the last transfer. After the last transfer the bit must be
-  // clear until the next frame of the slot can enter or a vote arms a
-  // switch to it. Runs that end at a loss of lock or a reset, and frames
-  // that deliver no block, are not compared, because the specification
-  // gives no cycle for their release.
-  typedef struct {
-    int              model;
-    int              slot;
-    longint unsigned first;
-    longint unsigned last;
-    longint          last_frame;
-    longint          first_frame;
-    bit              risky;
-  } run_t;
-
+  // STATUS.RX_IN_USE of every STATUS read against the model. The claim and
+  // release cycles count from window entry, which the specification places
+  // at the client port only: the first block whose last bit lies in a
+  // position leaves 20 cycles after the exit slot of that position, and every
+  // further one a cycle later. The entry delay is therefore taken from the
+  // first delivery of the run, every later delivery must keep it, and the
+  // reads are compared under it. Without a delivery no read is compared.
   task automatic check_status_reads();
-    run_t        runs[$];
     int unsigned differ = 0;
+    int unsigned open_bits = 0;
+    int unsigned timed = 0;
+    int unsigned late = 0;
+    int          entry_delay = -1;
+    longint      last_frame = -1;
+    int          last_position = -1;
+    int          rank = 0;
 
-    // Runs of deliveries
+    // Entry delay from the client port
     foreach (delivered_log[i]) begin
-      delivered_t entry;
-      int slot, valid, deliver, lock_start, blocks;
-      longint closing;
-      bit joins;
-      entry = delivered_log[i];
-      if (scw_dpi_rx_frame(entry.model, entry.frame_number, slot, valid, deliver, lock_start,
-                           closing, blocks) == 0)
-        continue;
-      joins = runs.size() > 0 && runs[$].model == entry.model && runs[$].slot == slot &&
-          !runs[$].risky && !entry.at_risk && entry.frame_number >= runs[$].last_frame;
-      if (joins)
-        for (longint f = runs[$].last_frame + 1; f <= entry.frame_number; f++) begin
-          int other_slot, other_valid, other_deliver, other_start, other_blocks;
-          longint other_closing;
-          void'(scw_dpi_rx_frame(entry.model, f, other_slot, other_valid, other_deliver,
-                                 other_start, other_closing, other_blocks));
-          if (other_start || !other_valid || other_slot != slot) joins = 0;
-        end
-      if (joins) begin
-        runs[$].last = entry.cycle;
-        runs[$].last_frame = entry.frame_number;
-      end else begin
-        run_t run;
-        if (runs.size() > 0 && entry.at_risk) runs[$].risky = 1;
-        run.model = entry.model;
-        run.slot = slot;
-        run.first = entry.cycle;
-        run.last = entry.cycle;
-        run.first_frame = entry.frame_number;
-        run.last_frame = entry.frame_number;
-        run.risky = entry.at_risk;
-        runs.push_back(run);
+      int     rows, position;
+      longint exit_cycle, offset;
+      if (delivered_log[i].at_risk) continue;
+      rows = scw_dpi_rx_frame_rows(delivered_log[i].model, delivered_log[i].frame_number);
+      if (rows == 0) continue;
+      position = (512 + 1024 * delivered_log[i].block + 1023) / ((24 - rows) * Z);
+      exit_cycle = scw_dpi_rx_exit_cycle(delivered_log[i].model, delivered_log[i].frame_number,
+                                         position, 0);
+      if (delivered_log[i].frame_number == last_frame && position == last_position) rank++;
+      else rank = 0;
+      last_frame = delivered_log[i].frame_number;
+      last_position = position;
+      offset = longint'(delivered_log[i].cycle) - exit_cycle - 20 - longint'(rank);
+      if (timed == 0) entry_delay = int'(offset);
+      else if (offset != longint'(entry_delay)) begin
+        late++;
+        if (late <= 4)
+          fail($sformatf(
+               "status: block %0d of frame %0d leaves in cycle %0d, %0d cycles off the exit timing of the first delivery",
+               delivered_log[i].block,
+               delivered_log[i].frame_number,
+               delivered_log[i].cycle,
+               offset - longint'(entry_delay)
+               ));
       end
+      timed++;
     end
+    if (timed != 0)
+      $display("status: %0d deliveries place window entry %0d cycles after the closing word, %0d off it",
+               timed, entry_delay, late);
 
-    foreach (runs[r]) begin
-      longint free_until;
-      int     arms;
-
-      // The next frame of the slot, or an arm to it, may hold it again
-      free_until = -1;
-      if (!runs[r].risky) begin
-        longint frames;
-        free_until = longint'(cycle) + 1;
-        frames = scw_dpi_rx_frames(runs[r].model);
-        for (longint f = runs[r].last_frame + 1; f < frames; f++) begin
-          int slot, valid, deliver, lock_start, blocks;
-          longint closing;
-          void'(scw_dpi_rx_frame(runs[r].model, f, slot, valid, deliver, lock_start, closing,
-                                 blocks));
-          if (valid && slot == runs[r].slot) begin
-            if (closing < free_until) free_until = closing;
-            break;
-          end
-        end
-        arms = scw_dpi_rx_arms(runs[r].model);
-        for (int a = 0; a < arms; a++) begin
-          int     slot;
-          longint after;
-          void'(scw_dpi_rx_arm(runs[r].model, a, slot, after));
-          if (slot == runs[r].slot && after > longint'(runs[r].first) && after < free_until)
-            free_until = after;
-        end
+    // Reads
+    foreach (status_reads[i]) begin
+      int         defined, held;
+      logic [1:0] seen;
+      if (entry_delay < 0 ||
+          longint'(status_reads[i].setup) > scw_dpi_rx_last_cycle(status_reads[i].model)) begin
+        open_bits += 2;
+        continue;
       end
-
-      foreach (status_reads[i]) begin
-        bit seen, wanted;
-        if (status_reads[i].model != runs[r].model) continue;
-        seen = status_reads[i].value[ST_RX_IN_USE+runs[r].slot];
-        if (status_reads[i].setup >= runs[r].first && status_reads[i].setup <= runs[r].last)
-          wanted = 1;
-        else if (status_reads[i].setup > runs[r].last &&
-                 longint'(status_reads[i].setup) < free_until)
-          wanted = 0;
-        else continue;
+      held = scw_dpi_rx_in_use(status_reads[i].model, longint'(status_reads[i].setup), entry_delay,
+                               defined);
+      seen = status_reads[i].value[ST_RX_IN_USE+:2];
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!defined[slot]) begin
+          open_bits++;
+          continue;
+        end
         status_compared++;
-        if (seen != wanted) begin
+        if (seen[slot] !== held[slot]) begin
           differ++;
           if (differ <= 4)
-            fail($sformatf(
-                 "status: read with setup cycle %0d shows RX_IN_USE[%0d] %0d, expected %0d (blocks of the slot leave from cycle %0d to %0d, frames %0d to %0d)",
-                 status_reads[i].setup,
-                 runs[r].slot,
-                 seen,
-                 wanted,
-                 runs[r].first,
-                 runs[r].last,
-                 runs[r].first_frame,
-                 runs[r].last_frame
-                 ));
+            fail($sformatf("status: read with setup cycle %0d shows RX_IN_USE[%0d] %0d, model %0d",
+                           status_reads[i].setup, slot, seen[slot], held[slot]));
         end
       end
     end
     if (status_reads.size() != 0)
-      $display("status: %0d RX_IN_USE values compared over %0d runs of blocks, %0d differ",
-               status_compared, runs.size(), differ);
+      $display("status: %0d RX_IN_USE bits compared, %0d differ, %0d left open",
+               status_compared, differ, open_bits);
     status_reads.delete();
     delivered_log.delete();
   endtask
