@@ -158,21 +158,19 @@ marked as accepted.
        ``ERR.RX_SLOT_INV`` are compared in every ``ERR`` read with the bits
        set before its setup cycle and since the last write of 1.
    * - 13
-     - The tests ``slot_claim_write``, ``slot_claim_load`` and
-       ``switch_dec_change`` fail.
-     - A slot write or load command whose setup cycle comes one or two cycles
-       before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
-       although the Interface Specification (section 2.5) lets only a setup
-       cycle that meets the claim lose to it. A claim and a write never both
-       succeed. In ``switch_dec_change`` (seed 110) a ``DEC`` write that sets
+     - The test ``switch_dec_change`` fails.
+     - In ``switch_dec_change`` (seed 110) a ``DEC`` write that sets
        ``OFFSET`` 0 has its access cycle at cycle 2457, and word 0 of position
-       0 of the next frame has its closing word at cycle 2446, so it enters the
-       window in cycle 2458 at the earliest and must take the new offset. The
-       design gives it the old offset 2, and its row block falls in histogram
-       bin 2 where the model has bin 1. When the model keys the change one
-       input word later, it matches all 485 snapshot words of the test.
-       ``STATUS.RX_IN_USE`` matches the model in ``switch_min``,
-       ``switch_leads`` and ``status_fields``, which pass.
+       0 of the next frame has its closing word at cycle 2446. It enters the
+       window in cycle 2458 at the earliest, and in cycle 2464 by the entry
+       delay that the deliveries of the other tests give (item 12), so it must
+       take the new offset. The design gives it the old offset 2, and its row
+       block falls in histogram bin 2 where the model has bin 1. When the
+       model keys the change one input word later, it matches all 485
+       snapshot words of the test. ``slot_claim_write`` and
+       ``slot_claim_load`` pass, and ``STATUS.RX_IN_USE`` matches the model in
+       every read compared in ``switch_min``, ``switch_leads`` and
+       ``status_fields``, which pass.
    * - 14
      - The CI run takes longer than the half-hour aim on two cores.
      - On two shared cores under load, ``make test`` took 2,350 s and
