@@ -145,38 +145,40 @@ marked as accepted.
        because the receiver descrambles LLRs before decoding. The same holds
        for a window of payload anywhere in the frame.
    * - 12
-     - Closed. The receive-path slot use and the cycles of the receive error
-       bits were not modelled.
-     - The model sets ``ERR.UNCORR``, ``ERR.LOCK_LOSS``, ``ERR.UNANNOUNCED`` and
-       ``ERR.RX_SLOT_INV`` in the cycles of the counter timing of the Interface
-       Specification (section 2.6), and every ``ERR`` read of a top-level test
-       is compared with the bits set before its setup cycle and since the last
-       write of 1. ``STATUS.RX_IN_USE`` is compared where the specification
-       gives its cycles: set from the first to the last block of a run of
-       frames under the slot, and clear after that block has left until a
-       later frame of the slot can enter or the vote arms a switch to it. The
-       claim cycle, the release after a loss of lock or an RX reset and the
-       release of frames that deliver no block have no cycle at the ports and
-       are not compared. The mismatches are in item 13.
+     - The Interface Specification does not give the cycle in which a word
+       enters the window, counted from its input word at ``rx_llr``.
+     - The claim of a slot, the release of a slot and the timing of every
+       delivery are given from window entry (Interface Specification,
+       section 2.5). The testbench takes the entry delay from the first
+       delivery of a test, where the first block whose last bit lies in a
+       position must leave 20 cycles after the exit slot of that position.
+       Every later delivery must keep that delay, and every ``STATUS`` read
+       is compared with the model's ``RX_IN_USE`` under it. The design gives
+       18 cycles after the closing word of aligned word 0 in
+       ``status_fields``, ``switch_min`` and ``switch_leads``, one slot more
+       than the window entry delay alone. The model does not state the
+       delay itself, so a fault that moved the claim, the release and every
+       delivery by the same amount would not be found. The release after a
+       loss of lock or an RX reset has no cycle in the specification, so
+       ``RX_IN_USE`` is not compared from the loss or the first reset cycle
+       until the slot would have been released without it. The cycles in
+       which a vote arm holds its slot are not compared either, from the
+       last input that the arm depends on to the claim of its target.
+       ``ERR.UNCORR``, ``ERR.LOCK_LOSS``, ``ERR.UNANNOUNCED`` and
+       ``ERR.RX_SLOT_INV`` are compared in every ``ERR`` read with the bits
+       set before its setup cycle and since the last write of 1.
    * - 13
-     - The tests ``slot_claim_write``, ``slot_claim_load``, ``switch_min``,
-       ``switch_leads`` and ``status_fields`` fail.
-     - A slot write or load command whose setup cycle comes one or two cycles
-       before the lock-start claim is refused with ``ERR.SLOT_IN_USE``,
-       although the Interface Specification (section 2.5) lets only a setup
-       cycle that meets the claim lose to it. A claim and a write never both
-       succeed. In ``switch_min`` (seed 62), ``switch_leads`` (seed 109) and
-       ``status_fields`` (seed 104) the old slot stays in
-       ``STATUS.RX_IN_USE`` after the last block of the old chain has left
-       (last block at cycle 2993 and the bit still set in the read with setup
-       cycle 3012 in ``switch_min``, last block at cycle 2995 and the bit set
-       at 3000 in ``status_fields``). The last frame of a chain has no block
-       in positions 10 and 11, so its last block leaves before the last
-       positions of the slot have left the window. ``switch_dec_change`` now
-       passes. The window control took the ``DEC`` values as word 0 entered,
-       one slot later than the tag cycle that the Interface Specification
-       (section 2.2) now states, so a position whose tag cycle came before
-       the access cycle of a write could still take the new values.
+     - Closed. The tests ``slot_claim_write``, ``slot_claim_load``,
+       ``exit_latency_unann``, ``arm_commit``, ``switch_dec_change``,
+       ``switch_min``, ``switch_leads`` and ``status_fields`` failed.
+     - A receive claim now shows in ``STATUS.RX_IN_USE`` in its own cycle, a
+       selected block that reaches into a termination position leaves marked
+       (Functional Specification, section 5.4), the testbench checks an arm
+       in its setup cycle (Interface Specification, section 2.7), and the
+       window control takes the ``DEC`` values of each position's tag cycle
+       (Interface Specification, section 2.2). The model compares
+       ``STATUS.RX_IN_USE`` by the release cycle of section 2.5. All eight
+       tests pass.
    * - 14
      - The CI run is not shown to meet the half-hour aim on two cores.
      - ``make ci`` runs every check of the six targets from one list, with
