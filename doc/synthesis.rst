@@ -134,23 +134,26 @@ up with each unit counted as often as it is instantiated.
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 ``scw_top``          1      15          0          0       1           29.0        389.4
-``scw_regs``         1      33,312      8,016      0       4,752       666.8       752.6
+``scw_regs``         1      33,318      8,016      0       4,753       583.1       704.8
 ``scw_rxalign``      1      45,819      10,289     0       6,751       283.1       275.8
-``scw_wctl``         1      24,113      11,702     0       4,028       9.5         253.0
-``scw_wmem``         1      233,736     91,625     3       37,013      845.9       1,197.9
+``scw_wctl``         1      26,429      12,858     0       4,417       299.9       540.9
+``scw_wmem``         1      231,179     90,345     3       36,584      842.1       1,200.9
 ``scw_proc.0``       1      255,284     27,722     28      33,991      3.6         122.9
 ``scw_proc.1``       2      355,737     35,231     42      47,960      4.0         116.5
-``scw_ohp``          1      39,790      6,515      23      7,506       728.0       -642.8
+``scw_ohp``          1      39,918      6,548      23      7,522       534.7       -524.8
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
 ``scw_txfrm``        1      19,851      5,013      20      7,768       5.8         -309.7
 ``scw_enc``          1      49,248      5,402      0       6,601       667.5       556.2
-Sum                         1,416,903   237,834    158     204,911     3.6
+Sum                         1,416,796   237,743    158     204,888     3.6
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
-The ``scw_regs`` row was measured again by ``make synth-part-reduced-scw_regs``
-after the edge index left the lane tables, which removed 1,344 flip-flops
-(37,421 cells before), and the sum was updated with it. The other rows are
-from the earlier runs of ``make synth-units``.
+The rows of ``scw_regs``, ``scw_wctl``, ``scw_wmem`` and ``scw_ohp`` were
+measured again on the final RTL by ``make synth-part-reduced-UNIT``, after the
+edge index left the lane tables (1,344 flip-flops fewer in ``scw_regs``), the
+window control began to register the entering word and to delay the ``DEC``
+values by one slot, and the deframer began to mark blocks in termination
+positions. The sum was updated with them. The other rows are from the earlier
+runs of ``make synth-units``, whose units did not change in logic.
 
 Every unit is within the budget of 400,000 cells and has no negative slack by
 the layout estimate. The sum misses the budget of 1,200,000 cells for the
@@ -190,6 +193,10 @@ Sum                         21,375,022  2,956,285  2,047   2,926,367   3.5
 The ``scw_regs`` row was measured again by ``make synth-part-full-scw_regs``
 after the edge index left the lane tables (37,584 cells before), and the sum was
 updated with it. The other rows are from the earlier runs of ``make synth``.
+The later changes of ``scw_wctl`` (the entering word in a register, 3,840
+flip-flops at Z = 160 that leave segment 0, and a delay of one slot on the
+``DEC`` values), of ``scw_ohp`` (the mark of blocks in termination
+positions) and of the slot release were not synthesized at full size.
 
 The lane is 21.4 million cells by this sum, with 3.5 ps of worst slack by the
 layout estimate. The figure is a sum of unit runs, not a run of the whole
@@ -208,9 +215,9 @@ outputs at 0.4 of the period and its inputs due at 0.6, so the slack of
 
 The path from ``rst_n`` through the transmit reset to ``tx_data``, which
 missed by 21.2 ps, no longer exists, because ``tx_data`` now comes from the
-line register alone. The worst path of ``scw_wctl`` (9.5 ps at Z = 40,
-13.6 ps at Z = 160) ends at the ``entry.word`` port and starts at the frame
-index register.
+line register alone. The path of ``scw_wctl`` from the frame index register to the ``entry.word``
+port, which had 9.5 ps at Z = 40, no longer exists, because the entering
+word now comes from a register. Its worst path at Z = 40 has 299.9 ps.
 
 The ideal slack is negative for ``scw_ohp`` and ``scw_txfrm``. Those paths
 run through nets of high fan-out that are driven by small cells without
