@@ -193,8 +193,8 @@ Sum                         21,375,022  2,956,285  2,047   2,926,367   3.5
 The ``scw_regs`` row was measured again by ``make synth-part-full-scw_regs``
 after the edge index left the lane tables (37,584 cells before), and the sum was
 updated with it. The other rows are from the earlier runs of ``make synth``.
-The later changes of ``scw_wctl`` (the entering word in a register, 3,840
-flip-flops at Z = 160 that leave segment 0, and a delay of one slot on the
+The later changes of ``scw_wctl`` (the entering word in a register that
+moves from segment 0 to the window control, and a delay of one slot on the
 ``DEC`` values), of ``scw_ohp`` (the mark of blocks in termination
 positions) and of the slot release were not synthesized at full size.
 
