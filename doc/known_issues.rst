@@ -66,9 +66,9 @@ marked as accepted.
        figure, the RTL each unit was run on, and the next attempt for each
        miss.
    * - 4
-     - The reduced build is 1,416,903 cells by the sum of its units, against a
-       budget of 1,200,000 (``make synth-units``, with ``scw_regs`` from
-       ``make synth-part-reduced-scw_regs``).
+     - The reduced build is 1,416,796 cells by the sum of its units, against a
+       budget of 1,200,000 (``make synth-units``, with four units from
+       ``make synth-part-reduced-UNIT``).
      - Every unit is below the 400,000-cell limit for a layout alone and has
        positive slack at 384 MHz. The largest are check processors 1 and 2
        (355,737 cells each), processor 0 (255,284) and the window memory

@@ -142,7 +142,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage` |
 | Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR and the held profile by k-induction, all unbounded; client block order at the deframer proved to 76 cycles from reset, its unbounded proof undecided | `make formal` |
 | Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36), none survives or is waived; the processor rows come from a second run after a bench fix | `make mutants` |
-| Reduced build size | at most 1.2 million cells | 1,416,903 cells by the sum of its units (missed) | `make synth-units`, with `scw_regs` from `make synth-part-reduced-scw_regs` |
+| Reduced build size | at most 1.2 million cells | 1,416,796 cells by the sum of its units (missed) | `make synth-units`, with `scw_regs`, `scw_wctl`, `scw_wmem` and `scw_ohp` from `make synth-part-reduced-UNIT` on the final RTL |
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 3.6 ps (check processor 0), by the layout estimate | `make synth-units` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,375,022 cells as a sum of unit runs, worst slack 3.5 ps | `make synth`, with `scw_regs` from `make synth-part-full-scw_regs` |
