@@ -72,7 +72,7 @@ marked as accepted.
      - Every unit is below the 400,000-cell limit for a layout alone and has
        positive slack at 384 MHz. The largest are check processors 1 and 2
        (355,737 cells each), processor 0 (255,284) and the window memory
-       (233,736). The processor was reworked twice (place-ordered signs and
+       (231,179). The processor was reworked twice (place-ordered signs and
        lane tables, then shorter pipelines with the sign delay lines in
        macros) and came down from about 535,000 cells. Its minimum trees, the
        three message look-ups, the shifters and the registers (a flip-flop and
