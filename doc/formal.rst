@@ -191,27 +191,23 @@ induction needs them. The bmc task leaves them out to save time.
 =========
 
 The results of ``make formal`` are listed below, with the wall-clock time of
-each task on a shared machine, where times vary with the load. The window
-tasks and the slot cover task come from one run of the target, and the slot
-prove task from a later run of that task alone. The slot profile task and the
-order tasks come from runs of ``dv/formal/run.sh`` with the machine loaded by
-other jobs (load average 16 to 23 on eight cores) and one other proof task
-running beside them. A prove task is unbounded, either by k-induction at the
-stated depth or by property-directed reachability (PDR). A bmc task is
-bounded at the stated depth from reset. A cover task finds a trace to each
-listed event, which shows that the assumptions leave the assertions
-something to check.
+each task in one run of ``.ci/run`` on a clean clone of the final tree, held to
+six cores of a shared machine, where the proofs ran beside the other checks
+of CI. A prove task is unbounded, either by k-induction at the stated depth or
+by property-directed reachability (PDR). A bmc task is bounded at the stated
+depth from reset. A cover task finds a trace to each listed event, which shows
+that the assumptions leave the assertions something to check.
 
 =========  ===========  ======================  ========================  =====  ======  =======
 Proof      Task         Properties              Kind                      Depth  Result  Seconds
 =========  ===========  ======================  ========================  =====  ======  =======
-window     ``prove``    all of section 2        unbounded, k-induction    38     pass    65
-window     ``cover``    4 events                cover                     64     pass    113
-slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    212
-slots      ``profile``  held_profile            unbounded, k-induction    4      pass    92
-slots      ``cover``    3 events                cover                     12     pass    76
-order      ``bmc``      all of section 4        bounded                   76     pass    312
-order      ``cover``    2 events                cover                     70     pass    123
+window     ``prove``    all of section 2        unbounded, k-induction    38     pass    84
+window     ``cover``    4 events                cover                     64     pass    88
+slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    97
+slots      ``profile``  held_profile            unbounded, k-induction    4      pass    60
+slots      ``cover``    3 events                cover                     12     pass    63
+order      ``bmc``      all of section 4        bounded                   76     pass    432
+order      ``cover``    2 events                cover                     70     pass    155
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an
@@ -223,12 +219,10 @@ watched block leaving (step 69).
 
 Before the load engine lemmas the slot profile task needed 34 steps. It took
 771 s of its 900 s limit on a loaded machine and 436 s on a quieter one, and
-a run made the same way as the 92 s run above was stopped by the 900 s
-limit. The prove task of the order proof (k-induction over 8 steps with the
+a later run on a loaded machine was stopped by the 900 s limit. The prove task of the order proof (k-induction over 8 steps with the
 lemmas) passes its base case, but its last induction step was not decided
 in 10 minutes with yices or in 4 minutes each with boolector and bitwuzla.
-It is not part of ``make formal``. The two order tasks add about 7 minutes to
-the target, and the shorter slot profile task saves about 11.
+It is not part of ``make formal``.
 
 Outside the target, a copy of the deframer that drops the valid-map test
 from its block selection, so that blocks of idle slots leave, failed
@@ -250,19 +244,25 @@ block at the client port with the head of that queue (``a_block_once``,
 the slot of every block through the deframer's queue and asserts that the
 slot is still in receive use in the cycle in which the block leaves the
 client port (``block_slot_in_use``). ``make formal`` runs the checkers in the
-reduced build (Z = 40, N_PROC = 3) in the three top-level tests listed below.
+reduced build (Z = 40, N_PROC = 3) in the four top-level tests listed below.
 
-==============  =====  =================================================  ======
-Test            Seed   Exercises                                          Result
-==============  =====  =================================================  ======
-``switch``      61     one profile switch at lead 8, window and claims    pass
-``regs_basic``  81     slot writes refused while the TX path uses a slot  pass
-``relock``      32     loss of lock and relock, clear of blocks in flight pass
-==============  =====  =================================================  ======
+==================  =====  ====================================================  ======
+Test                Seed   Exercises                                             Result
+==================  =====  ====================================================  ======
+``switch``          61     one profile switch at lead 8, window and claims       pass
+``regs_basic``      81     slot writes refused while the TX path uses a slot     pass
+``relock``          32     loss of lock and relock, clear of blocks in flight    pass
+``exit_latency``    116    unannounced restart under an invalid slot, rate 7/8   pass
+==================  =====  ====================================================  ======
 
 The order checker compared 213 blocks in the ``switch`` run and 100 in the
 ``relock`` run, where the clear dropped 3 complete blocks, and none in the
-``regs_basic`` run, which carries no traffic. The first two runs, each
+``regs_basic`` run, which carries no traffic. The ``exit_latency`` run
+(``+mode=unannounced +prof=1``) is the one run known to reach the slot-use
+bound, where the last block of a position leaves one cycle before its slot
+leaves receive use, and a copy of the window memory that releases a slot
+three slots after its last exit word instead of four failed it there. Its
+order checker compared 63 blocks. The first two runs, each
 compiled and run at once, took 80 s together before the order checker was
 added, and a repeat of the ``relock`` run took 17 s. Outside the target, a
 copy of the window checker with the schedule one slot too long failed in the

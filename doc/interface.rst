@@ -1,6 +1,6 @@
-=====================================
+=======================================
 Scawtite-SCLDPC Interface Specification
-=====================================
+=======================================
 
 1 Ports
 =======

@@ -304,7 +304,7 @@ shift p) and every check z:
 
 * L is the posterior of bit (z + p) mod Z of column c of position r - m.
 * R_old = msg(S', e) and Q = L - R_old, in full precision.
-* |Q| is limited to 15, and the sign bit of Q is 1 when Q is negative.
+* ``|Q|`` is limited to 15, and the sign bit of Q is 1 when Q is negative.
 
 For each row j and check z the new state holds min1, the smallest limited
 magnitude over the unmasked edges of the row, idx, the lowest place (section
