@@ -136,12 +136,12 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Throughput across a profile switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles (290 positions in 290 slots) | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Latency across a profile switch, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Profile switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
-| Top-level tests at Z = 40, 12 processors | all pass | 37 of 40 pass, and the other 3 are expected failures listed in Known Issues. `align_offsets` passed only in a second run with `TB_WALL_LIMIT=3000`, after the 900 s wall-clock limit cut the first on a loaded machine | `make tb-test BUILD_NAME=z40p12` |
-| Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly` |
+| Top-level tests at Z = 40, 12 processors | all pass | 40 of 40 pass | `make tb-test BUILD_NAME=z40p12`, run in `.ci/run` |
+| Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly`, run in `.ci/run` |
 | Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
-| Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage`, run in `.ci/run` |
 | Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR and the held profile by k-induction, all unbounded; client block order at the deframer proved to 76 cycles from reset, its unbounded proof undecided | `make formal` |
-| Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36), none survives or is waived; the processor rows come from a second run after a bench fix | `make mutants` |
+| Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36) on the final RTL, none survives or is waived | `make mutants`, run in `.ci/run` |
 | Reduced build size | at most 1.2 million cells | 1,416,796 cells by the sum of its units (missed) | `make synth-units`, with `scw_regs`, `scw_wctl`, `scw_wmem` and `scw_ohp` from `make synth-part-reduced-UNIT` on the final RTL |
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 3.6 ps (check processor 0), by the layout estimate | `make synth-units` |
