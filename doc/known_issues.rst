@@ -145,8 +145,8 @@ marked as accepted.
        because the receiver descrambles LLRs before decoding. The same holds
        for a window of payload anywhere in the frame.
    * - 12
-     - The Interface Specification does not give the cycle in which a word
-       enters the window, counted from its input word at ``rx_llr``.
+     - The testbench takes the window entry delay from the design's first
+       delivery in each test instead of from the Interface Specification.
      - The claim of a slot, the release of a slot and the timing of every
        delivery are given from window entry (Interface Specification,
        section 2.5). The testbench takes the entry delay from the first
@@ -156,9 +156,12 @@ marked as accepted.
        is compared with the model's ``RX_IN_USE`` under it. The design gives
        18 cycles after the closing word of aligned word 0 in
        ``status_fields``, ``switch_min`` and ``switch_leads``, one slot more
-       than the window entry delay alone. The model does not state the
-       delay itself, so a fault that moved the claim, the release and every
-       delivery by the same amount would not be found. The release after a
+       than the window entry delay alone. The Interface Specification
+       (section 2.2) now gives the same figure, because it places a
+       position's tag cycle 12 cycles after that closing word and one slot
+       before the word enters the window, but the testbench does not yet
+       hold the design to it. A fault that moved the claim, the release and
+       every delivery by the same amount would not be found. The release after a
        loss of lock or an RX reset has no cycle in the specification, so
        ``RX_IN_USE`` is not compared from the loss or the first reset cycle
        until the slot would have been released without it. The cycles in
