@@ -183,21 +183,16 @@ marked as accepted.
        ``STATUS.RX_IN_USE`` by the release cycle of section 2.5. All eight
        tests pass.
    * - 14
-     - The CI run is not shown to meet the half-hour aim on two cores.
-     - ``make ci`` runs every check of the six targets from one list, with
-       each generated C++ file compiled alone so that mutant copies hit the
-       compiler cache. Measured once on two cores of a machine loaded to a
-       load average of 13 to 26 by other jobs, ``.ci/run`` took 5,250 s and
-       6,533 s of processor time, against the aim of 1,800 s. The two
-       top-level testbench builds took 1,963 s and 1,347 s there, and the
-       42 top-level tests 2,689 s. The slot profile proof and
-       ``align_offsets`` reached their 900 s wall-clock limits in that run,
-       which then failed. Each needs several hundred seconds of one core,
-       so any load beside them on two cores brings them near their limits.
-       What is left is processor time: the two testbench builds, the
-       top-level tests and the proofs. A proof of equivalence runs again in
-       ``make mutants`` when its inputs change, and the one of M9 alone
-       takes longer than the aim.
+     - The CI run misses the half-hour aim on two cores.
+     - On a clean clone of the final tree held to two cores of a shared
+       machine, ``.ci/run`` took 3,675 s and 6,866 s of processor time,
+       against the aim of 1,800 s. A run on six cores took 1,832 s. The checks
+       of all six targets share one list, every generated C++ file is
+       compiled alone so that mutant copies hit the compiler cache, and the
+       mutant equivalence proofs are recorded so that CI does not repeat
+       them. What is left is processor time: the two top-level testbench
+       builds, the top-level tests, the proofs and the mutant rows. No check
+       was dropped or shortened to save time.
    * - 15
      - Closed. The proof of mutant M19 held under the processor's slot timing
        only.

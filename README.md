@@ -81,32 +81,16 @@ its fault changed. The coverage report is written to
 `build/coverage/report.txt` and the exclusions, each with its reason, are
 listed in `dv/coverage/exclusions.txt`.
 
-The CI time was measured once with `bash .ci/run` (`CI=true`, an empty
-`HOME` and an empty compiler cache) on a clean clone of this tree, held to two
-cores by `taskset`, on an eight-core machine that other jobs loaded to a load
-average of 13 to 26 for the whole run. Those jobs also ran on the same two
-cores, and the checks at lower priority lost most of their share to them, so
-every figure below is pessimistic. The steps share one list, so each time
-below is the sum of the run times of that step's checks.
-
-| Step | Checks | Time |
-| --- | --- | --- |
-| `make lint` | 5 shipped builds | 392 s |
-| `make elab` | 2 builds | 143 s |
-| `make formal` | 5 proofs, then the 2 simulator runs | 1,263 s and 129 s (the slot profile proof reached its 900 s limit) |
-| `make test` | 2 top-level testbench builds | 1,963 s (Z = 40, 12 processors) and 1,347 s (receive-only) |
-| `make test` | 42 top-level tests | 2,689 s (`align_offsets` reached the runner's 900 s limit) |
-| `make test` | 8 unit benches, C model, profile check | 1,289 s |
-| `make coverage` | report | 3 s (run afterwards, see below) |
-| `make mutants` | 30 rows | 1,268 s |
-| `.ci/run` | all | 5,250 s, with 6,533 s of processor time |
-
-The run failed on the two wall-clock limits, so `make coverage` and the
-mutant tally were run by hand on its results. The tally gave 25 rows killed
-and 5 proved equivalent, and the coverage report missed only the straddling
-bin of `cg_align`, which no test but `align_offsets` hit in that run. The aim
-is half an hour (1,800 s) on two cores, and this run does not show that it is
-met. The Known Issues document lists what is left.
+The CI time was measured on the final tree with `bash .ci/run` (`CI=true`,
+an empty `HOME` and an empty compiler cache) on two clean clones at once, on
+an eight-core machine shared with other work, the two runs side by side for
+the first 31 minutes. Held to two cores by
+`taskset`, as on the CI machine, the run took 3,675 s (6,866 s of
+processor time) and passed. Held to the other six cores, it took 1,832 s
+(7,213 s of processor time) and passed. The aim is half an hour (1,800 s) on
+two cores, and it is missed (Known Issues). Most of the time is processor
+time: the two top-level testbench builds, the 42 top-level tests, the proofs
+and the 30 mutant rows.
 
 The tools that run each step are named in `tools/README.rst`. The register
 header is `sw/scw_regs.h` and the reference profiles are in
