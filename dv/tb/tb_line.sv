@@ -22,6 +22,7 @@ module tb_line
     llr_bits_t llr;
     bit        valid;
     longint    tag;
+    bit        frame_start;
   } line_entry_t;
 
   // --------------------------------------------------------------------------
@@ -58,15 +59,19 @@ module tb_line
   // --------------------------------------------------------------------------
   // The tag of an rx_llr word is the cycle of its tx_data word in loopback
   // and the generator cycle in injection, or -1 for a word with no source.
+  // rx_frame_start marks the word that holds bit 0 of a source frame.
   line_entry_t                     pipe                                [$];
   longint                          rx_tag;
+  bit                              rx_frame_start;
+  longint unsigned                 loop_words = 0;
   longint unsigned                 words_out = 0;
   bit              [WORD_BITS-1:0] previous = '0;
   bit                              previous_valid = 0;
 
   initial begin
-    rx_llr   = '0;
-    rx_valid = 1'b0;
+    rx_llr         = '0;
+    rx_valid       = 1'b0;
+    rx_frame_start = 1'b0;
   end
 
   function automatic void set_generator_load(int unsigned ppm, int unsigned slots);
@@ -92,16 +97,21 @@ module tb_line
     line_entry_t                 entry;
     bit          [WORD_BITS-1:0] word;
     bit                          word_valid;
+    bit                          frame_start;
     longint                      tag;
 
-    // Source word of this cycle
+    // Source word of this cycle. The framer sends frame after frame from
+    // the first word with tx_valid high, and the generator starts its
+    // frames at multiples of the frame length.
     word_valid = 0;
     word = '0;
     tag = -1;
+    frame_start = 0;
     if (mode == MODE_LOOP) begin
       word_valid = tx_valid;
       word = tx_data;
       tag = longint'(cycle);
+      frame_start = tx_valid && loop_words % WORDS_PER_FRAME == 0;
     end else if (mode == MODE_INJECT && gen >= 0) begin
       bit [CLIENT_W-1:0] data;
       if (gen_clients && gen_num != 0) begin
@@ -117,13 +127,16 @@ module tb_line
       end
       word_valid = scw_dpi_tx_word(gen, gen_cycle, word) != 0;
       tag = gen_cycle;
+      frame_start = word_valid && gen_cycle % WORDS_PER_FRAME == 0;
       gen_cycle++;
     end
+    loop_words = mode == MODE_LOOP && tx_valid ? loop_words + 1 : 0;
 
     // Offset, channel and delay
-    entry.tag   = tag;
-    entry.valid = 0;
-    entry.llr   = '0;
+    entry.tag         = tag;
+    entry.frame_start = frame_start;
+    entry.valid       = 0;
+    entry.llr         = '0;
     if (word_valid) begin
       bit [WORD_BITS-1:0] line_word;
       line_word = bit_offset == 0 ? word : shifted(word);
@@ -144,9 +157,10 @@ module tb_line
 
     if (pipe.size() > delay) begin
       entry = pipe.pop_front();
-      rx_llr   <= entry.llr;
-      rx_valid <= entry.valid;
-      rx_tag   <= entry.tag;
+      rx_llr         <= entry.llr;
+      rx_valid       <= entry.valid;
+      rx_tag         <= entry.tag;
+      rx_frame_start <= entry.frame_start;
       words_out++;
     end
   end

@@ -21,6 +21,17 @@ module tb_top;
   localparam int RATE_5_6 = 0;
   localparam int RATE_7_8 = 1;
 
+  // Receive timing from the closing word of a position's aligned word 0. The
+  // position takes its DEC values in its tag cycle, 12 cycles after that
+  // word, and enters the window one slot later. It leaves in slot
+  // p + 3 N_PROC + 3 from entry, and the first block whose last bit lies in
+  // it leaves the client port 20 cycles after the last cycle of that slot,
+  // each further one a cycle later.
+  localparam int TAG_DELAY = 12;
+  localparam int WINDOW_ENTRY_DELAY = TAG_DELAY + NUM_PHASES;
+  localparam int EXIT_SLOTS = 3 * N_PROC + 3;
+  localparam int EXIT_TO_CLIENT = 20;
+
   // ==========================================================================
   // Clock, reset and cycle count
   // ==========================================================================
@@ -205,10 +216,12 @@ module tb_top;
   longint unsigned tx_first_word = 0;
   bit              tx_check = 1;
 
-  // Tags of rx words pushed into the receive model, for latency
+  // Tags of rx words pushed into the receive model, for latency, and the
+  // closing words of the frames that the line fed
   longint          rx_word_tag       [$];
   longint unsigned rx_word_cycle     [$];
   longint unsigned rx_words = 0;
+  bit              line_closing      [longint];
 
   // Matching of delivered blocks against the model
   typedef struct {
@@ -337,6 +350,7 @@ module tb_top;
       scw_dpi_rx_push_at(rx_model, longint'(cycle), rx_llr, int'(rx_valid));
       rx_word_tag.push_back(line.rx_tag);
       rx_word_cycle.push_back(cycle);
+      if (line.rx_frame_start) line_closing[longint'(cycle)+1] = 1;
       rx_words++;
     end
 
@@ -391,7 +405,7 @@ module tb_top;
           for (int b = 0; b < 4; b++) if (apb.pstrb[b]) next[8*b+:8] = apb.pwdata[8*b+:8];
           dec_q = next;
           if (rx_model >= 0)
-            scw_dpi_rx_set_dec(rx_model, longint'(rx_words) - ENTRY_DELAY, int'(dec_q[3:0]),
+            scw_dpi_rx_set_dec(rx_model, longint'(rx_words) - TAG_DELAY, int'(dec_q[3:0]),
                                int'(dec_q[9:8]));
         end
         // Writes act at the end of the access cycle, the cycle of apb_done
@@ -692,67 +706,73 @@ module tb_top;
     err_clears.delete();
   endtask
 
-  // STATUS.RX_IN_USE of every STATUS read against the model. The claim and
-  // release cycles count from window entry, which the specification places
-  // at the client port only: the first block whose last bit lies in a
-  // position leaves 20 cycles after the exit slot of that position, and every
-  // further one a cycle later. The entry delay is therefore taken from the
-  // first delivery of the run, every later delivery must keep it, and the
-  // reads are compared under it. Without a delivery no read is compared.
+  // Every delivery against the exit timing, and STATUS.RX_IN_USE of every
+  // STATUS read against the model under the same entry delay. The closing
+  // word of a frame comes from the model's aligner, and must follow a word
+  // that the line fed as bit 0 of a frame.
   task automatic check_status_reads();
     int unsigned differ = 0;
     int unsigned open_bits = 0;
     int unsigned timed = 0;
     int unsigned late = 0;
-    int          entry_delay = -1;
+    int unsigned unframed = 0;
     longint      last_frame = -1;
     int          last_position = -1;
     int          rank = 0;
 
-    // Entry delay from the client port
+    // Deliveries
     foreach (delivered_log[i]) begin
       int     rows, position;
-      longint exit_cycle, offset;
+      int     slot, valid, deliver, lock_start, blocks;
+      longint closing, entry, expected;
       if (delivered_log[i].at_risk) continue;
       rows = scw_dpi_rx_frame_rows(delivered_log[i].model, delivered_log[i].frame_number);
-      if (rows == 0) continue;
-      position = (512 + 1024 * delivered_log[i].block + 1023) / ((24 - rows) * Z);
-      exit_cycle = scw_dpi_rx_exit_cycle(delivered_log[i].model, delivered_log[i].frame_number,
-                                         position, 0);
+      if (rows == 0 ||
+          scw_dpi_rx_frame(delivered_log[i].model, delivered_log[i].frame_number, slot, valid,
+                           deliver, lock_start, closing, blocks) == 0 ||
+          !line_closing.exists(closing)) begin
+        unframed++;
+        if (unframed <= 4)
+          fail($sformatf("status: frame %0d of block %0d has no closing word after a line frame start",
+                         delivered_log[i].frame_number, delivered_log[i].block));
+        continue;
+      end
+      position = (OH_BITS + CLIENT_W * delivered_log[i].block + CLIENT_W - 1) /
+                 ((NUM_COLS - rows) * Z);
       if (delivered_log[i].frame_number == last_frame && position == last_position) rank++;
       else rank = 0;
       last_frame = delivered_log[i].frame_number;
       last_position = position;
-      offset = longint'(delivered_log[i].cycle) - exit_cycle - 20 - longint'(rank);
-      if (timed == 0) entry_delay = int'(offset);
-      else if (offset != longint'(entry_delay)) begin
+      entry = closing + longint'(NUM_PHASES * position) + WINDOW_ENTRY_DELAY;
+      expected = entry + longint'(NUM_PHASES * (EXIT_SLOTS + 1) - 1 + EXIT_TO_CLIENT + rank);
+      if (longint'(delivered_log[i].cycle) != expected) begin
         late++;
         if (late <= 4)
           fail($sformatf(
-               "status: block %0d of frame %0d leaves in cycle %0d, %0d cycles off the exit timing of the first delivery",
+               "status: block %0d of frame %0d leaves in cycle %0d, expected %0d from the closing word in cycle %0d",
                delivered_log[i].block,
                delivered_log[i].frame_number,
                delivered_log[i].cycle,
-               offset - longint'(entry_delay)
+               expected,
+               closing
                ));
       end
       timed++;
     end
-    if (timed != 0)
-      $display("status: %0d deliveries place window entry %0d cycles after the closing word, %0d off it",
-               timed, entry_delay, late);
+    if (timed != 0 || unframed != 0)
+      $display("status: %0d deliveries timed from window entry %0d cycles after the closing word, %0d off it, %0d untimed",
+               timed, WINDOW_ENTRY_DELAY, late, unframed);
 
     // Reads
     foreach (status_reads[i]) begin
       int         defined, held;
       logic [1:0] seen;
-      if (entry_delay < 0 ||
-          longint'(status_reads[i].setup) > scw_dpi_rx_last_cycle(status_reads[i].model)) begin
+      if (longint'(status_reads[i].setup) > scw_dpi_rx_last_cycle(status_reads[i].model)) begin
         open_bits += 2;
         continue;
       end
-      held = scw_dpi_rx_in_use(status_reads[i].model, longint'(status_reads[i].setup), entry_delay,
-                               defined);
+      held = scw_dpi_rx_in_use(status_reads[i].model, longint'(status_reads[i].setup),
+                               WINDOW_ENTRY_DELAY, defined);
       seen = status_reads[i].value[ST_RX_IN_USE+:2];
       for (int slot = 0; slot < 2; slot++) begin
         if (!defined[slot]) begin
