@@ -8,7 +8,8 @@ SystemVerilog testbench over DPI-C. The testbench drives the client, line and
 APB ports of ``scw_top`` and compares every client block, every ``tx_data``
 word, every counter word and histogram bin read after a snapshot, the error
 bits and the slot-use status with the model. Expected values come from the
-model only. Tests start from random initial state and run with their
+model, and the cycle of each client block from the timing of the Interface
+Specification. Tests start from random initial state and run with their
 assertions on.
 
 1 Benches
@@ -34,6 +35,26 @@ Bench                    Contents
 ``dv/model``             Model self-tests, the fixed against floating point
                          accuracy run and the alignment-word look-alike search
 =======================  =========================================================
+
+1.1 Delivery and slot-use timing
+--------------------------------
+
+The top-level testbench holds every client block to the cycle that the
+Interface Specification gives it (sections 2.2 and 2.5). The model's aligner
+gives the closing word of aligned word 0 of each frame, and the line must have
+fed bit 0 of a source frame in the input word before it. Position p of the
+frame enters the window 18 cycles after the closing word of its own aligned
+word 0, which comes 6p cycles after that of the frame. These are the 12 cycles to
+its tag cycle and one slot. The first block whose last bit lies in position p
+must leave the client port 20 cycles after the last cycle of the position's
+exit slot, p + 3 N_PROC + 3 slots from entry, and every further such block one
+cycle later. The first delivery of a test is checked like every other. Blocks
+that the model marks at risk are not timed.
+
+Every ``STATUS`` read is compared with the model's ``RX_IN_USE`` under the
+same entry delay, also in a test that delivers no block. The release after a
+loss of lock or an RX reset and the cycles in which a vote arm holds its slot
+have no cycle in the specification, so those bits are not compared.
 
 2 What Is Run
 =============
