@@ -145,23 +145,25 @@ marked as accepted.
        because the receiver descrambles LLRs before decoding. The same holds
        for a window of payload anywhere in the frame.
    * - 12
-     - The testbench takes the window entry delay from the design's first
-       delivery in each test instead of from the Interface Specification.
-     - The claim of a slot, the release of a slot and the timing of every
-       delivery are given from window entry (Interface Specification,
-       section 2.5). The testbench takes the entry delay from the first
-       delivery of a test, where the first block whose last bit lies in a
-       position must leave 20 cycles after the exit slot of that position.
-       Every later delivery must keep that delay, and every ``STATUS`` read
-       is compared with the model's ``RX_IN_USE`` under it. The design gives
-       18 cycles after the closing word of aligned word 0 in
-       ``status_fields``, ``switch_min`` and ``switch_leads``, one slot more
-       than the window entry delay alone. The Interface Specification
-       (section 2.2) now gives the same figure, because it places a
-       position's tag cycle 12 cycles after that closing word and one slot
-       before the word enters the window, but the testbench does not yet
-       hold the design to it. A fault that moved the claim, the release and
-       every delivery by the same amount would not be found. The release after a
+     - Closed. The testbench took the window entry delay from the design's
+       first delivery in each test instead of from the Interface
+       Specification.
+     - The testbench now places window entry 18 cycles after the closing
+       word of a position's aligned word 0, which is the tag cycle of the
+       Interface Specification (section 2.2) and one slot, and holds every
+       delivery to it with the exit timing of section 2.5, the first
+       delivery included. Every ``STATUS`` read is compared with the model's
+       ``RX_IN_USE`` under the same delay, also in tests that deliver no
+       block. All tests of the Z = 40 builds pass (``make test-top``,
+       ``make tb-test BUILD_NAME=z40p12_rxonly`` and
+       ``make tb-test BUILD_NAME=z40p3``), and the four tests at Z = 160
+       were not run again. With the delay moved by one cycle either way in
+       a copy of the testbench, ``e2e_awgn_56_i12`` and ``status_fields``
+       fail on every delivery, and so do ``switch_min`` and
+       ``switch_leads`` with the delay one cycle earlier. What the
+       ``STATUS`` reads find of such a move is given in item 20. A copy in
+       which the line records each frame's closing word one cycle late
+       fails ``e2e_awgn_56_i12`` on every delivery. The release after a
        loss of lock or an RX reset has no cycle in the specification, so
        ``RX_IN_USE`` is not compared from the loss or the first reset cycle
        until the slot would have been released without it. The cycles in
@@ -232,3 +234,17 @@ marked as accepted.
      - The edge index left the lane tables. The register block is 33,312
        cells and 8,016 flip-flops in the reduced build, down from 37,421 and
        9,360 (``make synth-part-reduced-scw_regs``).
+   * - 20
+     - A ``STATUS`` read finds a receive claim or release that is one cycle
+       off only when its setup cycle falls in the cycle between the two.
+     - The tests read ``STATUS`` every few cycles, and ``RX_IN_USE`` changes
+       only at the first claim after lock or a switch and at the release
+       after a switch, so few reads fall on a change. With the window entry
+       delay moved one cycle earlier in a copy of the testbench, no read of
+       ``status_fields``, ``switch_min``, ``switch_leads`` or ``err_irq``
+       differs from the model, and with it moved one cycle later one read
+       of ``status_fields`` differs. A fault that moved the claim and the
+       release of a slot but not the deliveries could therefore pass.
+       ``slot_claim_write`` and ``slot_claim_load`` read ``STATUS`` back to
+       back across the claim, but without the receive model, so they judge
+       the write sweep against the design's own claim cycle.
