@@ -68,6 +68,25 @@ export DONT_USE_CELLS
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# Hold repair goes on after the clock tree step's own repair, which stops at
+# its default limit of inserted cells (hold_repair.tcl). scw_wctl needs about
+# 12,800 padded ends and scw_proc.1 about 23,000, more than that limit lets
+# through.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_proc.1),)
+export POST_CTS_TCL        = $(LAYOUT_DIR)hold_repair.tcl
+export HOLD_BUFFER_PERCENT = 60
+endif
+
+# scw_proc.1 pads every input path with a chain of hold cells at BC. Its
+# first run packed those cells into full rows, the cells that made way cost
+# setup, and it missed WC setup after global routing. The lower density
+# leaves room beside the chains, and the setup margin keeps hold repair from
+# taking slack that the routes will need.
+ifeq ($(DESIGN_NICKNAME),scw_proc.1)
+export PLACE_DENSITY      = 0.45
+export SETUP_SLACK_MARGIN = 50
+endif
+
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
