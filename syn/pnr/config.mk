@@ -52,14 +52,16 @@ export HOLD_SLACK_MARGIN = 20
 
 # The entry delay of scw_wctl and the posterior conveyor of scw_wmem are
 # chains of registers, each feeding the next directly, and the LLR inputs of
-# scw_wctl go straight to the first of them. Each of those ends needs a hold
+# scw_wctl go straight to the first of them. The 16,631 input bits of
+# scw_proc.1 each need a chain of about 17 BUFx4 at BC, and its first runs
+# filled the rows at the pin edge with them. Each of those ends needs a hold
 # cell of its own at BC, and hold repair stops at a fixed count of inserted
 # cells, so the platform's hold buffers (HB1xp67 to HB4xp67) are let
-# through. HB4xp67 gives two and a half times the delay of a BUFx2 at BC.
-# The margin is 10 ps, still more than twice what extraction was seen to
-# take after repair. The platform sets its list after this file is read,
-# hence the override.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem),)
+# through. HB4xp67 gives two and a half times the delay of a BUFx2 at BC,
+# and 1.7 times that of a BUFx4 of the same area. The margin is 10 ps, still
+# more than twice what extraction was seen to take after repair. The
+# platform sets its list after this file is read, hence the override.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.1),)
 override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
                            INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
