@@ -45,26 +45,25 @@ marked as accepted.
        and, in a run made the same way as the 92 s one, was stopped by the
        900 s limit.
    * - 3
-     - ``make pnr`` does not pass. Five of the ten layout units close.
-     - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat`` and
-       ``scw_proc.0`` route with no DRC violation and no unrouted net, meet
-       setup and hold at the WC and BC corners, and their routed netlists are
-       proved equal to their RTL (``make pnr-unit-UNIT``). The misses, with
-       the best figure of each, are: ``scw_txfrm`` 625 DRC violations at the
-       pins of its 128x64 register file macros (two runs), ``scw_enc`` no
-       answer from the equivalence check of a clean and timed layout (two
-       runs), ``scw_wctl`` BC hold -23.19 ps on its entry delay registers
-       (two runs), ``scw_wmem`` 261 DRC violations at the same macro pins as
-       ``scw_txfrm``, so no sign-off timing (two runs), and ``scw_proc.1`` WC
-       setup -381.73 ps on a path laden with hold buffers from ``rd_post``
-       (one run). Hold repair against the 50 ps minimum input delay and clock
-       trees of 230 to 500 ps latency reaches its buffer limit in the decoder
-       units. The synthesized reduced top passes ``regs_basic_z40p3``,
-       ``e2e_awgn_z40p3`` and the reset check from unknown state
-       (``make pnr-netlist-synth``, ``make pnr-netlist-test``,
-       ``make pnr-netlist-reset``). The Layout Results document gives every
-       figure, the RTL each unit was run on, and the next attempt for each
-       miss.
+     - ``make pnr`` does not pass. Seven of the ten layout units close.
+     - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat``, ``scw_wctl``,
+       ``scw_proc.0`` and ``scw_proc.1`` route with no DRC violation and no
+       unrouted net, meet setup and hold at the WC and BC corners, and their
+       routed netlists are proved equal to their RTL
+       (``make pnr-unit-UNIT``). ``scw_wctl`` and ``scw_proc.1`` were run on
+       commit ``93318bc``, with hold repair continued after the clock tree,
+       and ``scw_proc.1`` also with the platform's hold buffers, a placement
+       density of 0.45 and a setup margin of 50 ps. The misses, with the best
+       figure of each, are: ``scw_txfrm`` 625 DRC violations at the pins of
+       its 128x64 register file macros (two runs), ``scw_enc`` no answer from
+       the equivalence check of a clean and timed layout (two runs), and
+       ``scw_wmem`` 261 DRC violations at the same macro pins as
+       ``scw_txfrm``, so no sign-off timing (two runs). The synthesized
+       reduced top passes ``regs_basic_z40p3``, ``e2e_awgn_z40p3`` and the
+       reset check from unknown state (``make pnr-netlist-synth``,
+       ``make pnr-netlist-test``, ``make pnr-netlist-reset``). The Layout
+       Results document gives every figure, the RTL each unit was run on, and
+       the next attempt for each miss.
    * - 4
      - The reduced build is 1,416,796 cells by the sum of its units, against a
        budget of 1,200,000 (``make synth-units``, with four units from

@@ -51,6 +51,7 @@ File                              Contents
 ``syn/pnr/reset_untimed.tcl``     Reset paths false before placement
 ``syn/pnr/reset_timed.tcl``       Reset paths timed again
 ``syn/pnr/macro_fence.tcl``       Macro fence inside the core
+``syn/pnr/hold_repair.tcl``       Hold repair after the clock tree
 ``syn/pnr/signoff_report.tcl``    Worst paths by corner, unrouted nets, limits
 ``syn/pnr/check_reports.py``      Pass or fail of one unit's reports
 ``syn/pnr/netlist/``              Shell and reset bench of the top netlist
@@ -70,18 +71,32 @@ Variable                   Value              Reason
 ``CORE_UTILIZATION``       40 %               Room for macros, hold buffers and
                                               repair
 ``CORE_ASPECT_RATIO``      1
-``PLACE_DENSITY``          0.60
+``PLACE_DENSITY``          0.60, and 0.45     Room beside the hold chains of the
+                           in ``scw_proc.1``  processor's inputs (section 7)
 ``PLACE_PINS_ARGS``        every track        ``scw_rxalign`` has 5,812 pins,
                                               more than every second track of its
                                               edge holds
 ``MACRO_PLACE_HALO``       2 um, 2 um         Matches the macro grid of the power
                                               network
 ``TNS_END_PERCENT``        100                Every failing end is repaired
-``SETUP_SLACK_MARGIN``     0
-``HOLD_SLACK_MARGIN``      20 ps              Repair works on global-route
-                                              parasitics, and extraction after
-                                              detailed routing was seen to take up
-                                              to 4 ps more of hold slack at BC
+``SETUP_SLACK_MARGIN``     0, and 50 ps in    Hold cells of ``scw_proc.1`` are
+                           ``scw_proc.1``     placed only where 50 ps of setup
+                                              slack stays for the routes
+``HOLD_SLACK_MARGIN``      20 ps, and 10 ps   Repair works on global-route
+                           where the hold     parasitics, and extraction after
+                           buffers are let    detailed routing was seen to take up
+                           through            to 4 ps more of hold slack at BC
+``DONT_USE_CELLS``         platform's list,   Register chains and input bits that
+                           less the hold      each need a hold chain of their own.
+                           buffers, in        HB4xp67 gives 1.7 times the delay of
+                           ``scw_wctl``,      a BUFx4 of the same area at BC
+                           ``scw_wmem`` and
+                           ``scw_proc.1``
+``POST_CTS_TCL``           hook in            ``hold_repair.tcl`` repairs hold
+                           ``scw_wctl`` and   again after the clock tree step's own
+                           ``scw_proc.1``     repair stops at its cell limit
+``HOLD_BUFFER_PERCENT``    60 %               Cell limit of that repair, as a
+                                              share of the unit's cells
 ``RTLMP_FENCE_*``          core less 10 um    Pins on every track need room to
                                               escape between the macros and the
                                               die edge
@@ -320,42 +335,48 @@ cycles. Any X or Z on any of them at any sample fails it.
 The window decoder's units (``scw_wctl``, ``scw_wmem`` and ``scw_proc`` with
 ``PROC_INDEX`` 0 and 1) are laid out by the same rules as the other units,
 each with its index parameter, by ``make pnr-unit-UNIT``. Their figures are
-listed below. ``scw_wctl`` and ``scw_wmem`` were run on the RTL in which the
-window control registers the entering word, before the slot release moved
-from three to four slots (a constant of ``scw_wmem``). The processors were
-run on the RTL before the edge index left the lane tables, which the
-processors never read. For ``scw_wctl`` and ``scw_wmem`` the figures of the
-second of two runs are given, and the processors had one run each.
+listed below. ``scw_wctl`` and ``scw_proc.1`` were laid out again on the
+final RTL (commit ``93318bc``), and their columns give those runs.
+``scw_wmem`` was run on the RTL in which the window control registers the
+entering word, before the slot release moved from three to four slots (a
+constant of ``scw_wmem``), and its column gives the second of two runs.
+``scw_proc.0`` was run once, on the RTL before the edge index left the lane
+tables, which the processors never read.
 
 ========================  ============  ================  ==============  ==============
 Figure                    ``scw_wctl``  ``scw_wmem``      ``scw_proc.0``  ``scw_proc.1``
 ========================  ============  ================  ==============  ==============
-Synthesized cells         26,359        229,690           254,989         354,851
-Routed cells              44,596        389,591           374,721         595,080
+Synthesized cells         26,435        229,690           254,989         354,932
+Routed cells              48,066        389,591           374,721         521,873
 Macros                    0             3                 28              42
-Die (um2)                 11,864        93,786            88,712          124,825
-WC setup (ps)             101.18        not reported      91.40           -381.73
-WC hold (ps)              8.00          not reported      72.14           59.86
-BC setup (ps)             293.27        not reported      891.69          614.94
-BC hold (ps)              -23.19        not reported      12.23           2.93
+Die (um2)                 11,902        93,786            88,712          124,890
+WC setup (ps)             86.16         not reported      91.40           37.99
+WC hold (ps)              74.32         not reported      72.14           58.54
+BC setup (ps)             284.12        not reported      891.69          861.89
+BC hold (ps)              7.37          not reported      12.23           6.01
 DRC                       0             261               0               0
 Unrouted nets             0             not reported      0               0
 Equivalence               proved        proved            proved          proved
-Layout time (min)         3.5           35                57              68
-Peak memory (GB)          0.65          3.9               5.1             7.8
+Layout time (min)         2.1           35                57              27
+Peak memory (GB)          0.58          3.9               5.1             6.9
 ========================  ============  ================  ==============  ==============
 
-``scw_proc.0`` closes. The others do not.
+``scw_wctl``, ``scw_proc.0`` and ``scw_proc.1`` close. ``scw_wmem`` does not.
 
 ``scw_wctl`` registers the entering word in a register that is cell 0 of the
-conveyor, so no path runs from the arm input to the entry output. The first
-run, with the settings of section 2, missed BC hold by 27.58 ps. The second
-let the platform's hold buffers through and set a hold margin of 10 ps for
-this unit, and missed BC hold by 23.19 ps with 2,829 failing ends. Both hold
-repairs stopped at their limit of inserted cells, while about 12,800 ends
-needed one: the 10,560 entry delay registers, the 960-bit entering word and
-960 LLR inputs. The next attempt raises the repair limit of hold repair
-(``repair_timing -max_buffer_percent``) in a hook of the clock tree step.
+conveyor, so no path runs from the arm input to the entry output. Its first
+two runs were made on the RTL before the DEC settings passed their one-slot
+delay line. The first, with the settings of section 2, missed BC hold by
+27.58 ps. The second let the platform's hold buffers through and set a hold
+margin of 10 ps for this unit, and missed BC hold by 23.19 ps with 2,829
+failing ends. Both hold repairs stopped at their limit of inserted cells,
+while about 12,800 ends needed one: the 10,560 entry delay registers, the
+960-bit entering word and 960 LLR inputs. The third run, on commit
+``93318bc``, adds ``hold_repair.tcl`` after the clock tree step and closes.
+The step's own repair stopped at its limit of 6,210 cells with 9,610 of
+its 12,858 failing ends left, the hook inserted 10,170 more until every end
+met the 10 ps margin, and the repair after global routing added 630. The whole run
+(``make pnr-unit-scw_wctl``, three threads) took 2.8 minutes.
 
 ``scw_wmem`` routed with DRC violations both times (479 with a 2 um macro
 halo, 261 with 10 um), at the pin edge of each ``fakeregfile_128x64``
@@ -366,27 +387,60 @@ of WC hold slack, with a clock tree of 90,000 sinks and about 267 ps of
 skew. The next attempt builds the channel sign store from 64x64 or 32x46
 macros, which route clean in ``scw_ohp``.
 
-``scw_proc.1`` misses WC setup by 381.73 ps (total -4,981.85 ps) on a path
-from ``rd_post`` through the first stage of the permutation network, which
-carries 33 hold buffers. Its clock tree delays the registers by 400 to
-500 ps at BC, so every path from an input port needs a chain of hold buffers
-against the 50 ps minimum input delay, and 167,883 were inserted. The next
-attempt repairs hold with a higher buffer limit after the clock tree and a
-lower placement density for this unit, and then, if needed, registers
-``rd_post`` ahead of the permutation network with the same cycle count.
+``scw_proc.1`` closes on its third run. Its first run, on the RTL before the
+edge index left the lane tables, missed WC setup by 381.73 ps (total
+-4,981.85 ps) on a path from ``rd_post`` through the first stage of the
+permutation network, which carried 33 hold buffers. The clock tree reaches
+the registers after 340 to 460 ps at WC and up to about 265 ps at BC, so
+every path from one of the 16,631 input bits needs a chain of hold cells
+against the 50 ps minimum input delay. With BUFx4 cells the first run
+inserted 167,883 of them, and the cells that made way for them in full rows
+cost setup slack.
 
-The final report and GDS steps of ``scw_proc.1`` were run a second time with
-the same settings after the disk filled during the first. A run of a
-processor unit needs about 8 GB of free disk.
+The second and third runs were made on commit ``93318bc``. The second placed
+at a density of 0.45 with a setup margin of 50 ps and ``hold_repair.tcl``
+after the clock tree. It was stopped after the clock tree step, because the
+hook undid most of its passes where making room at the pin edge took the
+setup margin, and hold stayed at -391.80 ps after 100,952 hold cells. The
+third run also lets the platform's hold buffers through, with the 10 ps hold
+margin of ``scw_wctl``. The clock tree step's own repair then met hold on
+placement parasitics with 69,395 cells, within its limit, the hook added
+6,412 and the repair after global routing 14,894, which makes 90,701 in all.
+The worst WC setup path runs from ``prev.rows`` through the check-node update
+to ``u_cnp.mag_q2`` and carries seven hold cells. The third run was made as
+the steps of ``make pnr-unit-scw_proc.1`` one at a time (synthesis, the
+layout, the report check and the equivalence check), with the layout called
+as ``pnr-flow`` calls it.
+
+Clock tree settings were tried on the placement of the second run, each with
+the clock tree step alone and no repair, to find one that shortens the
+latency that the hold chains make up for. None did, so the flow's defaults
+stay. The latency is the tree's own report at WC. The trials are listed
+below.
+
+========================================================  =======  =====  ================
+Clock tree setting                                        Buffers  Depth  Latency WC (ps)
+========================================================  =======  =====  ================
+Flow defaults                                             1,664    7-9    337.4 to 435.1
+``CTS_CLUSTER_SIZE`` 64, ``CTS_CLUSTER_DIAMETER`` 100 um  1,139    7-9    370.9 to 463.9
+``CTS_CLUSTER_SIZE`` 16, ``CTS_CLUSTER_DIAMETER`` 30 um   2,752    7-9    350.5 to 476.1
+``CTS_BUF_DISTANCE`` 100 um                               1,709    7-9    350.2 to 449.6
+``CTS_BUF_DISTANCE`` 40 um                                2,515    11-15  415.7 to 516.2
+``CTS_BUF_LIST`` BUFx24 and BUFx16f                       1,089    7-11   421.0 to 524.6
+========================================================  =======  =====  ================
+
+A run of a processor unit needs about 8 GB of free disk.
 
 8 Not Run
 =========
 
 The following were not run or did not pass:
 
-- A layout of ``scw_wctl``, ``scw_wmem`` and ``scw_proc.1`` that closes, and
-  a second run of ``scw_proc.1`` (section 7). The decoder units were not run
-  again on the final RTL, whose changes to them are listed in section 7.
+- A layout of ``scw_wmem`` that closes (section 7). ``scw_wmem`` and
+  ``scw_proc.0`` were not run again on the final RTL, whose changes to them
+  are listed in section 7.
+- The second run of ``scw_proc.1``, which was stopped after the clock tree
+  step (section 7).
 - A clean route of ``scw_txfrm``. Its best run left 625 DRC violations, and
   the next attempt is a wider macro halo beside the pin edge of its 128x64
   macros (section 5.1).
