@@ -21,7 +21,10 @@ module scw_ram_1r1w #(
   // --------------------------------------------------------------------------
   // Tile geometry
   // --------------------------------------------------------------------------
-  localparam int TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+  // Deeper memories are stacked from 64-word tiles. The 128x64 macro has
+  // 212 pins at the track pitch down one edge, which the router could not
+  // reach without spacing faults.
+  localparam int TILE_DEPTH = (DEPTH <= 32) ? 32 : 64;
   localparam int TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int TILE_ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
@@ -103,20 +106,8 @@ module scw_ram_1r1w #(
               .wmask_in ({TILE_WIDTH{1'b1}}),
               .rdata_out(tile_rdata)
           );
-        end else if (TILE_DEPTH == 64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (tile_re),
-              .wen_in   (tile_we),
-              .raddr_in (tile_raddr),
-              .waddr_in (tile_waddr),
-              .wdata_in (wdata_full[col*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}}),
-              .rdata_out(tile_rdata)
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
               .ren_in   (tile_re),
