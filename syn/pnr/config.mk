@@ -80,3 +80,19 @@ export PRE_GLOBAL_PLACE_TCL = $(LAYOUT_DIR)reset_untimed.tcl
 
 export PRE_MACRO_PLACE_TCL   = $(LAYOUT_DIR)macro_fence.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
+
+# ----------------------------------------------------------------------------
+# Framer
+# ----------------------------------------------------------------------------
+# The clock tree of scw_txfrm reaches its registers 180 to 400 ps late, so
+# every path from an input port needs a chain of hold cells against the 50 ps
+# minimum input delay. With buffers alone both hold repairs stopped at their
+# limit of inserted cells and left 47 ps of hold to repair. The platform's
+# hold buffers are let through, as for scw_wctl and scw_wmem.
+ifeq ($(DESIGN_NICKNAME),scw_txfrm)
+override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
+                           *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
+                           INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
+                           OAI31xp67_ASAP7* SDF* ICG*
+export DONT_USE_CELLS
+endif
