@@ -50,29 +50,32 @@ marked as accepted.
        ``scw_proc.0`` route with no DRC violation and no unrouted net, meet
        setup and hold at the WC and BC corners, and their routed netlists are
        proved equal to their RTL (``make pnr-unit-UNIT``). The misses, with
-       the best figure of each, are: ``scw_txfrm`` 625 DRC violations at the
-       pins of its 128x64 register file macros (two runs), ``scw_enc`` no
-       answer from the equivalence check of a clean and timed layout (two
-       runs), ``scw_wctl`` BC hold -23.19 ps on its entry delay registers
-       (two runs), ``scw_wmem`` 261 DRC violations at the same macro pins as
-       ``scw_txfrm``, so no sign-off timing (two runs), and ``scw_proc.1`` WC
+       the best figure of each, are: ``scw_txfrm`` no answer from the
+       equivalence check of a clean and timed layout in 20 minutes (four
+       runs), ``scw_enc`` no answer from the same check (two runs),
+       ``scw_wctl`` BC hold -23.19 ps on its entry delay registers (two
+       runs), ``scw_wmem`` WC hold -386.25 ps and WC setup -99.88 ps after a
+       clean route (three runs), and ``scw_proc.1`` WC
        setup -381.73 ps on a path laden with hold buffers from ``rd_post``
        (one run). Hold repair against the 50 ps minimum input delay and clock
-       trees of 230 to 500 ps latency reaches its buffer limit in the decoder
+       trees of 230 to 580 ps latency reaches its buffer limit in the decoder
        units. The synthesized reduced top passes ``regs_basic_z40p3``,
        ``e2e_awgn_z40p3`` and the reset check from unknown state
        (``make pnr-netlist-synth``, ``make pnr-netlist-test``,
-       ``make pnr-netlist-reset``). The Layout Results document gives every
-       figure, the RTL each unit was run on, and the next attempt for each
-       miss.
+       ``make pnr-netlist-reset``). ``scw_txfrm`` and ``scw_wmem`` were laid
+       out on commit ``a193efe``, which builds every memory deeper than 64
+       words from 64-word macros. Their earlier runs with 128x64 macros left
+       625 and 261 DRC violations at the macro pins. The Layout Results
+       document gives every figure, the RTL each unit was run on, and the
+       next attempt for each miss.
    * - 4
-     - The reduced build is 1,416,796 cells by the sum of its units, against a
-       budget of 1,200,000 (``make synth-units``, with four units from
+     - The reduced build is 1,418,071 cells by the sum of its units, against a
+       budget of 1,200,000 (``make synth-units``, with six units from
        ``make synth-part-reduced-UNIT``).
      - Every unit is below the 400,000-cell limit for a layout alone and has
        positive slack at 384 MHz. The largest are check processors 1 and 2
        (355,737 cells each), processor 0 (255,284) and the window memory
-       (231,179). The processor was reworked twice (place-ordered signs and
+       (231,361). The processor was reworked twice (place-ordered signs and
        lane tables, then shorter pipelines with the sign delay lines in
        macros) and came down from about 535,000 cells. Its minimum trees, the
        three message look-ups, the shifters and the registers (a flip-flop and
@@ -97,10 +100,13 @@ marked as accepted.
        with many other loads. The whole reduced build has not been
        synthesized again.
    * - 7
-     - ``scw_ohp`` and ``scw_txfrm`` miss the clock with an ideal clock and no
-       buffering (``make synth-units``).
+     - ``scw_ohp`` misses the clock with an ideal clock and no buffering
+       (``make synth-units``).
      - High fan-out nets driven by small cells. The synthesis layout estimate
        buffers them and meets timing, but no layout confirms it.
+       ``scw_txfrm``, which missed it too, has 430.6 ps of ideal slack with
+       the 64-word macros of commit ``a193efe``
+       (``make synth-part-reduced-scw_txfrm``).
    * - 8
      - Closed. A zero-LLR burst over position 0 of a frame lost that frame's
        blocks.

@@ -130,12 +130,14 @@ the top level, read from one make variable (``PNR_UNITS``): ``scw_regs``,
 ``scw_ohp`` were laid out on the RTL of commit ``ac5f7d6``, which holds their
 last changes: the slot claim timing and the lane tables without the edge
 index in ``scw_regs``, and the judging of exit slots and the marking of
-termination blocks in ``scw_ohp``. The other units below were laid out while
-the window decoder was still one unit of 2.2 million cells, before it was
-split into ``scw_wctl``, ``scw_wmem`` and the processors. The RTL files of
-``scw_rxalign``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` are the same in
-that commit as in their runs, but the common package has since gained the
-types of the check processors. The decoder units are covered in section 7.
+termination blocks in ``scw_ohp``. ``scw_txfrm`` was laid out on the RTL of
+commit ``a193efe``, in which every memory deeper than 64 words is built of
+64-word macros. ``scw_rxalign``, ``scw_stat`` and ``scw_enc`` were laid out
+while the window decoder was still one unit of 2.2 million cells, before it
+was split into ``scw_wctl``, ``scw_wmem`` and the processors. Their RTL files
+are the same in commit ``ac5f7d6`` as in their runs, but the common package
+has since gained the types of the check processors. The decoder units are
+covered in section 7.
 
 The units, with the size of their netlists before layout
 (``make pnr-synth-UNIT``) and after routing (``make pnr-flow-UNIT``), are
@@ -149,7 +151,7 @@ Unit             Function                           Synthesized  Routed      Mac
 ``scw_rxalign``  Alignment hunt, descrambling       45,766       71,483      0       17,927
 ``scw_ohp``      Syndromes, vote, client blocks     39,890       65,819      23      21,087
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
-``scw_txfrm``    Client FIFO, framer, line stage    19,872       not routed  20      20,991
+``scw_txfrm``    Client FIFO, framer, line stage    21,084       42,836      36      29,022
 ``scw_enc``      Coupled encoder                    49,292       75,600      0       17,538
 ===============  =================================  ===========  ==========  ======  =========
 
@@ -168,13 +170,14 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivale
 ``scw_rxalign``  876.17    82.92    1,238.18  12.86    0      0         proved
 ``scw_ohp``      79.19     89.21    285.45    13.93    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
-``scw_txfrm``    stopped   stopped  stopped   stopped  625    not run   not run
+``scw_txfrm``    42.40     18.68    282.15    15.41    0      0         no answer
 ``scw_enc``      567.10    83.71    1,072.80  15.83    0      0         no answer
 ===============  ========  =======  ========  =======  =====  ========  ==============
 
 The settings of section 2 were reached in three steps while the units ran.
-Every row but ``scw_txfrm`` was measured with them. The settings of each row
-are listed below.
+Every row was measured with them. ``scw_txfrm`` also lets the platform's hold
+buffers through, because its hold repair ran out of cells with plain buffers
+(section 5.1). The settings of each row are listed below.
 
 ===============  ======================  ============  ===================  =============
 Unit             Pins                    Macro fence   Hold margin (ps)     Reset named in
@@ -184,7 +187,7 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 ``scw_rxalign``  every track             yes           20                   yes
 ``scw_ohp``      every track             yes           20                   yes
 ``scw_stat``     every track             none          20                   yes
-``scw_txfrm``    every track             yes           0                    not run
+``scw_txfrm``    every track             yes           20                   yes
 ``scw_enc``      every track             yes           20                   both tried
 ===============  ======================  ============  ===================  =============
 
@@ -228,39 +231,62 @@ run, with the 20 ps hold margin.
 5.1 Listed Misses
 -----------------
 
-Two units did not close after two attempts each and were not run again. Their
-best figures and the next attempt are listed below.
+Two units route clean and meet every slack, but the equivalence check of
+their routed netlists gave no answer. Their best figures and the next attempt
+are listed below.
 
 ===============  ===================  =================================  ===========================================
 Unit             Check missed         Best figures                       Next attempt
 ===============  ===================  =================================  ===========================================
-``scw_txfrm``    DRC after routing    625 DRC violations (run 2),        A wider macro halo beside the pin edge of
-                                      37.29 ps WC setup after global     the 128x64 macros, with the 20 ps hold
-                                      routing, hold and BC not read      margin of section 2
+``scw_txfrm``    Equivalence          Routed clean, every slack met      The check with the whole one-hour budget,
+                                      (table above), no answer from      then a synthesis that keeps the framer's
+                                      the check in 20 minutes            registers as the RTL writes them
 ``scw_enc``      Equivalence          Routed clean, every slack met      A synthesis that keeps the encoder's
                                       (table above), no answer from      registers as the RTL writes them, and a
                                       the check in 16 and 20 minutes     proof with the reset named and the whole
                                                                          one-hour budget
 ===============  ===================  =================================  ===========================================
 
-Both runs of ``scw_txfrm`` were stopped in detailed routing, so no sign-off
-report was written, and the slack is that of the flow's report after global
-routing (WC, setup only). The two runs are listed below.
+``scw_txfrm`` had four runs, listed below. Runs 1 and 2 built the client FIFO
+of 80 blocks from 16 ``fakeregfile_128x64`` macros and were stopped in
+detailed routing, so their setup slack is that of the flow's report after
+global routing and their hold was not read. Runs 3 and 4 were made on commit
+``a193efe``, which builds it from 32 ``fakeregfile_64x64`` macros in two rows
+of 16. Slacks are in picoseconds.
 
-=======  =================================  ===================  ==============
-Run      Setting                            DRC, best and last   Setup after GR
-=======  =================================  ===================  ==============
-1        pins on every track, no fence      2,130 and 2,130      not read
-2        macros fenced 10 um inside core    625 and 1,400        37.29 ps
-=======  =================================  ===================  ==============
+=======  ========================================  ==========  ========  ========  ========
+Run      Macros and setting                        DRC         WC setup  WC hold   BC hold
+=======  ========================================  ==========  ========  ========  ========
+1        128x64, pins on every track, no fence     2,130       not read  not read  not read
+2        128x64, macros fenced 10 um inside core   625         37.29     not read  not read
+3        64x64, settings of section 2              0           26.85     -47.16    -41.36
+4        64x64, with the platform's hold buffers   0           42.40     18.68     15.41
+=======  ========================================  ==========  ========  ========  ========
 
 Most of the violations of run 1 were spacing faults on M4 at the right edge,
 where two columns of ``fakeregfile_128x64`` macros stood 2 um from pins on
 every track. With the fence, the faults moved to the macro edges inside the
-core. The 128x64 macro has 212 pins on M4 at a pitch of 0.144 um down one
-edge, with its M4 obstruction 0.1 um behind the pins, and the 2 um placement
-halo leaves too little room to reach them all. ``scw_ohp``, whose macros are
-all ``fakeregfile_32x46``, routes clean. A wider halo has not been tried.
+core, where run 2 left between 625 and 1,400 of them. The 128x64 macro has
+212 pins on M4 at a pitch of 0.144 um down one edge, with its M4 obstruction
+0.1 um behind the pins, and the 2 um placement halo leaves too little room to
+reach them all. The 64x64 macro has 210 pins down an edge of 28 um, and runs
+3 and 4 routed it with no violation under the same halo and fence.
+
+In run 3 the clock tree reached its 5,086 sinks 179 to 395 ps after the clock
+port, so every path from an input port needed up to 320 ps of hold cells
+against the 50 ps minimum input delay. Hold repair after the clock tree and
+again after global routing stopped at its limit of inserted buffers (6,269 and
+7,527 cells), and WC hold missed by 47.16 ps from ``from_enc.data[158]`` to
+``u_line.scrambled[158]``. Run 4 lets the platform's hold buffers through for
+this unit, as ``scw_wctl`` and ``scw_wmem`` do, and met every slack with 6,355
+and 4,721 inserted cells. Its worst WC setup path runs from
+``from_enc.phase[2]`` to ``u_line.scrambled[141]``, and its worst BC hold path
+is a register to register path of the client FIFO. The layout of run 4 took
+3.7 minutes on two threads, with a peak of 0.9 GB.
+
+The equivalence check of run 4 was stopped after 20 minutes of search without
+an answer, before its one-hour budget ran out, and that of run 3 after 7
+minutes, once its hold miss was known. Neither result is a pass.
 
 ``scw_enc`` routes and meets timing, but its equivalence is not proved. The
 first check, without the reset, ended without an answer after 16 minutes,
@@ -320,28 +346,30 @@ cycles. Any X or Z on any of them at any sample fails it.
 The window decoder's units (``scw_wctl``, ``scw_wmem`` and ``scw_proc`` with
 ``PROC_INDEX`` 0 and 1) are laid out by the same rules as the other units,
 each with its index parameter, by ``make pnr-unit-UNIT``. Their figures are
-listed below. ``scw_wctl`` and ``scw_wmem`` were run on the RTL in which the
-window control registers the entering word, before the slot release moved
-from three to four slots (a constant of ``scw_wmem``). The processors were
-run on the RTL before the edge index left the lane tables, which the
-processors never read. For ``scw_wctl`` and ``scw_wmem`` the figures of the
-second of two runs are given, and the processors had one run each.
+listed below. ``scw_wctl`` was run on the RTL in which the window control
+registers the entering word, before the slot release moved from three to four
+slots (a constant of ``scw_wmem``). ``scw_wmem`` was run on commit
+``a193efe``, which holds the slot release of four slots and builds the channel
+sign store from 64-word macros. The processors were run on the RTL before the
+edge index left the lane tables, which the processors never read. For
+``scw_wctl`` the figures of the second of two runs are given, for ``scw_wmem``
+those of the third of three, and the processors had one run each.
 
 ========================  ============  ================  ==============  ==============
 Figure                    ``scw_wctl``  ``scw_wmem``      ``scw_proc.0``  ``scw_proc.1``
 ========================  ============  ================  ==============  ==============
-Synthesized cells         26,359        229,690           254,989         354,851
-Routed cells              44,596        389,591           374,721         595,080
-Macros                    0             3                 28              42
-Die (um2)                 11,864        93,786            88,712          124,825
-WC setup (ps)             101.18        not reported      91.40           -381.73
-WC hold (ps)              8.00          not reported      72.14           59.86
-BC setup (ps)             293.27        not reported      891.69          614.94
-BC hold (ps)              -23.19        not reported      12.23           2.93
-DRC                       0             261               0               0
-Unrouted nets             0             not reported      0               0
-Equivalence               proved        proved            proved          proved
-Layout time (min)         3.5           35                57              68
+Synthesized cells         26,359        229,867           254,989         354,851
+Routed cells              44,596        389,148           374,721         595,080
+Macros                    0             6                 28              42
+Die (um2)                 11,864        95,256            88,712          124,825
+WC setup (ps)             101.18        -99.88            91.40           -381.73
+WC hold (ps)              8.00          -386.25           72.14           59.86
+BC setup (ps)             293.27        833.15            891.69          614.94
+BC hold (ps)              -23.19        -232.81           12.23           2.93
+DRC                       0             0                 0               0
+Unrouted nets             0             0                 0               0
+Equivalence               proved        stopped           proved          proved
+Layout time (min)         3.5           22                57              68
 Peak memory (GB)          0.65          3.9               5.1             7.8
 ========================  ============  ================  ==============  ==============
 
@@ -357,14 +385,29 @@ needed one: the 10,560 entry delay registers, the 960-bit entering word and
 960 LLR inputs. The next attempt raises the repair limit of hold repair
 (``repair_timing -max_buffer_percent``) in a hook of the clock tree step.
 
-``scw_wmem`` routed with DRC violations both times (479 with a 2 um macro
-halo, 261 with 10 um), at the pin edge of each ``fakeregfile_128x64``
-between the M4 pins and the macro's power stripes, as in ``scw_txfrm``. The
-extraction refused the shorts, so the sign-off timing was not written. After
-global routing the second run had 16.98 ps of WC setup slack and -327.87 ps
-of WC hold slack, with a clock tree of 90,000 sinks and about 267 ps of
-skew. The next attempt builds the channel sign store from 64x64 or 32x46
-macros, which route clean in ``scw_ohp``.
+``scw_wmem`` routed with DRC violations in its first two runs (479 with a
+2 um macro halo, 261 with 10 um), at the pin edge of each of its three
+``fakeregfile_128x64`` macros between the M4 pins and the macro's power
+stripes, as in ``scw_txfrm``. The extraction refused the shorts, so the
+sign-off timing was not written. After global routing the second run had
+16.98 ps of WC setup slack and -327.87 ps of WC hold slack.
+
+The third run, on commit ``a193efe``, builds the channel sign store of 72
+words from six ``fakeregfile_64x64`` macros in two rows of three, with the
+settings of section 2 and the hold buffers and 10 ps hold margin of this
+unit. It routes with no DRC violation and no unrouted net, and misses hold
+and setup. Its clock tree reaches 90,358 sinks 283 to 577 ps after the clock
+port, and 90,406 ends failed hold after it. Hold repair stopped at its limit
+of inserted cells after the clock tree (52,778 cells) and again after global
+routing (64,871 cells). The worst WC hold path, from ``wb_delta[1093]`` to
+``g_seg[3].u_seg.cell_q[4][1093]``, was left without a hold cell, while on
+other ``wb_delta`` inputs the chains of hold cells take the WC setup slack to
+-99.88 ps. The layout took 22 minutes on one thread. Its equivalence check
+was stopped after 2 minutes without an answer, so this run has no proof. The
+next attempt repairs hold again in a hook of the clock tree step with a
+wider limit of inserted cells (``repair_timing -max_buffer_percent``) and a
+setup margin, so that the chains on the ``wb_delta`` inputs keep their setup
+slack.
 
 ``scw_proc.1`` misses WC setup by 381.73 ps (total -4,981.85 ps) on a path
 from ``rd_post`` through the first stage of the permutation network, which
@@ -385,11 +428,13 @@ processor unit needs about 8 GB of free disk.
 The following were not run or did not pass:
 
 - A layout of ``scw_wctl``, ``scw_wmem`` and ``scw_proc.1`` that closes, and
-  a second run of ``scw_proc.1`` (section 7). The decoder units were not run
-  again on the final RTL, whose changes to them are listed in section 7.
-- A clean route of ``scw_txfrm``. Its best run left 625 DRC violations, and
-  the next attempt is a wider macro halo beside the pin edge of its 128x64
-  macros (section 5.1).
+  a second run of ``scw_proc.1`` (section 7). ``scw_wmem`` now routes clean
+  but misses hold and setup, and has no proof of its last run. The other
+  decoder units were not run again on the final RTL, whose changes to them
+  are listed in section 7.
+- A proof of the routed ``scw_txfrm`` netlist. The check of its clean and
+  timed layout was stopped after 20 minutes without an answer, and the next
+  attempt is the whole one-hour budget (section 5.1).
 - A proof of the routed ``scw_enc`` netlist. Two checks gave no answer in 16
   and 20 minutes, and the next attempt is a synthesis that keeps its registers
   as the RTL writes them, with the whole one-hour budget (section 5.1).

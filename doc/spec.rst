@@ -574,8 +574,8 @@ bits, each filled to 6 of 32. The entry delay of 24Z bits a cycle would take 84 
 Z = 160, each filled to 12 of 32 words. Both would spend more area on macro
 periphery than registers take, and neither floorplan would hold such rows of
 nearly empty macros, so both stay in registers. The channel sign store reads
-and writes one word a cycle over a depth of 234, and its macros are filled to
-234 of 256 words.
+and writes one word a cycle over a depth of 234. It is built of macros of 64
+words by 64 bits, four deep, filled to 234 of 256 words.
 
 The slot timer moves records but not words. A record and the words of its
 position agree as long as the timer steps by one every cycle from the

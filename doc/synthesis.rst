@@ -137,14 +137,14 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_regs``         1      33,318      8,016      0       4,753       583.1       704.8
 ``scw_rxalign``      1      45,819      10,289     0       6,751       283.1       275.8
 ``scw_wctl``         1      26,429      12,858     0       4,417       299.9       540.9
-``scw_wmem``         1      231,179     90,345     3       36,584      842.1       1,200.9
+``scw_wmem``         1      231,361     90,346     6       37,154      432.8       1,200.8
 ``scw_proc.0``       1      255,284     27,722     28      33,991      3.6         122.9
 ``scw_proc.1``       2      355,737     35,231     42      47,960      4.0         116.5
 ``scw_ohp``          1      39,918      6,548      23      7,522       534.7       -524.8
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
-``scw_txfrm``        1      19,851      5,013      20      7,768       5.8         -309.7
+``scw_txfrm``        1      20,944      5,014      36      10,835      288.6       430.6
 ``scw_enc``          1      49,248      5,402      0       6,601       667.5       556.2
-Sum                         1,416,796   237,743    158     204,888     3.6
+Sum                         1,418,071   237,745    177     208,525     3.6
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
 The rows of ``scw_regs``, ``scw_wctl``, ``scw_wmem`` and ``scw_ohp`` were
@@ -152,8 +152,13 @@ measured again on the final RTL by ``make synth-part-reduced-UNIT``, after the
 edge index left the lane tables (1,344 flip-flops fewer in ``scw_regs``), the
 window control began to register the entering word and to delay the ``DEC``
 values by one slot, and the deframer began to mark blocks in termination
-positions. The sum was updated with them. The other rows are from the earlier
-runs of ``make synth-units``, whose units did not change in logic.
+positions. The rows of ``scw_wmem`` and ``scw_txfrm`` were measured once more
+by ``make synth-part-reduced-UNIT`` on commit ``a193efe``, which builds every
+memory deeper than 64 words from 64-word macros. The channel sign store of
+``scw_wmem`` went from three macros of 128 words to six of 64, and the client
+FIFO of ``scw_txfrm`` from 16 to 32. The sum was updated with them. The other
+rows are from the earlier runs of ``make synth-units``, whose units did not
+change in logic.
 
 Every unit is within the budget of 400,000 cells and has no negative slack by
 the layout estimate. The sum misses the budget of 1,200,000 cells for the
@@ -193,6 +198,9 @@ Sum                         21,375,022  2,956,285  2,047   2,926,367   3.5
 The ``scw_regs`` row was measured again by ``make synth-part-full-scw_regs``
 after the edge index left the lane tables (37,584 cells before), and the sum was
 updated with it. The other rows are from the earlier runs of ``make synth``.
+The rows of ``scw_top`` (which holds the channel sign store at full size) and
+``scw_txfrm`` were measured with 128-word macros and were not run again with
+the 64-word ones, which take twice as many macros for those memories.
 The later changes of ``scw_wctl`` (the entering word in a register that
 moves from segment 0 to the window control, and a delay of one slot on the
 ``DEC`` values), of ``scw_ohp`` (the mark of blocks in termination
@@ -219,10 +227,10 @@ line register alone. The path of ``scw_wctl`` from the frame index register to t
 port, which had 9.5 ps at Z = 40, no longer exists, because the entering
 word now comes from a register. Its worst path at Z = 40 has 299.9 ps.
 
-The ideal slack is negative for ``scw_ohp`` and ``scw_txfrm``. Those paths
-run through nets of high fan-out that are driven by small cells without
-buffers. The layout estimate counts such nets as buffered, as repair after
-placement will do, and meets them.
+The ideal slack is negative for ``scw_ohp``. Its paths run through nets of
+high fan-out that are driven by small cells without buffers. The layout
+estimate counts such nets as buffered, as repair after placement will do, and
+meets them.
 
 7 Not Run
 =========
