@@ -110,16 +110,15 @@ counts as two cells. The posterior conveyor adds a saturating adder only at
 the write-back cells, and the entry delay adds nothing to its registers.
 
 The cost of a stored posterior bit in a full-size segment is listed below. It
-comes from ``make synth-part-full-scw_wmem_seg.1``, whose 115,293 registers
-hold 92,160 posterior bits, 23,040 bits of the check-state link and the
-records.
+comes from ``make synth-part-full-scw_wmem_seg.1``, whose 92,253 registers
+hold 92,160 posterior bits and the records.
 
 ==========================================  ==============
 Figure                                      Value
 ==========================================  ==============
-Cells per register bit                      2.83
+Cells per register bit                      2.79
 Area per register bit                       0.42 um2
-Flip-flop share of the segment area         69%
+Flip-flop share of the segment area         70%
 ==========================================  ==============
 
 4 Reduced Build
@@ -174,29 +173,54 @@ summary is missing. The units are listed below.
 ===================  =====  ==========  =========  ======  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========
-``scw_top``          1      7,278       1,483      20      6,518       85.2
-``scw_regs``         1      33,406      8,016      0       4,768       569.8
+``scw_top``          1      7,274       1,483      20      6,517       84.6
+``scw_regs``         1      33,342      8,016      0       4,765       568.5
 ``scw_rxalign``      1      194,742     40,162     0       28,169      42.0
-``scw_wctl``         1      94,711      46,262     0       15,855      13.6
-``scw_wmem_seg.0``   1      189,733     92,253     0       31,321      1,051.4
+``scw_wctl``         1      103,722     50,778     0       17,368      233.1
+``scw_wmem_seg.0``   1      179,493     87,133     0       29,604      1,054.4
 ``scw_wmem_seg.1``   11     256,986     92,253     0       38,464      1,016.6
 ``scw_wmem_seg.12``  1      251,838     87,133     0       37,119      1,014.1
 ``scw_proc.0``       1      1,080,711   108,458    112     141,898     3.5
 ``scw_proc.1``       11     1,487,865   138,527    168     198,636     6.8
-``scw_ohp``          1      126,631     15,133     23      18,919      585.8
+``scw_ohp``          1      127,120     15,166     23      18,982      654.3
 ``scw_stat``         1      6,480       1,664      0       884         135.2
 ``scw_txfrm``        1      30,508      6,939      30      10,237      7.1
 ``scw_enc``          1      165,623     10,202     14      22,577      187.4
-Sum                         21,375,022  2,956,285  2,047   2,926,367   3.5
+Sum                         21,374,214  2,955,714  2,047   2,926,220   3.5
 ===================  =====  ==========  =========  ======  ==========  ==========
 
-The ``scw_regs`` row was measured again by ``make synth-part-full-scw_regs``
-after the edge index left the lane tables (37,584 cells before), and the sum was
-updated with it. The other rows are from the earlier runs of ``make synth``.
-The later changes of ``scw_wctl`` (the entering word in a register that
-moves from segment 0 to the window control, and a delay of one slot on the
-``DEC`` values), of ``scw_ohp`` (the mark of blocks in termination
-positions) and of the slot release were not synthesized at full size.
+The rows of ``scw_top``, ``scw_regs``, ``scw_wctl``, ``scw_ohp`` and the three
+segment units were measured on the final RTL by
+``make synth-part-full-UNIT``, and the sum was updated with them. Each of these
+units had changed since its earlier row, as listed below.
+
+===================  ==============================================================
+Unit                 Change since the earlier row
+===================  ==============================================================
+``scw_top``          Slot held until its last block leaves, in the window memory
+                     logic that is built here
+``scw_regs``         Receive claim shown in ``STATUS`` in its own cycle
+``scw_wctl``         Entering word in a register, delay of one slot (six stages)
+                     on the ``DEC`` values
+``scw_wmem_seg.N``   Entering word moved from segment 0 to the window control
+``scw_ohp``          Marking of blocks that end in a termination position
+===================  ==============================================================
+
+The entering word took 5,120 registers out of segment 0 and added 4,516 to the
+window control, whose worst slack rose from 13.6 ps to 233.1 ps, on a path
+from the frame index register to the ``rxctl.claim`` port. Segments 1 to 12
+came out exactly as before, and ``scw_top``, ``scw_regs`` and ``scw_ohp``
+moved by less than 0.5% in cells.
+
+The other rows are from earlier runs of ``make synth``. The RTL of
+``scw_rxalign``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` has not changed
+since then. The only later change of the common package that they see is the
+loss of the edge index from the lane type, a field that none of them read.
+The processor rows are from the RTL before the zero check state became a
+package constant. That change replaced a local constant of ``scw_proc`` by an
+equal one of the package and leaves the logic as it was, but the rows were
+not measured on the final RTL, because a full-size processor run needs more
+memory than these runs could take.
 
 The lane is 21.4 million cells by this sum, with 3.5 ps of worst slack by the
 layout estimate. The figure is a sum of unit runs, not a run of the whole
