@@ -65,6 +65,13 @@ pnr-unit-%:
 # ----------------------------------------------------------------------------
 # Synthesis of one unit, with the stages that guide the equivalence check
 # ----------------------------------------------------------------------------
+# The encoder keeps its registers under their RTL names, and only unread,
+# constant and twin registers go, with the reason for each in removed.txt.
+# With the registers free, the check of its routed netlist found no partner
+# for 1,006 RTL registers and gave no answer. Retiming and state recoding
+# are off by default.
+PNR_SYNTH_ARGS_scw_enc := --registers keep --removed $(PNR_DIR)/scw_enc/synth/removed.txt
+
 # One run: unit, output folder, extra options
 define pnr-synth-run
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
@@ -81,7 +88,7 @@ define pnr-synth-run
 endef
 
 pnr-synth-%: tool-check-$(SYNTH_TOOL)
-	$(call pnr-synth-run,$*,$(call pnr-unit,$*)/synth,--stages $(call pnr-unit,$*)/synth/stages)
+	$(call pnr-synth-run,$*,$(call pnr-unit,$*)/synth,--stages $(call pnr-unit,$*)/synth/stages $(PNR_SYNTH_ARGS_$*))
 
 # ----------------------------------------------------------------------------
 # Layout under the OpenROAD flow scripts, with laypnr as OPENROAD_EXE
