@@ -10,6 +10,11 @@ PNR_LIST       := $(SYNTH_LIST_reduced)
 PNR_CORES      ?= 2
 PNR_EQ_WALL    ?= 3600
 
+# An x of the RTL is free by default, the stricter reading. dont_care lets
+# each x take the value that serves, which claims less, so such a run is a
+# diagnosis: the target still fails, and its summary line says so.
+PNR_EQ_GOLDEN_X ?= free
+
 # Reset input and its active level for the equivalence check
 PNR_RESET_scw_top := rst_n: 0
 
@@ -134,7 +139,7 @@ pnr-eq-%: tool-check-$(EQUIV_TOOL)
 	  "verilog_design2_top: '$(call pnr-top,$*)'" \
 	  "liberty_files: [$(subst $(space),$(comma) ,$(strip $(PNR_EQ_LIBS)))]" \
 	  "mode: replace" \
-	  "golden_x: free" \
+	  "golden_x: $(PNR_EQ_GOLDEN_X)" \
 	  "coarse_cells: true" \
 	  "clock: ['clk']" \
 	  "reset: {$(or $(PNR_RESET_$(call pnr-top,$*)),rst: 1)}" \
@@ -148,6 +153,9 @@ pnr-eq-%: tool-check-$(EQUIV_TOOL)
 	@status=0; cd $$(realpath $(call pnr-unit,$*)/eq) && $(EQUIV) --config job.yaml > run.log 2>&1 || status=$$?; \
 	tail -n 3 run.log; \
 	if [ $$status -eq 0 ]; then verdict=PASS; else verdict="FAIL (exit $$status)"; fi; \
+	if [ "$(PNR_EQ_GOLDEN_X)" != free ]; then \
+	  verdict="$$verdict with golden_x $(PNR_EQ_GOLDEN_X), diagnosis only"; status=1; \
+	fi; \
 	cd $(CURDIR) && echo "$*: equivalence $$verdict" | tee -a $(PNR_DIR)/summary.txt; \
 	exit $$status
 
