@@ -52,7 +52,10 @@ marked as accepted.
        proved equal to their RTL (``make pnr-unit-UNIT``). The misses, with
        the best figure of each, are: ``scw_txfrm`` 625 DRC violations at the
        pins of its 128x64 register file macros (two runs), ``scw_enc`` no
-       answer from the equivalence check of a clean and timed layout (two
+       answer in 2,683 s from the one-hour equivalence check of a clean and
+       timed layout synthesized with its registers as the RTL names them,
+       which proves only where the unknown values of two reads past the end
+       of an array in the RTL may take any value (three
        runs), ``scw_wctl`` BC hold -23.19 ps on its entry delay registers
        (two runs), ``scw_wmem`` 261 DRC violations at the same macro pins as
        ``scw_txfrm``, so no sign-off timing (two runs), and ``scw_proc.1`` WC

@@ -133,9 +133,11 @@ index in ``scw_regs``, and the judging of exit slots and the marking of
 termination blocks in ``scw_ohp``. The other units below were laid out while
 the window decoder was still one unit of 2.2 million cells, before it was
 split into ``scw_wctl``, ``scw_wmem`` and the processors. The RTL files of
-``scw_rxalign``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` are the same in
-that commit as in their runs, but the common package has since gained the
-types of the check processors. The decoder units are covered in section 7.
+``scw_rxalign``, ``scw_stat`` and ``scw_txfrm`` are the same in that commit
+as in their runs, but the common package has since gained the types of the
+check processors. ``scw_enc`` was laid out again on the final RTL, from a
+synthesis that keeps its registers as the RTL names them (section 5.1). The
+decoder units are covered in section 7.
 
 The units, with the size of their netlists before layout
 (``make pnr-synth-UNIT``) and after routing (``make pnr-flow-UNIT``), are
@@ -150,7 +152,7 @@ Unit             Function                           Synthesized  Routed      Mac
 ``scw_ohp``      Syndromes, vote, client blocks     39,890       65,819      23      21,087
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
 ``scw_txfrm``    Client FIFO, framer, line stage    19,872       not routed  20      20,991
-``scw_enc``      Coupled encoder                    49,292       75,600      0       17,538
+``scw_enc``      Coupled encoder                    48,455       73,914      0       17,278
 ===============  =================================  ===========  ==========  ======  =========
 
 5 Results
@@ -169,7 +171,7 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivale
 ``scw_ohp``      79.19     89.21    285.45    13.93    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
 ``scw_txfrm``    stopped   stopped  stopped   stopped  625    not run   not run
-``scw_enc``      567.10    83.71    1,072.80  15.83    0      0         no answer
+``scw_enc``      517.44    87.61    1,060.41  16.75    0      0         no answer
 ===============  ========  =======  ========  =======  =====  ========  ==============
 
 The settings of section 2 were reached in three steps while the units ran.
@@ -185,22 +187,25 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 ``scw_ohp``      every track             yes           20                   yes
 ``scw_stat``     every track             none          20                   yes
 ``scw_txfrm``    every track             yes           0                    not run
-``scw_enc``      every track             yes           20                   both tried
+``scw_enc``      every track             yes           20                   yes
 ===============  ======================  ============  ===================  =============
 
 ``scw_regs``, ``scw_stat`` and ``scw_enc`` have no macros, so the fence does
 not touch them.
 
 The runs of ``scw_regs`` and ``scw_ohp`` on commit ``ac5f7d6`` used three
-threads (``PNR_CORES=3``). Their run times and the peak memory of the largest
-process of each run are listed below.
+threads (``PNR_CORES=3``), and the run of ``scw_enc`` on the final RTL two.
+Their run times and the peak memory of the largest process of each run are
+listed below.
 
-===============  =========  ==========  ===========  ==========  ===========
-Unit             Synthesis  Layout      Equivalence  Whole run   Peak memory
-===============  =========  ==========  ===========  ==========  ===========
-``scw_regs``     21 s       3.7 min     426 s        11.2 min    1.1 GB
-``scw_ohp``      11 s       3.8 min     32 s         4.5 min     1.0 GB
-===============  =========  ==========  ===========  ==========  ===========
+===============  =========  ==========  ================  ==========  ===========
+Unit             Synthesis  Layout      Equivalence       Whole run   Peak memory
+===============  =========  ==========  ================  ==========  ===========
+``scw_regs``     21 s       3.7 min     426 s             11.2 min    1.1 GB
+``scw_ohp``      11 s       3.8 min     32 s              4.5 min     1.0 GB
+``scw_enc``      15 s       5.0 min     2,683 s, no       50.0 min    2.2 GB
+                                        answer
+===============  =========  ==========  ================  ==========  ===========
 
 The WC setup slack of ``scw_ohp`` fell from 518.71 ps on its earlier RTL to
 79.19 ps. Its worst path now runs from the ``rst`` input through logic to the
@@ -228,8 +233,9 @@ run, with the 20 ps hold margin.
 5.1 Listed Misses
 -----------------
 
-Two units did not close after two attempts each and were not run again. Their
-best figures and the next attempt are listed below.
+``scw_txfrm`` did not close after two attempts and was not run again.
+``scw_enc`` did not close after three. Their best figures and the next attempt
+are listed below.
 
 ===============  ===================  =================================  ===========================================
 Unit             Check missed         Best figures                       Next attempt
@@ -237,10 +243,10 @@ Unit             Check missed         Best figures                       Next at
 ``scw_txfrm``    DRC after routing    625 DRC violations (run 2),        A wider macro halo beside the pin edge of
                                       37.29 ps WC setup after global     the 128x64 macros, with the 20 ps hold
                                       routing, hold and BC not read      margin of section 2
-``scw_enc``      Equivalence          Routed clean, every slack met      A synthesis that keeps the encoder's
-                                      (table above), no answer from      registers as the RTL writes them, and a
-                                      the check in 16 and 20 minutes     proof with the reset named and the whole
-                                                                         one-hour budget
+``scw_enc``      Equivalence          Routed clean, every slack met      Reads of the phase table and the
+                                      (table above), no answer from      accumulators that cannot pass the end
+                                      the check in 2,683 s of its        of their arrays, so that the RTL holds
+                                      one-hour budget (run 3)            no unknown value, then the same check
 ===============  ===================  =================================  ===========================================
 
 Both runs of ``scw_txfrm`` were stopped in detailed routing, so no sign-off
@@ -266,7 +272,34 @@ all ``fakeregfile_32x46``, routes clean. A wider halo has not been tried.
 first check, without the reset, ended without an answer after 16 minutes,
 with 1,006 registers of the RTL for which it found no partner in the
 netlist. The second, with the reset named, was stopped after 20 minutes of
-search without an answer. Neither result is a pass.
+search without an answer.
+
+The third run, on the final RTL, is the row of the tables above
+(``make pnr-unit-scw_enc``). Its synthesis keeps the registers as the RTL
+names them, with no retiming or recoding of states, and has a flip-flop for
+5,402 of the 5,512 register bits of the RTL. The other 110 are 72 bits that
+nothing reads, 30 that equal another register and 8 that are read to no
+effect. The check named the reset and had the whole one-hour budget. It
+ended without an answer after 2,683 s, when its search for a relation
+between the registers of the two designs had used up its share of the
+budget. It found no run of the two designs that parts them. All 171 outputs
+and 10,804 register inputs of the netlist were compare points, and 176 of
+them rest on the 110 registers without a partner. The checker named unknown
+values of the RTL as a possible cause.
+
+The RTL has two reads that can pass the end of their array, and synthesis
+warns of both. The chain profile's lane table has six phases and is read with
+a 3-bit phase, and the three accumulators are read with a 2-bit row block
+whose pipeline copies have no reset. Simulation gives an unknown value for an
+index past the end, and the netlist some fixed value. The framer never sends a
+phase above 5, but the check of the encoder alone takes any input and any
+start value of a register without a reset. A diagnosis run of the same check
+on the same netlist, with each unknown value of the RTL free to take the value
+that serves, proved the two equal in 33 s (``make pnr-eq-scw_enc`` with that
+setting of the tool rules, which then fails by design). It claims less than
+the check of record and is not a pass, but it points to the unknown values as
+what the check of record cannot settle. The next attempt removes them in the
+RTL and runs the check of record again.
 
 6 Top Netlist
 =============
@@ -390,9 +423,12 @@ The following were not run or did not pass:
 - A clean route of ``scw_txfrm``. Its best run left 625 DRC violations, and
   the next attempt is a wider macro halo beside the pin edge of its 128x64
   macros (section 5.1).
-- A proof of the routed ``scw_enc`` netlist. Two checks gave no answer in 16
-  and 20 minutes, and the next attempt is a synthesis that keeps its registers
-  as the RTL writes them, with the whole one-hour budget (section 5.1).
+- A proof of the routed ``scw_enc`` netlist. Its third check, on a synthesis
+  that keeps the registers as the RTL names them and with the reset named,
+  gave no answer after 2,683 s of its one-hour budget. It proves in 33 s
+  only where the unknown values of the RTL may take any value, which is not
+  a pass. The next attempt removes the two reads past the end of an array
+  that give those values (section 5.1).
 - One ``make pnr`` from start to end. The figures come from the per-unit
   targets that it runs.
 - The layout of the top level with the units as blocks. The units are
