@@ -95,13 +95,17 @@ module scw_enc
   logic         [LANES-1:0][ROW_W-1:0] s2_row;
   logic         [LANES-1:0][    Z-1:0] s2_data;
 
-  assign s1_lanes = chain_lanes[s1_tag.phase];
+  group_lanes_t [      3:0]            low_lanes;
+  group_lanes_t [      1:0]            high_lanes;
+
+  // Phases 6 and 7 come with no valid word. They read phases 4 and 5, so
+  // that the read stays within the table whatever the unreset tag holds.
+  assign low_lanes  = chain_lanes[3:0];
+  assign high_lanes = chain_lanes[5:4];
+  assign s1_lanes   = s1_tag.phase[2] ? high_lanes[s1_tag.phase[0]] : low_lanes[s1_tag.phase[1:0]];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    // The edge index is for the decoder.
-    /* verilator lint_off UNUSEDSIGNAL */
     lane_t         lane;
-    /* verilator lint_on UNUSEDSIGNAL */
     logic  [Z-1:0] rotated;
     logic  [  2:0] target;
 
@@ -160,6 +164,7 @@ module scw_enc
   logic [  POS_W-1:0] s3_pos;
   logic               s3_term;
   logic [        1:0] s3_row_block;
+  logic [        1:0] solve_block;
   logic               solve_go;
 
   always_ff @(posedge clk) begin
@@ -174,7 +179,10 @@ module scw_enc
     s3_row_block <= s2_row_block;
   end
 
-  assign solve_go = s3_valid && s3_phase == PHASE_W'(LAST_PHASE);
+  // Row block 3 never reaches the solve. It is taken as 2, so that the read
+  // stays within the accumulators whatever the unreset copies hold.
+  assign solve_block = {s3_row_block[1], s3_row_block[0] && !s3_row_block[1]};
+  assign solve_go    = s3_valid && s3_phase == PHASE_W'(LAST_PHASE);
 
   // --------------------------------------------------------------------------
   // Row-block accumulators
@@ -190,13 +198,14 @@ module scw_enc
   logic [FB_LANES-1:0][         1:0]        fb_acc;
   logic [FB_LANES-1:0][   ROW_W-1:0]        fb_row;
   logic [FB_LANES-1:0][       Z-1:0]        fb_data;
+  logic [MAX_ROWS-1:0][       Z-1:0]        solve_sums;
 
   assign clear_all = s2_tag.valid && s2_tag.chain_start && s2_tag.phase == '0;
 
   always_comb begin
     for (int i = 0; i < ACCS; i++) begin
       for (int j = 0; j < MAX_ROWS; j++) begin
-        if (clear_all || (solve_go && int'(s3_row_block) == i)) begin
+        if (clear_all || (solve_go && int'(solve_block) == i)) begin
           acc_next[i][j] = '0;
         end else begin
           acc_next[i][j] = acc[i][j];
@@ -219,6 +228,8 @@ module scw_enc
     acc <= acc_next;
   end
 
+  assign solve_sums = solve_block[1] ? acc[ACCS-1] : acc[solve_block[0]];
+
   // --------------------------------------------------------------------------
   // Parity solve
   // --------------------------------------------------------------------------
@@ -231,8 +242,8 @@ module scw_enc
       .go             (solve_go),
       .rows           (parity_rows),
       .lanes          (parity_lanes),
-      .sums           (acc[s3_row_block]),
-      .row_block      (s3_row_block),
+      .sums           (solve_sums),
+      .row_block      (solve_block),
       .chain_last     (s3_term && s3_pos == POS_W'(LAST_POS)),
       .chain_next_last(s3_term && s3_pos == POS_W'(LAST_POS - 1)),
       .parity         (parity),

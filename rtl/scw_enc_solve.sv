@@ -36,16 +36,23 @@ module scw_enc_solve
 
   assign rows_offset = 2'(GROUP_COLS - int'(rows));
 
+  // The column loop keeps every lane index constant and within the group.
   always_comb begin
     for (int j = 0; j < MAX_ROWS; j++) begin
-      int col;
       int own;
       int left;
-      col  = j + int'(rows_offset);
       own  = 0;
       left = 0;
-      if (col < GROUP_COLS) own = int'(lanes[MAX_COL_EDGES*col].shift);
-      if (j > 0 && col < GROUP_COLS) left = int'(lanes[MAX_COL_EDGES*(col-1)+1].shift);
+      for (int col = 0; col < GROUP_COLS; col++) begin
+        if (col == j + int'(rows_offset)) begin
+          own = int'(lanes[MAX_COL_EDGES*col].shift);
+        end
+      end
+      for (int col = 1; col < GROUP_COLS; col++) begin
+        if (j > 0 && col == j + int'(rows_offset)) begin
+          left = int'(lanes[MAX_COL_EDGES*col-MAX_COL_EDGES+1].shift);
+        end
+      end
       own_inverse[j] = SHIFT_W'((own == 0) ? 0 : Z - own);
       step_shift[j]  = SHIFT_W'((left >= own) ? left - own : left - own + Z);
     end
@@ -137,10 +144,7 @@ module scw_enc_solve
   for (genvar col = 0; col < GROUP_COLS; col++) begin : g_fb_col
     for (genvar e = 1; e < MAX_COL_EDGES; e++) begin : g_fb_edge
       localparam int F = col * (MAX_COL_EDGES - 1) + e - 1;
-      // The edge index is for the decoder.
-      /* verilator lint_off UNUSEDSIGNAL */
       lane_t         lane;
-      /* verilator lint_on UNUSEDSIGNAL */
       logic          lane_on;
       logic  [Z-1:0] rotated;
 
