@@ -45,18 +45,15 @@ marked as accepted.
        and, in a run made the same way as the 92 s one, was stopped by the
        900 s limit.
    * - 3
-     - ``make pnr`` does not pass. Five of the ten layout units close.
-     - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat`` and
-       ``scw_proc.0`` route with no DRC violation and no unrouted net, meet
-       setup and hold at the WC and BC corners, and their routed netlists are
+     - ``make pnr`` does not pass. Six of the ten layout units close.
+     - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat``,
+       ``scw_proc.0`` and ``scw_enc`` route with no DRC violation and no
+       unrouted net, meet setup and hold at the WC and BC corners, and their
+       routed netlists are
        proved equal to their RTL (``make pnr-unit-UNIT``). The misses, with
        the best figure of each, are: ``scw_txfrm`` 625 DRC violations at the
-       pins of its 128x64 register file macros (two runs), ``scw_enc`` no
-       answer in 2,683 s from the one-hour equivalence check of a clean and
-       timed layout synthesized with its registers as the RTL names them,
-       which proves only where the unknown values of two reads past the end
-       of an array in the RTL may take any value (three
-       runs), ``scw_wctl`` BC hold -23.19 ps on its entry delay registers
+       pins of its 128x64 register file macros (two runs),
+       ``scw_wctl`` BC hold -23.19 ps on its entry delay registers
        (two runs), ``scw_wmem`` 261 DRC violations at the same macro pins as
        ``scw_txfrm``, so no sign-off timing (two runs), and ``scw_proc.1`` WC
        setup -381.73 ps on a path laden with hold buffers from ``rd_post``

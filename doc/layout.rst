@@ -135,9 +135,9 @@ the window decoder was still one unit of 2.2 million cells, before it was
 split into ``scw_wctl``, ``scw_wmem`` and the processors. The RTL files of
 ``scw_rxalign``, ``scw_stat`` and ``scw_txfrm`` are the same in that commit
 as in their runs, but the common package has since gained the types of the
-check processors. ``scw_enc`` was laid out again on the final RTL, from a
-synthesis that keeps its registers as the RTL names them (section 5.1). The
-decoder units are covered in section 7.
+check processors. ``scw_enc`` was laid out on its latest RTL, whose reads stay
+within their arrays, from a synthesis that keeps its registers as the RTL
+names them (section 5). The decoder units are covered in section 7.
 
 The units, with the size of their netlists before layout
 (``make pnr-synth-UNIT``) and after routing (``make pnr-flow-UNIT``), are
@@ -152,7 +152,7 @@ Unit             Function                           Synthesized  Routed      Mac
 ``scw_ohp``      Syndromes, vote, client blocks     39,890       65,819      23      21,087
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
 ``scw_txfrm``    Client FIFO, framer, line stage    19,872       not routed  20      20,991
-``scw_enc``      Coupled encoder                    48,455       73,914      0       17,278
+``scw_enc``      Coupled encoder                    48,805       74,141      0       17,359
 ===============  =================================  ===========  ==========  ======  =========
 
 5 Results
@@ -171,7 +171,7 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivale
 ``scw_ohp``      79.19     89.21    285.45    13.93    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
 ``scw_txfrm``    stopped   stopped  stopped   stopped  625    not run   not run
-``scw_enc``      517.44    87.61    1,060.41  16.75    0      0         no answer
+``scw_enc``      566.93    88.42    1,087.18  16.02    0      0         proved
 ===============  ========  =======  ========  =======  =====  ========  ==============
 
 The settings of section 2 were reached in three steps while the units ran.
@@ -194,7 +194,7 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 not touch them.
 
 The runs of ``scw_regs`` and ``scw_ohp`` on commit ``ac5f7d6`` used three
-threads (``PNR_CORES=3``), and the run of ``scw_enc`` on the final RTL two.
+threads (``PNR_CORES=3``), and the last run of ``scw_enc`` two.
 Their run times and the peak memory of the largest process of each run are
 listed below.
 
@@ -203,8 +203,7 @@ Unit             Synthesis  Layout      Equivalence       Whole run   Peak memor
 ===============  =========  ==========  ================  ==========  ===========
 ``scw_regs``     21 s       3.7 min     426 s             11.2 min    1.1 GB
 ``scw_ohp``      11 s       3.8 min     32 s              4.5 min     1.0 GB
-``scw_enc``      15 s       5.0 min     2,683 s, no       50.0 min    2.2 GB
-                                        answer
+``scw_enc``      14 s       4.6 min     51 s              5.7 min     1.0 GB
 ===============  =========  ==========  ================  ==========  ===========
 
 The WC setup slack of ``scw_ohp`` fell from 518.71 ps on its earlier RTL to
@@ -230,12 +229,31 @@ register to register path (``current[1][31]`` to ``previous[1][31]``), which
 the repair had met on global-route parasitics. The row above is its third
 run, with the 20 ps hold margin.
 
+``scw_enc`` closed on its fourth run. The first three routed clean and met
+every slack, but their equivalence checks gave no answer, after 16 minutes
+without the reset, 20 minutes with it (stopped), and 2,683 s of the one-hour
+budget on a synthesis that keeps the registers as the RTL names them. Two
+reads of the RTL could pass the end of their arrays. The lane table of six
+phases was read with a 3-bit phase, and the three accumulators with a 2-bit
+row block whose pipeline copies have no reset. Simulation gives an unknown
+value there, and the check of the encoder alone takes any input and any start
+value of an unreset register, so it could not settle them. Phases 6 and 7 now
+read phases 4 and 5, and row block 3 is taken as 2. Neither comes with a valid
+word. The row above is the fourth run. Synthesis kept a flip-flop for 5,402 of
+the 5,512 register bits, as before, and the check, with the reset named and
+the unknown values of the RTL free, proved all 171 outputs equal in 51 s.
+
+The fix added 350 cells (0.7 %) to the synthesized netlist. Four other forms
+of it, synthesized alone, gave 48,673 to 48,998 cells. The two that came out
+smaller either leave the row block copies free to pass the array until the
+first reset edge, or keep a guarded read in the solve that synthesis still
+warns of.
+
 5.1 Listed Misses
 -----------------
 
-``scw_txfrm`` did not close after two attempts and was not run again.
-``scw_enc`` did not close after three. Their best figures and the next attempt
-are listed below.
+``scw_txfrm`` did not close after two attempts and was not run again. Its
+best figures and the next attempt are listed below.
 
 ===============  ===================  =================================  ===========================================
 Unit             Check missed         Best figures                       Next attempt
@@ -243,10 +261,6 @@ Unit             Check missed         Best figures                       Next at
 ``scw_txfrm``    DRC after routing    625 DRC violations (run 2),        A wider macro halo beside the pin edge of
                                       37.29 ps WC setup after global     the 128x64 macros, with the 20 ps hold
                                       routing, hold and BC not read      margin of section 2
-``scw_enc``      Equivalence          Routed clean, every slack met      Reads of the phase table and the
-                                      (table above), no answer from      accumulators that cannot pass the end
-                                      the check in 2,683 s of its        of their arrays, so that the RTL holds
-                                      one-hour budget (run 3)            no unknown value, then the same check
 ===============  ===================  =================================  ===========================================
 
 Both runs of ``scw_txfrm`` were stopped in detailed routing, so no sign-off
@@ -267,39 +281,6 @@ core. The 128x64 macro has 212 pins on M4 at a pitch of 0.144 um down one
 edge, with its M4 obstruction 0.1 um behind the pins, and the 2 um placement
 halo leaves too little room to reach them all. ``scw_ohp``, whose macros are
 all ``fakeregfile_32x46``, routes clean. A wider halo has not been tried.
-
-``scw_enc`` routes and meets timing, but its equivalence is not proved. The
-first check, without the reset, ended without an answer after 16 minutes,
-with 1,006 registers of the RTL for which it found no partner in the
-netlist. The second, with the reset named, was stopped after 20 minutes of
-search without an answer.
-
-The third run, on the final RTL, is the row of the tables above
-(``make pnr-unit-scw_enc``). Its synthesis keeps the registers as the RTL
-names them, with no retiming or recoding of states, and has a flip-flop for
-5,402 of the 5,512 register bits of the RTL. The other 110 are 72 bits that
-nothing reads, 30 that equal another register and 8 that are read to no
-effect. The check named the reset and had the whole one-hour budget. It
-ended without an answer after 2,683 s, when its search for a relation
-between the registers of the two designs had used up its share of the
-budget. It found no run of the two designs that parts them. All 171 outputs
-and 10,804 register inputs of the netlist were compare points, and 176 of
-them rest on the 110 registers without a partner. The checker named unknown
-values of the RTL as a possible cause.
-
-The RTL has two reads that can pass the end of their array, and synthesis
-warns of both. The chain profile's lane table has six phases and is read with
-a 3-bit phase, and the three accumulators are read with a 2-bit row block
-whose pipeline copies have no reset. Simulation gives an unknown value for an
-index past the end, and the netlist some fixed value. The framer never sends a
-phase above 5, but the check of the encoder alone takes any input and any
-start value of a register without a reset. A diagnosis run of the same check
-on the same netlist, with each unknown value of the RTL free to take the value
-that serves, proved the two equal in 33 s (``make pnr-eq-scw_enc`` with that
-setting of the tool rules, which then fails by design). It claims less than
-the check of record and is not a pass, but it points to the unknown values as
-what the check of record cannot settle. The next attempt removes them in the
-RTL and runs the check of record again.
 
 6 Top Netlist
 =============
@@ -423,12 +404,6 @@ The following were not run or did not pass:
 - A clean route of ``scw_txfrm``. Its best run left 625 DRC violations, and
   the next attempt is a wider macro halo beside the pin edge of its 128x64
   macros (section 5.1).
-- A proof of the routed ``scw_enc`` netlist. Its third check, on a synthesis
-  that keeps the registers as the RTL names them and with the reset named,
-  gave no answer after 2,683 s of its one-hour budget. It proves in 33 s
-  only where the unknown values of the RTL may take any value, which is not
-  a pass. The next attempt removes the two reads past the end of an array
-  that give those values (section 5.1).
 - One ``make pnr`` from start to end. The figures come from the per-unit
   targets that it runs.
 - The layout of the top level with the units as blocks. The units are

@@ -130,7 +130,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 3.6 ps (check processor 0), by the layout estimate | `make synth-units` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,374,214 cells as a sum of unit runs, worst slack 3.5 ps | `make synth`, with `scw_top`, `scw_regs`, `scw_wctl`, `scw_ohp` and the window memory segments from `make synth-part-full-UNIT` on the final RTL |
-| Layout of the reduced build | every unit closes at WC and BC | 5 of 10 units close (`scw_regs`, `scw_rxalign`, `scw_ohp`, `scw_stat`, `scw_proc.0`). `scw_txfrm` and `scw_wmem` miss DRC, `scw_wctl` misses BC hold by 23.19 ps, `scw_proc.1` misses WC setup by 381.73 ps, and `scw_enc` has no equivalence answer in its one-hour budget, on a synthesis that keeps its registers as the RTL names them (Known Issues) | `make pnr-unit-UNIT` |
+| Layout of the reduced build | every unit closes at WC and BC | 6 of 10 units close (`scw_regs`, `scw_rxalign`, `scw_ohp`, `scw_stat`, `scw_proc.0`, `scw_enc`). `scw_txfrm` and `scw_wmem` miss DRC, `scw_wctl` misses BC hold by 23.19 ps, and `scw_proc.1` misses WC setup by 381.73 ps (Known Issues) | `make pnr-unit-UNIT` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,395,037 cells, `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, control outputs known for 256 cycles after reset | `make pnr-netlist-synth`, `make pnr-netlist-test`, `make pnr-netlist-reset` |
 
 The full build does not fit in the memory of one synthesis run, so `make
