@@ -66,8 +66,8 @@ marked as accepted.
        figure, the RTL each unit was run on, and the next attempt for each
        miss.
    * - 4
-     - The reduced build is 1,416,796 cells by the sum of its units, against a
-       budget of 1,200,000 (``make synth-units``, with four units from
+     - The reduced build is 1,417,503 cells by the sum of its units, against a
+       budget of 1,200,000 (``make synth-units``, with five units from
        ``make synth-part-reduced-UNIT``).
      - Every unit is below the 400,000-cell limit for a layout alone and has
        positive slack at 384 MHz. The largest are check processors 1 and 2
@@ -81,14 +81,14 @@ marked as accepted.
      - Closed. ``make synth`` of the full build did not finish.
      - The full build cannot be flattened in 24 GB, so ``make synth`` now sums
        the distinct full-size units, each counted as often as it is
-       instantiated. The lane is 21,374,214 cells by that sum, with 3.5 ps of
+       instantiated. The lane is 21,374,081 cells by that sum, with 3.5 ps of
        worst slack by the layout estimate (``make synth``, with ``scw_top``,
-       ``scw_regs``, ``scw_wctl``, ``scw_ohp`` and the window memory segments
-       from ``make synth-part-full-UNIT`` on the final RTL). The figure is a
-       sum of unit runs, not a run of the whole build. The processor rows
-       predate a change of ``scw_proc`` that left its logic as it was, and
-       were not run again, because a full-size processor run needs more
-       memory than those runs could take.
+       ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc`` and the window
+       memory segments from ``make synth-part-full-UNIT`` on the final RTL).
+       The figure is a sum of unit runs, not a run of the whole build. The
+       processor rows predate a change of ``scw_proc`` that left its logic as
+       it was, and were not run again, because a full-size processor run
+       needs more memory than those runs could take.
    * - 6
      - Closed. ``pslverr`` missed 2,604 ps by 3.4 ps in the reduced build.
      - The refusal is now decided in the setup phase and ``pslverr`` comes

@@ -142,8 +142,8 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_ohp``          1      39,918      6,548      23      7,522       534.7       -524.8
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
 ``scw_txfrm``        1      19,851      5,013      20      7,768       5.8         -309.7
-``scw_enc``          1      49,248      5,402      0       6,601       667.5       556.2
-Sum                         1,416,796   237,743    158     204,888     3.6
+``scw_enc``          1      49,955      5,402      0       6,616       744.7       604.8
+Sum                         1,417,503   237,743    158     204,903     3.6
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
 The rows of ``scw_regs``, ``scw_wctl``, ``scw_wmem`` and ``scw_ohp`` were
@@ -151,8 +151,11 @@ measured again on the final RTL by ``make synth-part-reduced-UNIT``, after the
 edge index left the lane tables (1,344 flip-flops fewer in ``scw_regs``), the
 window control began to register the entering word and to delay the ``DEC``
 values by one slot, and the deframer began to mark blocks in termination
-positions. The sum was updated with them. The other rows are from the earlier
-runs of ``make synth-units``, whose units did not change in logic.
+positions. The row of ``scw_enc`` was measured again by
+``make synth-part-reduced-scw_enc`` after its lane table and accumulator reads
+were kept within their arrays, which added 707 cells. The sum was updated with
+them. The other rows are from the earlier runs of ``make synth-units``, whose
+units did not change in logic.
 
 Every unit is within the budget of 400,000 cells and has no negative slack by
 the layout estimate. The sum misses the budget of 1,200,000 cells for the
@@ -185,12 +188,12 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_ohp``          1      127,120     15,166     23      18,982      654.3
 ``scw_stat``         1      6,480       1,664      0       884         135.2
 ``scw_txfrm``        1      30,508      6,939      30      10,237      7.1
-``scw_enc``          1      165,623     10,202     14      22,577      187.4
-Sum                         21,374,214  2,955,714  2,047   2,926,220   3.5
+``scw_enc``          1      165,490     10,202     14      22,563      308.0
+Sum                         21,374,081  2,955,714  2,047   2,926,206   3.5
 ===================  =====  ==========  =========  ======  ==========  ==========
 
-The rows of ``scw_top``, ``scw_regs``, ``scw_wctl``, ``scw_ohp`` and the three
-segment units were measured on the final RTL by
+The rows of ``scw_top``, ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``
+and the three segment units were measured on the final RTL by
 ``make synth-part-full-UNIT``, and the sum was updated with them. Each of these
 units had changed since its earlier row, as listed below.
 
@@ -204,23 +207,24 @@ Unit                 Change since the earlier row
                      on the ``DEC`` values
 ``scw_wmem_seg.N``   Entering word moved from segment 0 to the window control
 ``scw_ohp``          Marking of blocks that end in a termination position
+``scw_enc``          Lane table and accumulator reads kept within their arrays
 ===================  ==============================================================
 
 The entering word took 5,120 registers out of segment 0 and added 4,516 to the
 window control, whose worst slack rose from 13.6 ps to 233.1 ps, on a path
 from the frame index register to the ``rxctl.claim`` port. Segments 1 to 12
-came out exactly as before, and ``scw_top``, ``scw_regs`` and ``scw_ohp``
-moved by less than 0.5% in cells.
+came out exactly as before, and ``scw_top``, ``scw_regs``, ``scw_ohp`` and
+``scw_enc`` moved by less than 0.5% in cells.
 
 The other rows are from earlier runs of ``make synth``. The RTL of
-``scw_rxalign``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` has not changed
-since then. The only later change of the common package that they see is the
-loss of the edge index from the lane type, a field that none of them read.
-The processor rows are from the RTL before the zero check state became a
-package constant. That change replaced a local constant of ``scw_proc`` by an
-equal one of the package and leaves the logic as it was, but the rows were
-not measured on the final RTL, because a full-size processor run needs more
-memory than these runs could take.
+``scw_rxalign``, ``scw_stat`` and ``scw_txfrm`` has not changed since then.
+The only later change of the common package that they see is the loss of the
+edge index from the lane type, a field that none of them read. The processor
+rows are from the RTL before the zero check state became a package constant.
+That change replaced a local constant of ``scw_proc`` by an equal one of the
+package and leaves the logic as it was, but the rows were not measured on the
+final RTL, because a full-size processor run needs more memory than these
+runs could take.
 
 The lane is 21.4 million cells by this sum, with 3.5 ps of worst slack by the
 layout estimate. The figure is a sum of unit runs, not a run of the whole
