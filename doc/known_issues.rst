@@ -45,20 +45,21 @@ marked as accepted.
        and, in a run made the same way as the 92 s one, was stopped by the
        900 s limit.
    * - 3
-     - ``make pnr`` does not pass. Seven of the ten layout units close.
+     - ``make pnr`` does not pass. Eight of the ten layout units close.
      - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat``, ``scw_wctl``,
-       ``scw_proc.0`` and ``scw_proc.1`` route with no DRC violation and no
-       unrouted net, meet setup and hold at the WC and BC corners, and their
-       routed netlists are proved equal to their RTL
+       ``scw_proc.0``, ``scw_proc.1`` and ``scw_enc`` route with no DRC
+       violation and no unrouted net, meet setup and hold at the WC and BC
+       corners, and their routed netlists are proved equal to their RTL
        (``make pnr-unit-UNIT``). ``scw_wctl`` and ``scw_proc.1`` were run on
        commit ``93318bc``, with hold repair continued after the clock tree,
        and ``scw_proc.1`` also with the platform's hold buffers, a placement
-       density of 0.45 and a setup margin of 50 ps. The misses, with the best
-       figure of each, are: ``scw_txfrm`` no answer from the equivalence
-       check of a clean and timed layout in 20 minutes (four runs),
-       ``scw_enc`` no answer from the same check (two runs), and ``scw_wmem``
-       WC hold -386.25 ps and WC setup -99.88 ps after a clean route (three
-       runs). The synthesized reduced top passes ``regs_basic_z40p3``,
+       density of 0.45 and a setup margin of 50 ps. ``scw_enc`` closes on
+       the RTL in which every read of its lane table and accumulators stays
+       within its array. The misses, with the best figure of each, are:
+       ``scw_txfrm`` no answer from the equivalence check of a clean and
+       timed layout in 20 minutes (four runs), and ``scw_wmem`` WC hold
+       -386.25 ps and WC setup -99.88 ps after a clean route (three runs).
+       The synthesized reduced top passes ``regs_basic_z40p3``,
        ``e2e_awgn_z40p3`` and the reset check from unknown state
        (``make pnr-netlist-synth``, ``make pnr-netlist-test``,
        ``make pnr-netlist-reset``). ``scw_txfrm`` and ``scw_wmem`` were laid
@@ -68,7 +69,7 @@ marked as accepted.
        document gives every figure, the RTL each unit was run on, and the
        next attempt for each miss.
    * - 4
-     - The reduced build is 1,418,071 cells by the sum of its units, against a
+     - The reduced build is 1,418,778 cells by the sum of its units, against a
        budget of 1,200,000 (``make synth-units``, with six units from
        ``make synth-part-reduced-UNIT``).
      - Every unit is below the 400,000-cell limit for a layout alone and has
@@ -83,9 +84,14 @@ marked as accepted.
      - Closed. ``make synth`` of the full build did not finish.
      - The full build cannot be flattened in 24 GB, so ``make synth`` now sums
        the distinct full-size units, each counted as often as it is
-       instantiated. The lane is 21,375,022 cells by that sum, with 3.5 ps of
-       worst slack by the layout estimate. The figure is a sum of unit runs,
-       not a run of the whole build.
+       instantiated. The lane is 21,374,081 cells by that sum, with 3.5 ps of
+       worst slack by the layout estimate (``make synth``, with ``scw_top``,
+       ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc`` and the window
+       memory segments from ``make synth-part-full-UNIT`` on the final RTL).
+       The figure is a sum of unit runs, not a run of the whole build. The
+       processor rows predate a change of ``scw_proc`` that left its logic as
+       it was, and were not run again, because a full-size processor run
+       needs more memory than those runs could take.
    * - 6
      - Closed. ``pslverr`` missed 2,604 ps by 3.4 ps in the reduced build.
      - The refusal is now decided in the setup phase and ``pslverr`` comes

@@ -147,11 +147,13 @@ last changes: the slot claim timing and the lane tables without the edge
 index in ``scw_regs``, and the judging of exit slots and the marking of
 termination blocks in ``scw_ohp``. ``scw_txfrm`` was laid out on the RTL of
 commit ``a193efe``, in which every memory deeper than 64 words is built of
-64-word macros. ``scw_rxalign``, ``scw_stat`` and ``scw_enc`` were laid out
-while the window decoder was still one unit of 2.2 million cells, before it
-was split into ``scw_wctl``, ``scw_wmem`` and the processors. Their RTL files
-are the same in commit ``ac5f7d6`` as in their runs, but the common package
-has since gained the types of the check processors. The decoder units are
+64-word macros. ``scw_rxalign`` and ``scw_stat`` were laid out while the
+window decoder was still one unit of 2.2 million cells, before it was split
+into ``scw_wctl``, ``scw_wmem`` and the processors. Their RTL files are the
+same in commit ``ac5f7d6`` as in their runs, but the common package has since
+gained the types of the check processors. ``scw_enc`` was laid out on its
+latest RTL, whose reads stay within their arrays, from a synthesis that keeps
+its registers as the RTL names them (section 5). The decoder units are
 covered in section 7.
 
 The units, with the size of their netlists before layout
@@ -167,7 +169,7 @@ Unit             Function                           Synthesized  Routed      Mac
 ``scw_ohp``      Syndromes, vote, client blocks     39,890       65,819      23      21,087
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
 ``scw_txfrm``    Client FIFO, framer, line stage    21,084       42,836      36      29,022
-``scw_enc``      Coupled encoder                    49,292       75,600      0       17,538
+``scw_enc``      Coupled encoder                    48,805       74,141      0       17,359
 ===============  =================================  ===========  ==========  ======  =========
 
 5 Results
@@ -186,7 +188,7 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivale
 ``scw_ohp``      79.19     89.21    285.45    13.93    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
 ``scw_txfrm``    42.40     18.68    282.15    15.41    0      0         no answer
-``scw_enc``      567.10    83.71    1,072.80  15.83    0      0         no answer
+``scw_enc``      566.93    88.42    1,087.18  16.02    0      0         proved
 ===============  ========  =======  ========  =======  =====  ========  ==============
 
 The settings of section 2 were reached in three steps while the units ran.
@@ -203,22 +205,24 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 ``scw_ohp``      every track             yes           20                   yes
 ``scw_stat``     every track             none          20                   yes
 ``scw_txfrm``    every track             yes           20                   yes
-``scw_enc``      every track             yes           20                   both tried
+``scw_enc``      every track             yes           20                   yes
 ===============  ======================  ============  ===================  =============
 
 ``scw_regs``, ``scw_stat`` and ``scw_enc`` have no macros, so the fence does
 not touch them.
 
 The runs of ``scw_regs`` and ``scw_ohp`` on commit ``ac5f7d6`` used three
-threads (``PNR_CORES=3``). Their run times and the peak memory of the largest
-process of each run are listed below.
+threads (``PNR_CORES=3``), and the last run of ``scw_enc`` two.
+Their run times and the peak memory of the largest process of each run are
+listed below.
 
-===============  =========  ==========  ===========  ==========  ===========
-Unit             Synthesis  Layout      Equivalence  Whole run   Peak memory
-===============  =========  ==========  ===========  ==========  ===========
-``scw_regs``     21 s       3.7 min     426 s        11.2 min    1.1 GB
-``scw_ohp``      11 s       3.8 min     32 s         4.5 min     1.0 GB
-===============  =========  ==========  ===========  ==========  ===========
+===============  =========  ==========  ================  ==========  ===========
+Unit             Synthesis  Layout      Equivalence       Whole run   Peak memory
+===============  =========  ==========  ================  ==========  ===========
+``scw_regs``     21 s       3.7 min     426 s             11.2 min    1.1 GB
+``scw_ohp``      11 s       3.8 min     32 s              4.5 min     1.0 GB
+``scw_enc``      14 s       4.6 min     51 s              5.7 min     1.0 GB
+===============  =========  ==========  ================  ==========  ===========
 
 The WC setup slack of ``scw_ohp`` fell from 518.71 ps on its earlier RTL to
 79.19 ps. Its worst path now runs from the ``rst`` input through logic to the
@@ -243,12 +247,32 @@ register to register path (``current[1][31]`` to ``previous[1][31]``), which
 the repair had met on global-route parasitics. The row above is its third
 run, with the 20 ps hold margin.
 
+``scw_enc`` closed on its fourth run. The first three routed clean and met
+every slack, but their equivalence checks gave no answer, after 16 minutes
+without the reset, 20 minutes with it (stopped), and 2,683 s of the one-hour
+budget on a synthesis that keeps the registers as the RTL names them. Two
+reads of the RTL could pass the end of their arrays. The lane table of six
+phases was read with a 3-bit phase, and the three accumulators with a 2-bit
+row block whose pipeline copies have no reset. Simulation gives an unknown
+value there, and the check of the encoder alone takes any input and any start
+value of an unreset register, so it could not settle them. Phases 6 and 7 now
+read phases 4 and 5, and row block 3 is taken as 2. Neither comes with a valid
+word. The row above is the fourth run. Synthesis kept a flip-flop for 5,402 of
+the 5,512 register bits, as before, and the check, with the reset named and
+the unknown values of the RTL free, proved all 171 outputs equal in 51 s.
+
+The fix added 350 cells (0.7 %) to the synthesized netlist. Four other forms
+of it, synthesized alone, gave 48,673 to 48,998 cells. The two that came out
+smaller either leave the row block copies free to pass the array until the
+first reset edge, or keep a guarded read in the solve that synthesis still
+warns of.
+
 5.1 Listed Misses
 -----------------
 
-Two units route clean and meet every slack, but the equivalence check of
-their routed netlists gave no answer. Their best figures and the next attempt
-are listed below.
+One unit routes clean and meets every slack, but the equivalence check of
+its routed netlist gave no answer. Its best figures and the next attempt are
+listed below.
 
 ===============  ===================  =================================  ===========================================
 Unit             Check missed         Best figures                       Next attempt
@@ -256,10 +280,6 @@ Unit             Check missed         Best figures                       Next at
 ``scw_txfrm``    Equivalence          Routed clean, every slack met      The check with the whole one-hour budget,
                                       (table above), no answer from      then a synthesis that keeps the framer's
                                       the check in 20 minutes            registers as the RTL writes them
-``scw_enc``      Equivalence          Routed clean, every slack met      A synthesis that keeps the encoder's
-                                      (table above), no answer from      registers as the RTL writes them, and a
-                                      the check in 16 and 20 minutes     proof with the reset named and the whole
-                                                                         one-hour budget
 ===============  ===================  =================================  ===========================================
 
 ``scw_txfrm`` had four runs, listed below. Runs 1 and 2 built the client FIFO
@@ -302,12 +322,6 @@ is a register to register path of the client FIFO. The layout of run 4 took
 The equivalence check of run 4 was stopped after 20 minutes of search without
 an answer, before its one-hour budget ran out, and that of run 3 after 7
 minutes, once its hold miss was known. Neither result is a pass.
-
-``scw_enc`` routes and meets timing, but its equivalence is not proved. The
-first check, without the reset, ended without an answer after 16 minutes,
-with 1,006 registers of the RTL for which it found no partner in the
-netlist. The second, with the reset named, was stopped after 20 minutes of
-search without an answer. Neither result is a pass.
 
 6 Top Netlist
 =============
@@ -484,9 +498,6 @@ The following were not run or did not pass:
 - A proof of the routed ``scw_txfrm`` netlist. The check of its clean and
   timed layout was stopped after 20 minutes without an answer, and the next
   attempt is the whole one-hour budget (section 5.1).
-- A proof of the routed ``scw_enc`` netlist. Two checks gave no answer in 16
-  and 20 minutes, and the next attempt is a synthesis that keeps its registers
-  as the RTL writes them, with the whole one-hour budget (section 5.1).
 - One ``make pnr`` from start to end. The figures come from the per-unit
   targets that it runs.
 - The layout of the top level with the units as blocks. The units are
