@@ -6,6 +6,7 @@ module scw_order_formal
   import scw_pkg::*;
 #(
     parameter int LEAVE_BOUND = 25,
+    parameter int SLOT_END_DELAY = 20,
     parameter int QUEUE_MAX   = 6,
     parameter bit PRIMED      = 1'b1
 ) (
@@ -330,7 +331,10 @@ module scw_order_formal
   // Order, once and in time
   // ==========================================================================
   // The n-th block to leave after a reset or a clear is the n-th selected
-  // block, and it leaves within LEAVE_BOUND cycles of its last bit.
+  // block. It leaves within LEAVE_BOUND cycles of its last bit, and exactly
+  // SLOT_END_DELAY cycles after the last cycle of that bit's exit slot. At
+  // Z = 40 no two blocks end in one position, so every block is the first of
+  // its position.
   logic checking;
 
   assign checking = !init_q && !rst;
@@ -340,6 +344,8 @@ module scw_order_formal
       block_selected : assert (!m_axis.tvalid || left_q != selected_q);
       block_in_order : assert (!m_axis.tvalid || m_axis.tdata[0] == (watch_live && left_q == watch_order_q));
       block_in_time : assert (!watch_live || int'(watch_wait_q) < LEAVE_BOUND);
+      block_slot_time :
+      assert (!watch_out || int'(watch_wait_q) + 1 + int'(watch_phase_q) - LAST_PHASE == SLOT_END_DELAY);
     end
   end
 
@@ -347,8 +353,9 @@ module scw_order_formal
   // Lemmas
   // ==========================================================================
   // Invariants of the deframer, proved with the properties so that induction
-  // closes in a few steps. Queue entries are numbered as selected blocks.
+  // closes in three steps. Queue entries are numbered as selected blocks.
   localparam int UNIT = (Z % 32 == 0) ? 32 : (Z % 16 == 0) ? 16 : (Z % 8 == 0) ? 8 : 1;
+  localparam int HIST_SLOTS = 8;
 
   logic [QUEUE_W:0]       selected_d1;
   logic [QUEUE_W:0]       selected_d2;
@@ -360,21 +367,23 @@ module scw_order_formal
   logic [     BASE_W-1:0] base_d1;
   logic                   watch_open_d1;
   logic                   watch_open_d2;
+  logic                   word_d1;
+  logic                   take_q;
   logic [QUEUE_W:0]       used;
 
   always @(posedge clk) begin
     if (rst || clear) begin
-      selected_d1 <= '0;
-      selected_d2 <= '0;
-      in_frame_d1 <= 1'b0;
-      in_frame_d2 <= 1'b0;
+      selected_d1   <= '0;
+      selected_d2   <= '0;
+      in_frame_d1   <= 1'b0;
+      in_frame_d2   <= 1'b0;
       watch_open_d1 <= 1'b0;
       watch_open_d2 <= 1'b0;
     end else begin
-      selected_d1 <= selected_q;
-      selected_d2 <= selected_d1;
-      in_frame_d1 <= in_frame_q;
-      in_frame_d2 <= in_frame_d1;
+      selected_d1   <= selected_q;
+      selected_d2   <= selected_d1;
+      in_frame_d1   <= in_frame_q;
+      in_frame_d2   <= in_frame_d1;
       watch_open_d1 <= watch_open_q;
       watch_open_d2 <= watch_open_d1;
     end
@@ -382,6 +391,8 @@ module scw_order_formal
     frame_map_d1     <= frame_map_q;
     frame_deliver_d1 <= frame_deliver_q;
     base_d1          <= base_q;
+    word_d1          <= word_q;
+    take_q           <= take;
   end
 
   assign used = u_ohp.u_asm.write_ptr - u_ohp.u_asm.read_ptr;
@@ -412,23 +423,98 @@ module scw_order_formal
     end
   end
 
+  // Slot history, bit k for the slot k + 1 before the current one
+  logic [HIST_SLOTS-1:0] valid_hist_q;
+  logic [           2:0] hist_run;
+  logic [           4:0] newest_judged;
+
+  always @(posedge clk) begin
+    if (rst || clear) valid_hist_q <= '0;
+    else if (int'(exit_phase) == LAST_PHASE) valid_hist_q <= {valid_hist_q[HIST_SLOTS-2:0], word};
+  end
+
+  always_comb begin
+    hist_run = 3'd7;
+    for (int k = 6; k >= 0; k--) if (!valid_hist_q[k]) hist_run = 3'(k);
+    newest_judged = 5'(HIST_SLOTS - 1);
+    for (int k = HIST_SLOTS - 1; k >= 3; k--) if (valid_hist_q[k]) newest_judged = 5'(k);
+  end
+
+  // History bits of the slots after the one that is age slots old
+  function automatic logic [HIST_SLOTS-1:0] hist_after(logic [4:0] age);
+    logic [HIST_SLOTS-1:0] mask;
+    mask = '0;
+    for (int k = 0; k < HIST_SLOTS; k++) if (k + 1 < int'(age)) mask[k] = 1'b1;
+    return mask;
+  endfunction
+
+  // Cycles since the records last shifted
+  int since_shift;
+
+  assign since_shift = (int'(phase_q) + 2) % NUM_PHASES;
+
+  // Newest queued block and the block in the push stage
+  logic [4:0] newest_seq;
+  logic [4:0] pushed_seq;
+
+  assign newest_seq = u_ohp.u_asm.records[QUEUE_W'(u_ohp.u_asm.write_ptr[QUEUE_W-1:0] - 1'b1)].seq_last;
+  assign pushed_seq = u_ohp.u_asm.push ? u_ohp.u_asm.shift_record.seq_last : newest_seq;
+
+  // Information columns of the word register
+  int word_cols_now;
+
+  always_comb begin
+    word_cols_now = NUM_COLS - int'(frame_rows_q) - GROUP_COLS * int'(phase_q);
+    if (word_cols_now < 0) word_cols_now = 0;
+    if (word_cols_now > GROUP_COLS) word_cols_now = GROUP_COLS;
+  end
+
+  // Bit 0 of a starting block in the word register and the shift stage
+  logic word_start_bit;
+  logic shift_start_bit;
+  int   start_index;
+
+  always_comb begin
+    start_index    = CLIENT_W - int'(u_ohp.u_asm.fill_before) * UNIT;
+    word_start_bit = 1'b0;
+    if (u_ohp.u_asm.emit) begin
+      if (start_index < WORD_BITS) word_start_bit = u_ohp.word_info[start_index];
+    end else if (u_ohp.u_asm.fill_before == '0) begin
+      word_start_bit = u_ohp.word_info[0];
+    end
+    shift_start_bit = u_ohp.u_asm.shift_emit ? u_ohp.u_asm.shifted[CLIENT_W]
+                    : (!u_ohp.u_asm.shift_clear && u_ohp.u_asm.partial[0]) || u_ohp.u_asm.shifted[0];
+  end
+
   always @(posedge clk) begin
     if (!init_q) begin
+      // Counts, pointers and the watched block
       lemma_write : assert (u_ohp.u_asm.write_ptr == selected_d2);
+      lemma_push : assert (selected_d1 == u_ohp.u_asm.write_ptr + u_ohp.u_asm.push);
+      lemma_keep : assert (selected_q == selected_d1 + u_ohp.u_asm.keep);
       lemma_read : assert (u_ohp.u_asm.read_ptr == left_q + u_ohp.u_asm.tvalid);
       lemma_used : assert (int'(used) <= QUEUE_MAX);
+      lemma_count : assert (int'((QUEUE_W + 1)'(selected_q - left_q)) <= QUEUE_MAX + 2);
       lemma_order :
       assert (!watch_live
               || (QUEUE_W + 1)'(watch_order_q - left_q) < (QUEUE_W + 1)'(selected_q - left_q));
       lemma_watch :
       assert ((!watch_open_q || (watch_picked_q && !watch_done_q && !watch_left_q && !watch_dropped_q))
               && (!watch_left_q || watch_done_q) && (!watch_done_q || watch_picked_q));
+      lemma_open_picked : assert (!(watch_open_d1 || watch_open_d2) || watch_picked_q);
       lemma_open :
       assert (!watch_open_q || (in_frame_q
               && watch_selected_q == (frame_deliver_q && watch_block_q < frame_slots_q
                                       && frame_map_q[watch_block_q])
               && base_q > BLOCK_FIRST + BASE_W'({watch_block_q, 10'd0})
               && base_q <= LAST_BIT + BASE_W'({watch_block_q, 10'd0})));
+      if (watch_live && !rst) begin
+        lemma_watch_wait :
+        assert (int'(watch_wait_q) == NUM_PHASES * int'(5'(u_ohp.seq - watch_seq_q))
+                + int'(exit_phase) - int'(watch_phase_q) - 1);
+      end
+
+      // Frame state and its copies
       if (in_frame_q) begin
         lemma_frame_rows :
         assert ((frame_rows_q == 3'(MIN_ROWS) || frame_rows_q == 3'(MAX_ROWS))
@@ -436,73 +522,67 @@ module scw_order_formal
                                                                    : BLOCK_IDX_W'(SLOTS_R4)));
         lemma_base : assert (base_q == frame_bits(frame_rows_q, word_q, tag_q.pos, phase_q));
       end
+      if (!word_q) begin
+        lemma_held :
+        assert (in_frame_q == in_frame_d1 && selected_q == selected_d1
+                && watch_open_q == watch_open_d1 && frame_slots_q == frame_slots_d1
+                && frame_map_q == frame_map_d1 && frame_deliver_q == frame_deliver_d1
+                && base_q == base_d1);
+      end
+      if (!word_d1) begin
+        lemma_held_d1 :
+        assert (in_frame_d1 == in_frame_d2 && selected_d1 == selected_d2
+                && watch_open_d1 == watch_open_d2);
+      end
+      lemma_quiet_frame : assert (quiet_q != in_frame_q && (!in_frame_q || int'(calm_q) == CALM_CYCLES));
       if (quiet_q) begin
         lemma_quiet :
         assert (!in_frame_q && u_ohp.u_asm.write_ptr == '0 && u_ohp.u_asm.read_ptr == '0
-                && selected_q == '0 && left_q == '0 && !m_axis.tvalid);
+                && selected_q == '0 && left_q == '0 && !m_axis.tvalid
+                && !finished_q && !watch_open_q && valid_run_q == '0 && valid_hist_q == '0
+                && !u_ohp.u_asm.any_done && !u_ohp.verdict_valid
+                && !(u_ohp.pending_valid && u_ohp.pending_tag.valid)
+                && !(u_ohp.previous.valid && u_ohp.previous.tag.valid)
+                && !(u_ohp.oldest.valid && u_ohp.oldest.tag.valid));
       end
-      if (watch_live && !rst) begin
-        lemma_watch_wait :
-        assert (int'(watch_wait_q) == NUM_PHASES * int'(5'(u_ohp.seq - watch_seq_q))
-                + int'(exit_phase) - int'(watch_phase_q) - 1);
-      end
-      if (int'(calm_q) >= NUM_PHASES && stepped) begin
-        lemma_slot_timing :
-        assert (u_ohp.word_slot_end == (exit_phase == 3'd0)
-                && u_ohp.u_syn.coarse_ctl[3] == (exit_phase == 3'd1)
-                && u_ohp.u_syn.rotated_ctl[3] == (exit_phase == 3'd2)
-                && u_ohp.u_syn.syndrome_done == (exit_phase == 3'd3)
-                && u_ohp.syn_done == (exit_phase == 3'd4));
-      end
-      if (int'(valid_run_q) >= 4) begin
-        lemma_done_fresh :
-        assert (u_ohp.u_asm.any_done && u_ohp.u_asm.done_seq == u_ohp.seq - 5'd4);
-      end
-      if (finished_q && finished_seq_q == u_ohp.seq && in_frame_q) begin
-        lemma_finished :
-        assert (base_q <= finished_end_q + BASE_W'((NUM_COLS - MIN_ROWS) * Z)
-                && base_q > finished_end_q);
-      end
-      lemma_quiet_frame : assert (quiet_q != in_frame_q && (!in_frame_q || int'(calm_q) == CALM_CYCLES));
       if (rst_q || rst_q2) begin
         lemma_after_reset :
         assert (u_ohp.u_asm.write_ptr == '0 && u_ohp.u_asm.read_ptr == '0 && !u_ohp.pending_valid
                 && u_ohp.seq <= 5'd1 && !in_frame_q);
       end
-      lemma_shift_seq : assert (u_ohp.u_asm.shift_record.seq_last == word_seq_q);
-      if (!rst_q && !rst_q2) begin
-        lemma_word_seq : assert (word_seq_q == u_ohp.word_seq - (word_slot_end_q ? 5'd1 : 5'd0));
+      if (finished_q) begin
+        lemma_finished_seq :
+        assert (finished_seq_q == u_ohp.seq
+                || (finished_seq_q + 5'd1 == u_ohp.seq && int'(phase_q) == LAST_PHASE));
       end
+      if (finished_q && finished_seq_q == u_ohp.seq && in_frame_q) begin
+        lemma_finished :
+        assert (word_q && int'(phase_q) != LAST_PHASE && base_q > finished_end_q
+                && finished_end_q >= LAST_BIT && finished_end_q[9:0] == LAST_BIT[9:0]
+                && finished_end_q + BASE_W'(GROUP_COLS * Z)
+                   >= frame_bits(frame_rows_q, 1'b1, tag_q.pos, '0));
+      end
+
+      // Word register
       lemma_word :
       assert (u_ohp.word_valid == word_q && (rst_q
               || u_ohp.word_seq == u_ohp.seq - (u_ohp.word_slot_end ? 5'd1 : 5'd0)));
-      if (u_ohp.pending_valid) begin
-        lemma_pending_seq :
-        assert (u_ohp.pending_seq == u_ohp.seq - (u_ohp.word_slot_end ? 5'd2 : 5'd1));
+      if (!rst_q && !rst_q2) begin
+        lemma_word_seq : assert (word_seq_q == u_ohp.word_seq - (word_slot_end_q ? 5'd1 : 5'd0));
       end
-      // The record chain refills one record a slot after a clear or a jump
-      if (stepped && int'(calm_q) >= NUM_PHASES + 1) begin
-        lemma_pending_valid : assert (u_ohp.pending_valid);
-      end
-      if (stepped && int'(calm_q) >= 2 * NUM_PHASES) begin
-        lemma_previous :
-        assert (u_ohp.previous.valid
-                && u_ohp.previous.seq == u_ohp.seq - ((int'(exit_phase) == LAST_PHASE) ? 5'd1 : 5'd2));
-      end
-      if (stepped && int'(calm_q) >= 3 * NUM_PHASES) begin
-        lemma_oldest :
-        assert (u_ohp.oldest.valid && u_ohp.oldest.seq == u_ohp.previous.seq - 5'd1);
-        lemma_chain_tags :
-        assert ((int'(valid_run_q) < ((exit_phase == '0) ? 2 : 1) || u_ohp.pending_tag.valid)
-                && (int'(valid_run_q) < ((int'(exit_phase) == LAST_PHASE) ? 1 : 2)
-                    || u_ohp.previous.tag.valid)
-                && (int'(valid_run_q) < ((int'(exit_phase) == LAST_PHASE) ? 2 : 3)
-                    || u_ohp.oldest.tag.valid));
-        if (int'(calm_q) > 3 * NUM_PHASES) begin
-          lemma_verdict_seq : assert (!u_ohp.verdict_valid || u_ohp.verdict_seq == u_ohp.seq - 5'd3);
+      if (u_ohp.word_valid) begin
+        lemma_word_reg :
+        assert (u_ohp.word_tag == tag_q && u_ohp.word_first == (phase_q == '0)
+                && int'(u_ohp.word_cols) == word_cols_now);
+        lemma_word_bit : assert (word_start_bit == take_q);
+        if (phase_q == '0 && tag_q.pos == '0) begin
+          lemma_word_frame :
+          assert (u_ohp.word_map == frame_map_q && u_ohp.word_blocks == frame_slots_q);
         end
       end
-      lemma_count : assert (int'((QUEUE_W + 1)'(selected_q - left_q)) <= QUEUE_MAX + 2);
+
+      // Assembly
+      lemma_fill_range : assert (int'(u_ohp.u_asm.fill) < CLIENT_W / UNIT);
       if (in_frame_d1) begin
         lemma_map : assert (u_ohp.u_asm.map == frame_map_d1);
         lemma_blocks : assert (u_ohp.u_asm.blocks == frame_slots_d1);
@@ -514,10 +594,119 @@ module scw_order_formal
         lemma_idle : assert (u_ohp.u_asm.fill == '0 && u_ohp.u_asm.block_count == '0
                              && !u_ohp.u_asm.frame_ok);
       end
+      if (u_ohp.u_asm.keep) begin
+        lemma_keep_finished : assert (finished_q && finished_seq_q == u_ohp.word_seq);
+      end
+      if (u_ohp.u_asm.shift_valid) begin
+        lemma_shift_word : assert (word_d1 && (phase_q == '0 || word_q));
+        lemma_shift_bit : assert (shift_start_bit == watch_open_d1);
+      end
+      lemma_shift_seq : assert (u_ohp.u_asm.shift_record.seq_last == word_seq_q);
       if (in_frame_d2) lemma_partial : assert (u_ohp.u_asm.partial[0] == watch_open_d2);
+
+      // Watched block on its way into the queue
+      if (watch_live && u_ohp.u_asm.keep
+          && watch_order_q == u_ohp.u_asm.write_ptr + u_ohp.u_asm.push) begin
+        lemma_watch_keep : assert (u_ohp.word_seq == watch_seq_q);
+      end
+      if (watch_live && u_ohp.u_asm.push && watch_order_q == u_ohp.u_asm.write_ptr) begin
+        lemma_watch_push :
+        assert (u_ohp.u_asm.shift_record.seq_last == watch_seq_q && u_ohp.u_asm.merged[0]);
+      end
+      if (u_ohp.u_asm.push && !(watch_live && watch_order_q == u_ohp.u_asm.write_ptr)) begin
+        lemma_other_push : assert (!u_ohp.u_asm.merged[0]);
+      end
+
+      // Blocks end in later and later positions
+      if (u_ohp.u_asm.push && used != '0) begin
+        lemma_push_order :
+        assert (5'(u_ohp.u_asm.shift_record.seq_last - newest_seq) >= 5'd1
+                && 5'(u_ohp.u_asm.shift_record.seq_last - newest_seq) <= 5'd4);
+      end
+      if (u_ohp.u_asm.keep && (used != '0 || u_ohp.u_asm.push)) begin
+        lemma_keep_order :
+        assert (5'(u_ohp.word_seq - pushed_seq) >= 5'd1 && 5'(u_ohp.word_seq - pushed_seq) <= 5'd4);
+      end
+
+      // Slot end through the syndrome pipeline
+      if (int'(calm_q) >= 1) lemma_end_1 : assert (u_ohp.word_slot_end == (int'(phase_q) == LAST_PHASE));
+      if (int'(calm_q) >= 2) lemma_end_2 : assert (u_ohp.u_syn.coarse_ctl[3] == (phase_q == 3'd0));
+      if (int'(calm_q) >= 3) lemma_end_3 : assert (u_ohp.u_syn.rotated_ctl[3] == (phase_q == 3'd1));
+      if (int'(calm_q) >= 4) lemma_end_4 : assert (u_ohp.u_syn.syndrome_done == (phase_q == 3'd2));
+      if (int'(calm_q) >= 5) lemma_end_5 : assert (u_ohp.syn_done == (phase_q == 3'd3));
+      if (int'(calm_q) >= NUM_PHASES && stepped) begin
+        lemma_slot_timing :
+        assert (u_ohp.word_slot_end == (exit_phase == 3'd0)
+                && u_ohp.u_syn.coarse_ctl[3] == (exit_phase == 3'd1)
+                && u_ohp.u_syn.rotated_ctl[3] == (exit_phase == 3'd2)
+                && u_ohp.u_syn.syndrome_done == (exit_phase == 3'd3)
+                && u_ohp.syn_done == (exit_phase == 3'd4));
+      end
+
+      // Record chain, which refills one record a slot after a clear or a jump
+      if (u_ohp.pending_valid) begin
+        lemma_pending_seq :
+        assert (u_ohp.pending_seq == u_ohp.seq - (u_ohp.word_slot_end ? 5'd2 : 5'd1));
+      end
+      if (int'(calm_q) >= ((int'(phase_q) == LAST_PHASE) ? NUM_PHASES + 1 : int'(phase_q) + 2)) begin
+        lemma_pending_valid : assert (u_ohp.pending_valid);
+      end
+      if (int'(calm_q) >= since_shift + NUM_PHASES) begin
+        lemma_previous :
+        assert (u_ohp.previous.valid
+                && u_ohp.previous.seq == u_ohp.seq - ((since_shift == 0) ? 5'd1 : 5'd2));
+      end
+      if (int'(calm_q) >= since_shift + 2 * NUM_PHASES) begin
+        lemma_oldest :
+        assert (u_ohp.oldest.valid && u_ohp.oldest.seq == u_ohp.previous.seq - 5'd1);
+      end
+      if (stepped && int'(calm_q) >= 3 * NUM_PHASES) begin
+        lemma_chain_tags :
+        assert ((int'(valid_run_q) < ((exit_phase == '0) ? 2 : 1) || u_ohp.pending_tag.valid)
+                && (int'(valid_run_q) < ((int'(exit_phase) == LAST_PHASE) ? 1 : 2)
+                    || u_ohp.previous.tag.valid)
+                && (int'(valid_run_q) < ((int'(exit_phase) == LAST_PHASE) ? 2 : 3)
+                    || u_ohp.oldest.tag.valid));
+        if (int'(calm_q) > 3 * NUM_PHASES) begin
+          lemma_verdict_seq : assert (!u_ohp.verdict_valid || u_ohp.verdict_seq == u_ohp.seq - 5'd3);
+        end
+      end
+      if (u_ohp.pending_valid) begin
+        lemma_pending_tag :
+        assert (u_ohp.pending_tag.valid == ((int'(phase_q) == LAST_PHASE) ? valid_hist_q[1] : valid_hist_q[0]));
+      end
+      if (u_ohp.previous.valid) begin
+        lemma_previous_tag :
+        assert (u_ohp.previous.tag.valid == ((phase_q == 3'd4) ? valid_hist_q[0] : valid_hist_q[1]));
+      end
+      if (u_ohp.oldest.valid) begin
+        lemma_oldest_tag :
+        assert (u_ohp.oldest.tag.valid == ((phase_q == 3'd4) ? valid_hist_q[1] : valid_hist_q[2]));
+      end
+
+      // Verdicts against the slot history
+      lemma_run_hist : assert (valid_run_q == hist_run);
+      if (word_q) begin
+        lemma_run : assert (int'(valid_run_q) >= ((int'(tag_q.pos) < 7) ? int'(tag_q.pos) : 7));
+      end
+      if (PRIMED && word_q && frame_deliver_q) lemma_deliver_hist : assert (&valid_hist_q);
+      if (!rst_q) begin
+        lemma_verdict_hist : assert (u_ohp.verdict_valid == (phase_q == 3'd4 && valid_hist_q[2]));
+      end
+      if (u_ohp.verdict_valid) lemma_verdict_hist_seq : assert (u_ohp.verdict_seq == u_ohp.seq - 5'd3);
+      if (int'(valid_run_q) >= 4) begin
+        lemma_done_fresh :
+        assert (u_ohp.u_asm.any_done && u_ohp.u_asm.done_seq == u_ohp.seq - 5'd4);
+      end
+      // The newest judged position is the newest valid one at least four slots back
+      if (|valid_hist_q[HIST_SLOTS-1:3]) begin
+        lemma_done_hist :
+        assert (u_ohp.u_asm.any_done && u_ohp.u_asm.done_seq == u_ohp.seq - 5'd1 - newest_judged);
+      end
     end
   end
 
+  // Queue entries
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     always @(posedge clk) begin
       if (!init_q && QUEUE_W'(QUEUE_W'(i) - u_ohp.u_asm.read_ptr[QUEUE_W-1:0]) < used) begin
@@ -532,6 +721,11 @@ module scw_order_formal
                 || (u_ohp.previous.seq == u_ohp.u_asm.records[i].seq_last && u_ohp.previous.tag.valid)
                 || (u_ohp.pending_seq == u_ohp.u_asm.records[i].seq_last && u_ohp.pending_tag.valid)
                 || (u_ohp.word_seq == u_ohp.u_asm.records[i].seq_last && u_ohp.word_valid));
+        // A delivered frame follows a whole valid frame
+        if (PRIMED) begin
+          lemma_record_hist :
+          assert (&(valid_hist_q | hist_after(5'(u_ohp.seq - u_ohp.u_asm.records[i].seq_last))));
+        end
         if (watch_live && watch_order_q[QUEUE_W-1:0] == QUEUE_W'(i)) begin
           lemma_watch_record : assert (u_ohp.u_asm.records[i].seq_last == watch_seq_q);
         end
