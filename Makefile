@@ -112,7 +112,8 @@ elab-%: tool-check-$(SYNTH_TOOL)
 # deframer proof runs at Z = 40, because its valid map must lie in the first
 # exit word. The same properties, as bound assertions, run in top-level tests
 # of the reduced build.
-FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover order:bmc order:cover
+FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover order:prove order:bmc \
+                    order:cover
 FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv dv/sva/scw_order_sva.sv
 FORMAL_SIM_FILES := rtl/scw_reduced.f
 FORMAL_SIM_RUNS  := switch regs_basic relock unannounced
@@ -126,7 +127,7 @@ FORMAL_SIM_unannounced := 116 +test=exit_latency +mode=unannounced +prof=1 +ebn0
 
 # Each task runs alone into its own folder, the longest first. The two
 # simulator runs share a build folder, so they run one after the other.
-FORMAL_FIRST := order:bmc slots:prove order:cover window:cover
+FORMAL_FIRST := order:bmc order:cover order:prove slots:prove window:cover
 FORMAL_ORDER := $(foreach t,$(FORMAL_FIRST),$(filter $(t)%,$(FORMAL_TASKS))) \
                 $(filter-out $(addsuffix %,$(FORMAL_FIRST)),$(FORMAL_TASKS))
 FORMAL_ITEMS  = $(foreach t,$(FORMAL_ORDER),"formal-$(subst :,-,$(t)):bash dv/formal/run.sh \
@@ -135,7 +136,8 @@ FORMAL_ITEMS  = $(foreach t,$(FORMAL_ORDER),"formal-$(subst :,-,$(t)):bash dv/fo
 formal: formal-tools
 	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(FORMAL_ITEMS) "formal-sim:make --no-print-directory formal-sim"
 
-formal-tools: tool-check-sby tool-check-yosys-abc tool-check-yices-smt2 tool-check-$(SIM_TOOL)
+formal-tools: tool-check-sby tool-check-yosys-abc tool-check-yices-smt2 tool-check-bitwuzla \
+              tool-check-$(SIM_TOOL)
 
 formal-proofs: formal-tools
 	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(FORMAL_ITEMS)

@@ -8,19 +8,20 @@ bmc
 cover
 
 [options]
-# The bmc task is bounded, at 76 steps from reset. The prove task, by
-# k-induction over 8 steps with the lemmas of the harness, is not decided
-# within the time limit and is not run by make formal. The cover task looks
-# for each cover trace within 70 steps.
+# The prove task is unbounded, by k-induction over 3 steps with the lemmas of
+# the harness. The bmc task is bounded, at 76 steps from reset, and checks the
+# unprimed case that the prove task leaves out. The cover task looks for each
+# cover trace within 70 steps.
 prove: mode prove
-prove: depth 8
+prove: depth 3
 bmc: mode bmc
 bmc: depth 76
 cover: mode cover
 cover: depth 70
 
 [engines]
-prove: smtbmc yices
+# Yices did not decide the induction step within 10 minutes
+prove: smtbmc bitwuzla
 bmc: smtbmc yices
 cover: smtbmc yices
 
