@@ -5,7 +5,8 @@
 module scw_order_sva
   import scw_pkg::*;
 #(
-    parameter int LEAVE_BOUND = 25
+    parameter int LEAVE_BOUND    = 25,
+    parameter int SLOT_END_DELAY = 20
 ) (
     input logic                     clk,
     input logic                     rst,
@@ -28,6 +29,7 @@ module scw_order_sva
   typedef struct {
     logic [CLIENT_W-1:0] data;
     longint              done;
+    longint              due;
   } expected_t;
 
   default clocking cb @(posedge clk);
@@ -113,12 +115,17 @@ module scw_order_sva
   logic                   expected_valid;
   logic [   CLIENT_W-1:0] expected_data;
   longint                 expected_done;
+  longint                 expected_due;
   longint                 expected_wait;
+  longint                 last_slot_end;
+  int                     slot_rank;
   int                     checked_count;
   int                     dropped_count;
 
   initial begin
     cycle         = 0;
+    last_slot_end = -1;
+    slot_rank     = 0;
     checked_count = 0;
     dropped_count = 0;
   end
@@ -166,7 +173,11 @@ module scw_order_sva
           gather[bit_idx] = exit_hard[i];
           if (bit_idx == CLIENT_W - 1 && exit_tag.deliver && block < int'(frame_slots)
               && frame_map[block]) begin
-            expected.push_back('{data: gather, done: cycle});
+            longint slot_end;
+            slot_end      = cycle + LAST_PHASE - int'(exit_phase);
+            slot_rank     = (slot_end == last_slot_end) ? slot_rank + 1 : 0;
+            last_slot_end = slot_end;
+            expected.push_back('{data: gather, done: cycle, due: slot_end + SLOT_END_DELAY + slot_rank});
           end
         end
       end
@@ -178,6 +189,7 @@ module scw_order_sva
     expected_valid <= expected.size() != 0;
     expected_data  <= (expected.size() != 0) ? expected[0].data : '0;
     expected_done  <= (expected.size() != 0) ? expected[0].done : cycle;
+    expected_due   <= (expected.size() != 0) ? expected[0].due : cycle;
   end
 
   assign expected_wait = cycle - expected_done;
@@ -192,6 +204,10 @@ module scw_order_sva
   assert property (tvalid |-> tdata == expected_data);
   a_block_in_time :
   assert property (expected_valid |-> expected_wait <= LEAVE_BOUND);
+  // The first block that ends in an exit slot leaves SLOT_END_DELAY cycles
+  // after the slot's last cycle, and each further one a cycle later.
+  a_block_slot_time :
+  assert property (tvalid |-> cycle == expected_due);
 
   c_block_left :
   cover property (tvalid);
