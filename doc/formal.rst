@@ -151,9 +151,10 @@ window proof shows or what the Functional Specification (sections 5.2 and
 * A slot in use has 3 or 4 rows, and its row count does not change within a
   frame.
 * In the prove task only, a delivered frame follows a valid frame directly,
-  because the first frame after a gap is a priming frame. The bmc and cover
-  tasks leave this rule out, so that the first frame after a reset can be
-  delivered within their depth.
+  because the first frame after an invalid slot, a lock or a reset is a
+  priming frame (Functional Specification, section 5.2, rule 3). The bmc and
+  cover tasks leave this rule out, so that the first frame after a reset can
+  be delivered within their depth.
 
 Around a clear, order means that a block may still leave in the cycle of the
 clear, no block that was in flight leaves after it, and the blocks that
@@ -174,6 +175,8 @@ Property               Statement
                        block.
 ``block_in_time``      A selected block leaves within 25 cycles of the exit word that holds
                        its last bit, unless a reset or a clear comes first.
+``block_slot_time``    A selected block leaves exactly 20 cycles after the last cycle of
+                       the exit slot that holds its last bit.
 =====================  ===================================================================
 
 The bound of 25 cycles follows from the release rule. A block whose last bit
@@ -181,11 +184,19 @@ leaves at phase 0 of slot u is released 24 cycles later, once row block
 u + 2 has left and its syndrome is done, and it reaches the client port one
 cycle after that.
 
-The harness also holds 37 named lemmas that tie the deframer's state to the
-counts: the queue pointers, the queue records and the bit 0 of each queued
-block, the fill and block count, and the record chain of the verdicts. The
-prove task asserts them with the properties, as an unbounded proof by
-induction needs them. The bmc task leaves them out to save time.
+The last property is the deframer's part of the slot-use bound of the
+Interface Specification (section 2.5), cycle E + 20 for the first block that
+ends in a position. A position holds at most 21 Z information bits, which is
+840 at Z = 40 and less than a block, so at Z = 40 every block is the first
+one to end in its position.
+
+The harness also holds 70 named lemmas that tie the deframer's state to the
+counts. They cover the queue pointers, the queue records and bit 0 of each
+queued block, the word register, the fill and block count, the shift stage,
+the record chain of the verdicts and a history of the validity of the last
+eight exit slots, from which the newest judged position follows. The prove
+task asserts them with the properties, and with them the induction closes in
+3 steps. The bmc task leaves them out to save time.
 
 5 Results
 =========
@@ -206,8 +217,9 @@ window     ``cover``    4 events                cover                     64    
 slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    97
 slots      ``profile``  held_profile            unbounded, k-induction    4      pass    60
 slots      ``cover``    3 events                cover                     12     pass    63
-order      ``bmc``      all of section 4        bounded                   76     pass    432
-order      ``cover``    2 events                cover                     70     pass    155
+order      ``prove``    all of section 4        unbounded, k-induction    3      pass    92
+order      ``bmc``      all of section 4        bounded                   76     pass    225
+order      ``cover``    2 events                cover                     70     pass    129
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an
@@ -217,16 +229,48 @@ TX path uses, an accepted slot write and an accepted load. The order events
 are a clear while the watched block waits (reached at step 49) and the
 watched block leaving (step 69).
 
+The three order tasks were run again after the order prove task and
+``block_slot_time`` were added, each through ``dv/formal/run.sh`` as
+``make formal`` calls it, with at most two proofs at once on the shared
+machine. Their times are from those runs, not from the CI run above.
+
 Before the load engine lemmas the slot profile task needed 34 steps. It took
 771 s of its 900 s limit on a loaded machine and 436 s on a quieter one, and
-a later run on a loaded machine was stopped by the 900 s limit. The prove task of the order proof (k-induction over 8 steps with the
-lemmas) passes its base case, but its last induction step was not decided
-in 10 minutes with yices or in 4 minutes each with boolector and bitwuzla.
-It is not part of ``make formal``.
+a later run on a loaded machine was stopped by the 900 s limit.
+
+With the first 37 lemmas, k-induction over 8 steps in the order prove task
+was not decided in 10 minutes with yices or in 4 minutes each with boolector
+and bitwuzla. The later attempts are listed below. An undecided run was
+stopped by hand at the time given.
+
+================================  ================  =====  =======  =========
+Attempt                           Engine            Depth  Seconds  Outcome
+================================  ================  =====  =======  =========
+properties only, primed exit      abc pdr           none   190      undecided
+properties only, unprimed exit    abc pdr           none   590      undecided
+70 lemmas                         smtbmc yices      3      600      undecided
+70 lemmas                         smtbmc yices      5      600      undecided
+70 lemmas                         smtbmc boolector  3      600      undecided
+70 lemmas                         smtbmc bitwuzla   3      117      pass
+================================  ================  =====  =======  =========
+
+Only bitwuzla decided the induction step, so the prove task uses it. The
+lemmas beyond the first 37 were found from failed induction steps at depths
+2, 3 and 5, which yices returned in under a minute each. The trace of each
+failed step was read, and where it started from a state that no run from
+reset reaches, such as a fill of more than one block, a verdict older than
+the one already taken or a gap in the slot history inside a delivered frame,
+a lemma that excludes that state was added. Four of the first 37 lemmas were
+restated more strongly the same way, and two first drafts on the order of
+the verdicts were dropped for the exact lemmas on the slot history.
 
 Outside the target, a copy of the deframer that drops the valid-map test
 from its block selection, so that blocks of idle slots leave, failed
-``block_in_order`` in the bmc task at step 69.
+``block_in_order`` in the bmc task at step 69. The same copy failed the
+induction step of the prove task in 35 s, at ``lemma_keep``, which ties the
+deframer's choice of the blocks it keeps to the selected count. A copy of the
+harness that expects a slot end delay of 21 cycles failed ``block_slot_time``
+in a bmc run to 70 steps, at step 69.
 
 6 Simulation runs
 =================
@@ -239,7 +283,10 @@ are the window exit rules that the order proof assumes. In simulation every
 block is watched. The order checker gathers each selected block from the
 exit words, queues it and compares the data, the count and the time of every
 block at the client port with the head of that queue (``a_block_once``,
-``a_block_in_order`` and ``a_block_in_time``). A fourth checker,
+``a_block_in_order``, ``a_block_in_time`` and ``a_block_slot_time``). Each
+queued block carries the cycle in which it must leave, 20 cycles after the
+last cycle of the exit slot of its last bit plus one cycle for each earlier
+block that ended in the same slot. A fourth checker,
 ``scw_rxuse_sva`` (bound to ``scw_top``), has no proof of its own. It follows
 the slot of every block through the deframer's queue and asserts that the
 slot is still in receive use in the cycle in which the block leaves the
@@ -268,7 +315,10 @@ added, and a repeat of the ``relock`` run took 17 s. Outside the target, a
 copy of the window checker with the schedule one slot too long failed in the
 ``switch`` run, and a copy of the slot checker that expects every slot write
 to be accepted failed in the ``regs_basic`` run. A copy of the order checker
-with a bound of 5 cycles failed in the ``switch`` run. A copy of the window
+with a bound of 5 cycles failed in the ``switch`` run, and one with a slot
+end delay of 21 cycles failed ``a_block_slot_time`` there. With
+``a_block_slot_time`` added, the four runs passed again and the order
+checker compared the same numbers of blocks. A copy of the window
 memory whose tags survive a loss of lock failed the window proof.
 
 7 Limits
@@ -279,13 +329,15 @@ The proofs leave out the following, which are listed as known issues:
 * The window proof runs with one processor, which gives two conveyor
   segments and one hand-over between them. Builds with more processors are
   checked by the simulation runs only.
-* The time a slot stays in use after its last exit word, which covers the
-  deframer up to the client port, is not proved. It rests on the deframer's
-  fixed pipeline and is checked by ``block_slot_in_use`` in the simulation
-  runs.
-* The order proof is bounded at 76 cycles from reset. Because the exit stays
-  empty for the first 36, it reaches only the first block of a frame to
-  leave, and later blocks and frames are checked by the simulation runs
-  only. The prove task of
-  ``order.sby`` holds the k-induction with its lemmas, but its last step was
-  not decided, so it is not part of ``make formal``.
+* The window memory keeps a slot in use for four slots after its last exit
+  word, and that part of the slot-use bound is not proved. The deframer's
+  part is proved by ``block_slot_time`` at Z = 40, and the whole bound is
+  checked by ``block_slot_in_use`` in the simulation runs.
+* The order proof runs at Z = 40, where no two blocks end in one position.
+  Positions in which several blocks end, as at Z = 160, are reached neither
+  by the proof nor by the simulation runs of ``make formal``, which use the
+  reduced build.
+* The unbounded order proof takes the priming rule of the Functional
+  Specification (section 5.2) as given. Without that rule, a delivered first
+  frame after a reset is checked by the bmc task to 76 cycles from reset
+  only, which reaches the first block of that frame.

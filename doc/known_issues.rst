@@ -26,24 +26,21 @@ marked as accepted.
        assignments or the terms of an expression, and code that no bench
        elaborates is not counted.
    * - 2
-     - ``make formal`` proves the client block order at the deframer only to a
-       depth of 76 cycles from reset.
-     - The order proof counts selected blocks against the blocks that leave,
-       with one watched block standing for every block, and passes to 76
-       cycles. The exit stays empty for the first 36 of them, so the depth
-       reaches only the first block of a frame to leave (at step 69 at the
-       earliest), with a reset or a clear in any cycle. Its k-induction over
-       8 steps, with 37 lemmas of the deframer's state, was not decided in
-       10 minutes with yices and in 4 minutes each with boolector and
-       bitwuzla, so it is kept in the script and left out of the target. The
-       simulation checker of the same properties compares every block in the
-       ``switch``, ``regs_basic`` and ``relock`` runs. The window proof runs
-       with one processor and assumes the aligner's delivery rules, and the
-       time a slot stays in use after its last exit word is not proved. With
-       two load engine lemmas the slot profile task closes its induction in 4
-       steps and took 92 s, where it took 771 s (436 s on a quieter machine)
-       and, in a run made the same way as the 92 s one, was stopped by the
-       900 s limit.
+     - Closed. ``make formal`` proved the client block order at the deframer
+       only to a depth of 76 cycles from reset.
+     - The order prove task now closes by k-induction over 3 steps with 70
+       lemmas of the deframer's state, with bitwuzla in 92 s
+       (``make formal``). It takes as given that a delivered frame follows a
+       valid frame (Functional Specification, section 5.2), and the bmc task
+       checks the case without that rule to 76 cycles from reset. The proof
+       runs at Z = 40, where no two blocks end in one position, so such
+       positions (Z = 160) are not proved. The Formal Proofs document
+       (section 5) lists the attempts that did not close. The window proof
+       runs with one processor and assumes the aligner's delivery rules.
+       With two load engine lemmas the slot profile task closes its
+       induction in 4 steps and took 92 s, where it took 771 s (436 s on a
+       quieter machine) and, in a run made the same way as the 92 s one, was
+       stopped by the 900 s limit.
    * - 3
      - ``make pnr`` does not pass. Five of the ten layout units close.
      - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat`` and
@@ -214,12 +211,15 @@ marked as accepted.
      - The window memory now keeps a slot in use for four slots after its
        last exit word. The last block of a position leaves the client port
        at most 23 cycles after that word, so the slot stays in use at least
-       one cycle longer (Interface Specification, section 2.5). The bound
-       follows from the deframer's fixed pipeline and is not proved. The
-       assertion ``block_slot_in_use`` checks every block in the simulation
-       runs of ``make formal``, which do not reach the case that sets the
-       bound. A run outside the target reaches it (Formal Proofs,
-       section 5).
+       one cycle longer (Interface Specification, section 2.5). The
+       deframer's part of the bound is proved at Z = 40 by
+       ``block_slot_time`` (``make formal``): every block leaves the client
+       port exactly 20 cycles after the last cycle of the exit slot that
+       holds its last bit. The window memory's part, and positions in which
+       several blocks end (Z = 160), are not proved. The assertion
+       ``block_slot_in_use`` checks every block in the simulation runs of
+       ``make formal``, and the ``exit_latency`` run among them reaches the
+       case that sets the bound (Formal Proofs, section 6).
    * - 18
      - Closed. Bench cases for three findings of the storage review were not
        written.

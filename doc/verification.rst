@@ -81,6 +81,8 @@ The following are not run or not checked:
 - No DRC or LVS outside the router's own checks.
 - Four-lane striping and the other later work of the requirements are not
   built, so nothing of them is tested.
-- The block order at the deframer is proved only to a bounded depth, and the
-  time a slot stays in receive use after its last exit word is checked by an
-  assertion in simulation, not proved.
+- The block order at the deframer is proved at Z = 40 only, where no two
+  blocks end in one position. The time a slot stays in receive use after its
+  last exit word is proved for the deframer's part at that size, and is
+  checked by an assertion in simulation, not proved, for the window memory's
+  part.

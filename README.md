@@ -60,7 +60,7 @@ make ci
 | `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors and of the receive-only build at the same size |
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
 | `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test` (which runs again only if a source changed); fails under 90% of lines or branches, on a bin never hit, or on missing data |
-| `make formal` | SymbiYosys proofs at small sizes of the window schedule and of slot ownership (unbounded) and of the client block order at the deframer (bounded, 76 cycles), and simulator runs of the same properties as bound assertions in three top-level tests (Formal Proofs document) |
+| `make formal` | SymbiYosys proofs at small sizes of the window schedule, of slot ownership and of the client block order at the deframer (all unbounded, the order also bounded at 76 cycles without the priming rule), and simulator runs of the same properties as bound assertions in four top-level tests (Formal Proofs document) |
 | `make mutants` | every row of the mutant table, as many at once as there are cores |
 | `make mutants-refresh` | after an RTL change, follows the mutant rows to their lines and redraws the rows whose line is gone (`dv/mutants/README.rst`) |
 | `make model` | Murphi models of the profile switch protocol (needs the Debian package rumur) |
@@ -124,7 +124,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly`, run in `.ci/run` |
 | Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
 | Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage`, run in `.ci/run` |
-| Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR and the held profile by k-induction, all unbounded; client block order at the deframer proved to 76 cycles from reset, its unbounded proof undecided | `make formal` |
+| Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR, the held profile and the client block order at the deframer by k-induction, all unbounded; the block order without the priming rule proved to 76 cycles from reset | `make formal` |
 | Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36) on the final RTL, none survives or is waived | `make mutants`, run in `.ci/run` |
 | Reduced build size | at most 1.2 million cells | 1,416,796 cells by the sum of its units (missed) | `make synth-units`, with `scw_regs`, `scw_wctl`, `scw_wmem` and `scw_ohp` from `make synth-part-reduced-UNIT` on the final RTL |
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
