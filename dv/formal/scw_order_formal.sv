@@ -36,7 +36,7 @@ module scw_order_formal
 
   localparam int LAST_PHASE = NUM_PHASES - 1;
   localparam int BASE_W = 16;
-  localparam int SPAN_W = 8;
+  localparam int SPAN_W = $clog2(WORD_BITS + 1);
   localparam int WAIT_W = $clog2(LEAVE_BOUND + 1);
   localparam logic [BASE_W-1:0] BLOCK_FIRST = BASE_W'(OH_BITS);
   localparam int QUEUE_DEPTH = 32;
@@ -292,8 +292,26 @@ module scw_order_formal
                       && !watch_left_q;
   assign watch_out  = m_axis.tvalid && watch_live && left_q == watch_order_q;
 
+  // Selected blocks that ended earlier in the same exit slot. A position of
+  // fewer than CLIENT_W information bits never holds two block ends.
+  localparam bit SHARED_SLOT = (NUM_COLS - MIN_ROWS) * Z > CLIENT_W;
+
+  logic [1:0] slot_ended_q;
+  logic [1:0] rank_now;
+  logic [1:0] watch_rank_q;
+  logic [1:0] watch_rank;
+
+  assign rank_now   = (!SHARED_SLOT || exit_phase == '0) ? '0 : slot_ended_q;
+  assign watch_rank = SHARED_SLOT ? watch_rank_q : '0;
+
+  always @(posedge clk) begin
+    if (rst || clear) slot_ended_q <= '0;
+    else slot_ended_q <= rank_now + (last_here && last_selected);
+    if (watch_last) watch_rank_q <= rank_now;
+  end
+
   always_comb begin
-    if (first_here) assume (exit_hard[first_at[7:0]] == take);
+    if (first_here) assume (exit_hard[first_at[SPAN_W-1:0]] == take);
   end
 
   always @(posedge clk) begin
@@ -332,9 +350,8 @@ module scw_order_formal
   // ==========================================================================
   // The n-th block to leave after a reset or a clear is the n-th selected
   // block. It leaves within LEAVE_BOUND cycles of its last bit, and exactly
-  // SLOT_END_DELAY cycles after the last cycle of that bit's exit slot. At
-  // Z = 40 no two blocks end in one position, so every block is the first of
-  // its position.
+  // SLOT_END_DELAY cycles after the last cycle of that bit's exit slot, one
+  // cycle later for each selected block that ended earlier in that slot.
   logic checking;
 
   assign checking = !init_q && !rst;
@@ -345,7 +362,8 @@ module scw_order_formal
       block_in_order : assert (!m_axis.tvalid || m_axis.tdata[0] == (watch_live && left_q == watch_order_q));
       block_in_time : assert (!watch_live || int'(watch_wait_q) < LEAVE_BOUND);
       block_slot_time :
-      assert (!watch_out || int'(watch_wait_q) + 1 + int'(watch_phase_q) - LAST_PHASE == SLOT_END_DELAY);
+      assert (!watch_out || int'(watch_wait_q) + 1 + int'(watch_phase_q) - LAST_PHASE
+                            == SLOT_END_DELAY + int'(watch_rank));
     end
   end
 
@@ -748,6 +766,7 @@ module scw_order_formal
     if (!init_q) begin
       watched_leaves : cover (watch_out);
       watched_dropped : cover (clear && watch_live);
+      if (SHARED_SLOT) watched_leaves_later : cover (watch_out && watch_rank != '0);
     end
   end
 
