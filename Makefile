@@ -123,7 +123,7 @@ FORMAL_SIM_relock     := 32 +test=relock +prof=0 +ebn0=6.0 +watchdog=30000
 # The one run known to reach the slot-use bound of the last block
 FORMAL_SIM_unannounced := 116 +test=exit_latency +mode=unannounced +prof=1 +ebn0=6.0 +load=1000000 +watchdog=12000
 
-.PHONY: formal-proofs formal-sim formal-tools
+.PHONY: formal-proofs formal-sim formal-tools formal-full
 
 # Each task runs alone into its own folder, the longest first. The two
 # simulator runs share a build folder, so they run one after the other.
@@ -141,6 +141,15 @@ formal-tools: tool-check-sby tool-check-yosys-abc tool-check-yices-smt2 tool-che
 
 formal-proofs: formal-tools
 	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(FORMAL_ITEMS)
+
+# The order proof at Z = 160 takes several minutes a task, so it stays out
+# of make formal and CI.
+FORMAL_FULL_TASKS := order:full order:full_cover
+FORMAL_FULL_ITEMS  = $(foreach t,$(FORMAL_FULL_TASKS),"formal-$(subst :,-,$(t)):bash dv/formal/run.sh \
+                       $(CURDIR)/$(BUILD)/formal/$(subst :,_,$(t)) $(t)")
+
+formal-full: formal-tools
+	SUITE_JOBS=$(JOBS) bash dv/suite.sh $(FORMAL_FULL_ITEMS)
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_RUNS))
 
