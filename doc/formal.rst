@@ -20,7 +20,9 @@ and on a failed simulation.
 The proofs run at the smallest build that elaborates, set by the file-list
 defines ``SCW_Z`` and ``SCW_N_PROC`` of the package. The deframer proof runs
 at Z = 40, the reduced build, because the valid map must lie in the first
-exit word of a frame. The builds are listed below.
+exit word of a frame. A bounded task and a cover task of it also run at
+Z = 160, outside ``make formal`` (``make formal-full``). The builds are
+listed below.
 
 =========  ====================================  =====  ==========  ===============
 Proof      Units                                 Z      N_PROC      Script
@@ -28,6 +30,7 @@ Proof      Units                                 Z      N_PROC      Script
 window     ``scw_wctl``, ``scw_wmem``            1      1           ``window.sby``
 slots      ``scw_regs``, ``scw_regs_load``       1      1           ``slots.sby``
 order      ``scw_ohp`` and its four submodules   40     1           ``order.sby``
+order      the same, tasks ``full*``             160    1           ``order.sby``
 =========  ====================================  =====  ==========  ===============
 
 The window proof connects to the two units only through their ports, the
@@ -176,7 +179,8 @@ Property               Statement
 ``block_in_time``      A selected block leaves within 25 cycles of the exit word that holds
                        its last bit, unless a reset or a clear comes first.
 ``block_slot_time``    A selected block leaves exactly 20 cycles after the last cycle of
-                       the exit slot that holds its last bit.
+                       the exit slot that holds its last bit, and one cycle later for each
+                       selected block that ended earlier in that slot.
 =====================  ===================================================================
 
 The bound of 25 cycles follows from the release rule. A block whose last bit
@@ -186,9 +190,13 @@ cycle after that.
 
 The last property is the deframer's part of the slot-use bound of the
 Interface Specification (section 2.5), cycle E + 20 for the first block that
-ends in a position. A position holds at most 21 Z information bits, which is
-840 at Z = 40 and less than a block, so at Z = 40 every block is the first
-one to end in its position.
+ends in a position and one cycle later for each further one. A position
+holds at most 21 Z information bits, which is 840 at Z = 40 and less than a
+block, so at Z = 40 every block is the first one to end in its position. At
+Z = 160 up to four blocks end in one position. The ``full`` task checks the
+properties there to 72 steps from reset, and the ``full_cover`` task shows
+that this depth reaches a block that leaves after another one of its slot
+(step 64).
 
 The harness also holds 70 named lemmas that tie the deframer's state to the
 counts. They cover the queue pointers, the queue records and bit 0 of each
@@ -217,9 +225,9 @@ window     ``cover``    4 events                cover                     64    
 slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    97
 slots      ``profile``  held_profile            unbounded, k-induction    4      pass    60
 slots      ``cover``    3 events                cover                     12     pass    63
-order      ``prove``    all of section 4        unbounded, k-induction    3      pass    92
-order      ``bmc``      all of section 4        bounded                   76     pass    225
-order      ``cover``    2 events                cover                     70     pass    129
+order      ``prove``    all of section 4        unbounded, k-induction    3      pass    108
+order      ``bmc``      all of section 4        bounded                   76     pass    257
+order      ``cover``    2 events                cover                     70     pass    130
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an
@@ -233,6 +241,21 @@ The three order tasks were run again after the order prove task and
 ``block_slot_time`` were added, each through ``dv/formal/run.sh`` as
 ``make formal`` calls it, with at most two proofs at once on the shared
 machine. Their times are from those runs, not from the CI run above.
+
+The tasks at Z = 160 run with ``make formal-full``, not in CI. Their results
+in one run of that target, both tasks at once, are listed below.
+
+=========  ==============  ======================  ========  =====  ======  =======
+Proof      Task            Properties              Kind      Depth  Result  Seconds
+=========  ==============  ======================  ========  =====  ======  =======
+order      ``full``        all of section 4        bounded   72     pass    331
+order      ``full_cover``  3 events                cover     66     pass    143
+=========  ==============  ======================  ========  =====  ======  =======
+
+The ``full_cover`` events are the two order events above, reached at steps
+41 and 63, and a watched block leaving one cycle after another block of its
+exit slot (step 64). Both tasks leave the lemmas out, because some of them
+hold only where no two blocks end in one position.
 
 Before the load engine lemmas the slot profile task needed 34 steps. It took
 771 s of its 900 s limit on a loaded machine and 436 s on a quieter one, and
@@ -333,10 +356,11 @@ The proofs leave out the following, which are listed as known issues:
   word, and that part of the slot-use bound is not proved. The deframer's
   part is proved by ``block_slot_time`` at Z = 40, and the whole bound is
   checked by ``block_slot_in_use`` in the simulation runs.
-* The order proof runs at Z = 40, where no two blocks end in one position.
-  Positions in which several blocks end, as at Z = 160, are reached neither
-  by the proof nor by the simulation runs of ``make formal``, which use the
-  reduced build.
+* The unbounded order proof runs at Z = 40, where no two blocks end in one
+  position. Positions in which several blocks end, as at Z = 160, are
+  checked to 72 cycles from reset only, by the ``full`` task outside
+  ``make formal``. The simulation runs of ``make formal`` use the reduced
+  build and do not reach them.
 * The unbounded order proof takes the priming rule of the Functional
   Specification (section 5.2) as given. Without that rule, a delivered first
   frame after a reset is checked by the bmc task to 76 cycles from reset

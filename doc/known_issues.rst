@@ -29,12 +29,14 @@ marked as accepted.
      - Closed. ``make formal`` proved the client block order at the deframer
        only to a depth of 76 cycles from reset.
      - The order prove task now closes by k-induction over 3 steps with 70
-       lemmas of the deframer's state, with bitwuzla in 92 s
+       lemmas of the deframer's state, with bitwuzla in 108 s
        (``make formal``). It takes as given that a delivered frame follows a
        valid frame (Functional Specification, section 5.2), and the bmc task
        checks the case without that rule to 76 cycles from reset. The proof
-       runs at Z = 40, where no two blocks end in one position, so such
-       positions (Z = 160) are not proved. The Formal Proofs document
+       runs at Z = 40, where no two blocks end in one position. Positions in
+       which several blocks end (Z = 160) are proved to 72 cycles from reset
+       only, by a task outside CI (``make formal-full``). The Formal Proofs
+       document
        (section 5) lists the attempts that did not close. The window proof
        runs with one processor and assumes the aligner's delivery rules.
        With two load engine lemmas the slot profile task closes its
@@ -215,8 +217,10 @@ marked as accepted.
        deframer's part of the bound is proved at Z = 40 by
        ``block_slot_time`` (``make formal``): every block leaves the client
        port exactly 20 cycles after the last cycle of the exit slot that
-       holds its last bit. The window memory's part, and positions in which
-       several blocks end (Z = 160), are not proved. The assertion
+       holds its last bit. Where several blocks end in one position
+       (Z = 160), each further block leaves one cycle later, which is proved
+       to 72 cycles from reset only (``make formal-full``). The window
+       memory's part of the bound is not proved. The assertion
        ``block_slot_in_use`` checks every block in the simulation runs of
        ``make formal``, and the ``exit_latency`` run among them reaches the
        case that sets the bound (Formal Proofs, section 6).

@@ -81,8 +81,8 @@ The following are not run or not checked:
 - No DRC or LVS outside the router's own checks.
 - Four-lane striping and the other later work of the requirements are not
   built, so nothing of them is tested.
-- The block order at the deframer is proved at Z = 40 only, where no two
-  blocks end in one position. The time a slot stays in receive use after its
-  last exit word is proved for the deframer's part at that size, and is
-  checked by an assertion in simulation, not proved, for the window memory's
-  part.
+- The block order at the deframer is proved without bound at Z = 40 only,
+  where no two blocks end in one position, and to 72 cycles from reset at
+  Z = 160 outside CI. The time a slot stays in receive use after its last
+  exit word is proved the same way for the deframer's part, and is checked
+  by an assertion in simulation, not proved, for the window memory's part.

@@ -61,6 +61,7 @@ make ci
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
 | `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test` (which runs again only if a source changed); fails under 90% of lines or branches, on a bin never hit, or on missing data |
 | `make formal` | SymbiYosys proofs at small sizes of the window schedule, of slot ownership and of the client block order at the deframer (all unbounded, the order also bounded at 76 cycles without the priming rule), and simulator runs of the same properties as bound assertions in four top-level tests (Formal Proofs document) |
+| `make formal-full` | the block order proof of the deframer at Z = 160, bounded at 72 cycles, with its cover task (outside `make ci`, several minutes a task) |
 | `make mutants` | every row of the mutant table, as many at once as there are cores |
 | `make mutants-refresh` | after an RTL change, follows the mutant rows to their lines and redraws the rows whose line is gone (`dv/mutants/README.rst`) |
 | `make model` | Murphi models of the profile switch protocol (needs the Debian package rumur) |
