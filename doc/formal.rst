@@ -290,7 +290,7 @@ the verdicts were dropped for the exact lemmas on the slot history.
 Outside the target, a copy of the deframer that drops the valid-map test
 from its block selection, so that blocks of idle slots leave, failed
 ``block_in_order`` in the bmc task at step 69. The same copy failed the
-induction step of the prove task in 35 s, at ``lemma_keep``, which ties the
+induction step of the prove task in 23 s, at ``lemma_keep``, which ties the
 deframer's choice of the blocks it keeps to the selected count. A copy of the
 harness that expects a slot end delay of 21 cycles failed ``block_slot_time``
 in a bmc run to 70 steps, at step 69.
