@@ -83,10 +83,10 @@ marked as accepted.
      - Closed. ``make synth`` of the full build did not finish.
      - The full build cannot be flattened in 24 GB, so ``make synth`` now sums
        the distinct full-size units, each counted as often as it is
-       instantiated. The lane is 21,374,081 cells by that sum, with 3.5 ps of
+       instantiated. The lane is 21,376,472 cells by that sum, with 3.5 ps of
        worst slack by the layout estimate (``make synth``, with ``scw_top``,
-       ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc`` and the window
-       memory segments from ``make synth-part-full-UNIT`` on the final RTL).
+       ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``, ``scw_txfrm`` and
+       the window memory segments from ``make synth-part-full-UNIT`` on the final RTL).
        The figure is a sum of unit runs, not a run of the whole build. The
        processor rows predate a change of ``scw_proc`` that left its logic as
        it was, and were not run again, because a full-size processor run

@@ -180,7 +180,7 @@ summary is missing. The units are listed below.
 ===================  =====  ==========  =========  ======  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========
-``scw_top``          1      7,274       1,483      20      6,517       84.6
+``scw_top``          1      7,937       1,484      40      10,281      92.3
 ``scw_regs``         1      33,342      8,016      0       4,765       568.5
 ``scw_rxalign``      1      194,742     40,162     0       28,169      42.0
 ``scw_wctl``         1      103,722     50,778     0       17,368      233.1
@@ -191,13 +191,13 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_proc.1``       11     1,487,865   138,527    168     198,636     6.8
 ``scw_ohp``          1      127,120     15,166     23      18,982      654.3
 ``scw_stat``         1      6,480       1,664      0       884         135.2
-``scw_txfrm``        1      30,508      6,939      30      10,237      7.1
+``scw_txfrm``        1      32,236      6,940      46      13,355      45.3
 ``scw_enc``          1      165,490     10,202     14      22,563      308.0
-Sum                         21,374,081  2,955,714  2,047   2,926,206   3.5
+Sum                         21,376,472  2,955,716  2,083   2,933,088   3.5
 ===================  =====  ==========  =========  ======  ==========  ==========
 
-The rows of ``scw_top``, ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``
-and the three segment units were measured on the final RTL by
+The rows of ``scw_top``, ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``,
+``scw_txfrm`` and the three segment units were measured on the final RTL by
 ``make synth-part-full-UNIT``, and the sum was updated with them. Each of these
 units had changed since its earlier row, as listed below.
 
@@ -205,23 +205,27 @@ units had changed since its earlier row, as listed below.
 Unit                 Change since the earlier row
 ===================  ==============================================================
 ``scw_top``          Slot held until its last block leaves, in the window memory
-                     logic that is built here
+                     logic that is built here, and the channel sign store built
+                     of 64-word macros
 ``scw_regs``         Receive claim shown in ``STATUS`` in its own cycle
 ``scw_wctl``         Entering word in a register, delay of one slot (six stages)
                      on the ``DEC`` values
 ``scw_wmem_seg.N``   Entering word moved from segment 0 to the window control
 ``scw_ohp``          Marking of blocks that end in a termination position
 ``scw_enc``          Lane table and accumulator reads kept within their arrays
+``scw_txfrm``        Client FIFO built of 64-word macros
 ===================  ==============================================================
 
 The entering word took 5,120 registers out of segment 0 and added 4,516 to the
 window control, whose worst slack rose from 13.6 ps to 233.1 ps, on a path
 from the frame index register to the ``rxctl.claim`` port. Segments 1 to 12
-came out exactly as before, and ``scw_top``, ``scw_regs``, ``scw_ohp`` and
-``scw_enc`` moved by less than 0.5% in cells.
+came out exactly as before, and ``scw_regs``, ``scw_ohp`` and ``scw_enc``
+moved by less than 0.5% in cells. With memories deeper than 64 words built of
+64-word macros, ``scw_top`` went from 20 macros to 40 and ``scw_txfrm`` from 30
+to 46, and their read selects added 663 and 1,728 cells.
 
 The other rows are from earlier runs of ``make synth``. The RTL of
-``scw_rxalign``, ``scw_stat`` and ``scw_txfrm`` has not changed since then.
+``scw_rxalign`` and ``scw_stat`` has not changed since then.
 The only later change of the common package that they see is the loss of the
 edge index from the lane type, a field that none of them read. The processor
 rows are from the RTL before the zero check state became a package constant.
