@@ -232,12 +232,12 @@ endtask
 // ============================================================================
 // slot_claim
 // ============================================================================
-// The lock-start frame claims slot 0 as it enters the window. A slot write
-// (or a load command) is swept in one-cycle steps across that claim. A write
-// whose setup cycle comes before the claim is accepted and the frame enters
-// invalid. A write whose setup cycle meets the claim or follows it is
-// refused. Claim and write never both succeed, and the switch-over lies
-// where the claim first shows in STATUS.RX_IN_USE.
+// The lock-start frame claims slot 0 as it enters the window. The model's
+// aligner gives the closing word of its aligned word 0, and the claim falls
+// in the window entry cycle that follows. A slot write (or a load command) is
+// swept in one-cycle steps across that claim. A write whose setup cycle comes
+// before the claim is accepted and the frame enters invalid. A write whose
+// setup cycle meets the claim or follows it is refused.
 localparam int CLAIM_RELEASE_PHASE = 30;
 
 task automatic claim_prepare();
@@ -267,53 +267,96 @@ task automatic claim_release(output longint unsigned release_at);
   release_at = cycle;
 endtask
 
+function automatic longint model_closing(longint number);
+  int slot, valid, deliver, lock_start, blocks;
+  longint closing;
+  if (scw_dpi_rx_frame(rx_model, number, slot, valid, deliver, lock_start, closing, blocks) == 0)
+    return -1;
+  return valid != 0 ? closing : -1;
+endfunction
+
+// Window entry cycle of the first valid frame whose closing word follows a
+// cycle, by the model's aligner, or -1 while no such frame has entered
+function automatic longint model_entry_after(longint after);
+  for (longint number = 0; number < scw_dpi_rx_frames(rx_model); number++) begin
+    longint closing;
+    closing = model_closing(number);
+    if (closing > after) return closing + WINDOW_ENTRY_DELAY;
+  end
+  return -1;
+endfunction
+
 task automatic test_slot_claim();
   longint unsigned release_at;
-  longint          visible[2];
-  longint          first_visible;
+  longint          claim_offset[2];
   int              span = 6;
   bit              load_mode;
   int              first_refused = -1000;
-  int              outcomes = 0;
-  bit              order_broken = 0;
+  int              wrong = 0;
+  bit              read_before = 0;
+  bit              read_on = 0;
   logic [31:0]     entry;
   void'($value$plusargs("span=%d", span));
   load_mode = arg_mode == "load";
 
-  // The rule decides here, so the receive model is left out
+  // The receive model follows the line for the claim cycle alone, because it
+  // does not see the slot writes that make frames enter invalid
   bring_up(arg_prof, -1.0, N_PROC);
-  rx_model = -1;
+  reg_compare = 0;
   start_injection(arg_prof, 0);
   line.gen_clients = 0;
   entry = 32'(tb_prof_entry(arg_prof, 0, 0, 0));
 
-  // Claim as seen by back-to-back STATUS reads, on both cycle phases
+  // Back-to-back STATUS reads across the claim, their setup cycles on one
+  // parity in each phase
   for (int phase = 0; phase < 2; phase++) begin
     logic [31:0] data;
-    longint      deadline;
+    longint      deadline, claim;
+    longint      setups[$];
+    bit          in_use[$];
     claim_prepare();
     claim_release(release_at);
     wait_cycles(longint'(phase) + 8);
-    visible[phase] = -1;
     deadline = longint'(release_at) + 8 * WORDS_PER_FRAME;
-    while (visible[phase] < 0 && longint'(cycle) < deadline) begin
+    claim = -1;
+    while (longint'(cycle) < deadline && (claim < 0 || longint'(cycle) < claim + 8)) begin
+      setups.push_back(longint'(cycle) + 1);
       apb.read_ok(REG_STATUS, data);
-      if (data[ST_RX_IN_USE]) visible[phase] = longint'(cycle - release_at);
+      in_use.push_back(data[ST_RX_IN_USE]);
+      if (claim < 0) claim = model_entry_after(longint'(release_at));
     end
-    if (visible[phase] < 0) begin
-      fail("slot 0 never claimed after lock");
+    if (claim < 0) begin
+      fail("claim: the model found no frame after the RX reset");
       return;
     end
+    foreach (setups[i]) begin
+      if (setups[i] == claim - 1) read_before = 1;
+      if (setups[i] == claim) read_on = 1;
+      if (in_use[i] != (setups[i] >= claim)) begin
+        wrong++;
+        if (wrong <= 4)
+          fail($sformatf(
+               "claim: read with setup cycle %0d shows RX_IN_USE[0] %0d, claim in cycle %0d",
+               setups[i],
+               in_use[i],
+               claim
+               ));
+      end
+    end
+    claim_offset[phase] = claim - longint'(release_at);
+    $display("claim: phase %0d, claim %0d cycles after the release, %0d reads, %0d wrong", phase,
+             claim_offset[phase], setups.size(), wrong);
   end
-  first_visible = visible[0] < visible[1] ? visible[0] : visible[1];
-  $display("claim: RX_IN_USE first read at access %0d and %0d after the release_at", visible[0],
-           visible[1]);
-  if (visible[0] - visible[1] != 1 && visible[1] - visible[0] != 1)
-    fail("claim: the two probe phases disagree on the claim cycle");
+  if (!read_before || !read_on)
+    fail($sformatf("claim: no read with its setup cycle %s the claim",
+                   read_before ? "on" : "just before"));
+  if (claim_offset[0] != claim_offset[1]) fail("claim: the claim moved between the two phases");
 
-  // Sweep of the write
-  for (longint offset = first_visible - span; offset <= first_visible + 2; offset++) begin
+  // Sweep of the write, by access offset from the release, around the access
+  // whose setup cycle is the claim
+  for (longint offset = claim_offset[0] + 1 - span; offset <= claim_offset[0] + 3; offset++) begin
     logic [31:0] status_value, error_bits;
+    longint      claim;
     bit          refused;
     claim_prepare();
     claim_release(release_at);
@@ -322,9 +365,17 @@ task automatic test_slot_claim();
     wait_frames(3);
     read_status(status_value);
     apb.read_ok(REG_ERR, error_bits);
-    $display("claim: write at access %0d %s, RX_IN_USE %b, RX_RUN %0d, ERR 0x%03h", offset,
-             refused ? "refused" : "accepted", status_value[ST_RX_IN_USE+:2],
-             status_value[ST_RX_RUN], error_bits[9:0]);
+    claim = model_entry_after(longint'(release_at));
+    $display("claim: write at access %0d %s, claim at %0d, RX_IN_USE %b, RX_RUN %0d, ERR 0x%03h",
+             offset, refused ? "refused" : "accepted", claim - longint'(release_at),
+             status_value[ST_RX_IN_USE+:2], status_value[ST_RX_RUN], error_bits[9:0]);
+    if (claim < 0) begin
+      fail("claim: the model found no frame after the RX reset");
+      continue;
+    end
+    if (refused != (longint'(release_at) + offset - 1 >= claim))
+      fail($sformatf("claim: write with setup cycle %0d %s, claim in cycle %0d",
+                     longint'(release_at) + offset - 1, refused ? "refused" : "accepted", claim));
     if (refused) begin
       if (!error_bits[ERR_SLOT_IN_USE]) fail("claim: refused write without ERR.SLOT_IN_USE");
       if (error_bits[ERR_RX_SLOT_INV])
@@ -339,24 +390,12 @@ task automatic test_slot_claim();
              "claim: write at %0d accepted and the frame claimed the slot being written", offset));
       if (!load_mode && status_value[ST_SLOT_VALID])
         fail("claim: accepted write left slot 0 valid");
-      if (first_refused != -1000) order_broken = 1;
     end
-    outcomes++;
   end
-  if (order_broken) fail("claim: an accepted write follows a refused one");
   if (first_refused == -1000) fail("claim: no write in the sweep was refused");
-  if (first_refused == int'(first_visible - span)) fail("claim: no write in the sweep was accepted");
-  $display("claim: first refused write at access %0d, claim first seen at access %0d",
-           first_refused, first_visible);
-  // A read shows the state of the cycle before its access, so the claim
-  // falls in the cycle before first_visible. The write whose setup cycle is
-  // that cycle is the first one refused.
-  if (first_refused != int'(first_visible))
-    fail($sformatf(
-         "claim: first refused write at access %0d, expected %0d (setup in the claim cycle)",
-         first_refused,
-         first_visible
-         ));
+  if (first_refused == int'(claim_offset[0] + 1 - span))
+    fail("claim: no write in the sweep was accepted");
+  $display("claim: first refused write at access %0d", first_refused);
   apb.ctrl_write(0, 1, 0, 0, 1);
   check_scoreboard(arg_prof);
 endtask
@@ -447,10 +486,9 @@ endtask
 // ============================================================================
 // status_fields
 // ============================================================================
-// The TX fields of STATUS are compared with the transmit model. A read
-// shows the state of one fixed cycle before its access, so every read must
-// agree with the model at one common lag. The receive fields follow the
-// order of lock, arm and switch, and SLOT_VALID follows the loads.
+// The TX fields of STATUS are compared with the transmit model in the setup
+// cycle of each read. The receive fields follow the order of lock, arm and
+// switch, and SLOT_VALID follows the loads.
 typedef struct {
   longint unsigned at;
   logic [31:0]     value;
@@ -493,9 +531,8 @@ task automatic test_status_fields();
   status_read_t reads     [$];
   int           target;
   logic [31:0]  data;
-  int           compared  [4] = '{0, 0, 0, 0};
-  int           mismatched[4] = '{0, 0, 0, 0};
-  int           best = -1;
+  int           tx_compared = 0;
+  int           tx_mismatched = 0;
   bit           seen_lock = 0, seen_armed = 0, seen_both = 0, seen_target = 0;
   int           order_errors = 0;
   bit           err;
@@ -513,33 +550,26 @@ task automatic test_status_fields();
   arm_when_allowed(10, target);
   poll_status(10 + 2 * N_PROC / 3 + 6, reads);
 
-  // TX fields at one common lag
+  // TX fields of each read against the model in its setup cycle, the cycle
+  // before its access
   foreach (reads[i]) begin
-    for (int lag = 0; lag < 4; lag++) begin
-      longint unsigned at;
-      at = reads[i].at - longint'(lag);
-      if (!tx_status_of.exists(at) || !tx_status_of.exists(at - 3)) continue;
-      compared[lag]++;
-      if (tx_fields(reads[i].value) != tx_status_of[at]) mismatched[lag]++;
+    longint unsigned setup;
+    setup = reads[i].at - 1;
+    if (!tx_status_of.exists(setup)) continue;
+    tx_compared++;
+    if (tx_fields(reads[i].value) != tx_status_of[setup]) begin
+      tx_mismatched++;
+      if (tx_mismatched <= 6)
+        $display("status: setup cycle %0d read TX fields 0x%05h, model 0x%05h", setup,
+                 tx_fields(reads[i].value), tx_status_of[setup]);
     end
   end
-  for (int lag = 0; lag < 4; lag++) begin
-    $display("status: lag %0d, %0d reads compared, %0d differ from the model", lag, compared[lag],
-             mismatched[lag]);
-    if (compared[lag] >= 50 && mismatched[lag] == 0 && best < 0) best = lag;
-  end
-  if (best < 0) begin
-    fail("status: no single lag makes the TX fields agree with the model");
-    for (int i = 0, shown = 0; i < reads.size() && shown < 6; i++) begin
-      longint unsigned at;
-      at = reads[i].at - 1;
-      if (tx_status_of.exists(at) && tx_fields(reads[i].value) != tx_status_of[at]) begin
-        $display("status: access %0d read 0x%05h, model at the cycle before 0x%05h", reads[i].at,
-                 tx_fields(reads[i].value), tx_status_of[at]);
-        shown++;
-      end
-    end
-  end
+  $display("status: TX fields of %0d reads compared in their setup cycle, %0d differ",
+           tx_compared, tx_mismatched);
+  if (tx_mismatched != 0)
+    fail($sformatf("status: %0d reads differ from the model in their TX fields", tx_mismatched));
+  if (tx_compared < 50)
+    fail($sformatf("status: only %0d reads had TX fields to compare", tx_compared));
 
   // Receive fields in their order
   foreach (reads[i]) begin
@@ -636,6 +666,111 @@ task automatic test_status_fields();
 endtask
 
 // ============================================================================
+// status_edges
+// ============================================================================
+// STATUS is read back to back across the first receive claim after lock and
+// across the release of the old slot after a switch. The model gives both
+// cycles ahead of time, and a gap of one cycle puts the setup cycle of one
+// read on the cycle before the change (phase 0) or on the change itself
+// (phase 1). Every read is also compared with the model at the end of the
+// test.
+localparam int EDGE_MARGIN = 24;
+
+// First cycle from a cycle on in which the model's RX_IN_USE bit of a slot
+// has a value, or -1 within span cycles
+function automatic longint model_in_use_change(int slot, bit value, longint from, int span);
+  for (longint at = from; at < from + span; at++) begin
+    int held, defined;
+    held = scw_dpi_rx_in_use(rx_model, at, WINDOW_ENTRY_DELAY, defined);
+    if (held[slot] == value) return at;
+  end
+  return -1;
+endfunction
+
+function automatic bit model_entered(int slot, longint after);
+  for (longint number = scw_dpi_rx_frames(rx_model) - 1; number >= 0; number--) begin
+    int frame_slot, valid, deliver, lock_start, blocks;
+    longint closing;
+    void'(scw_dpi_rx_frame(rx_model, number, frame_slot, valid, deliver, lock_start, closing,
+                           blocks));
+    if (closing <= after) break;
+    if (valid != 0 && frame_slot == slot) return 1;
+  end
+  return 0;
+endfunction
+
+// Back-to-back reads up to cycle stop_at, one of them with its setup cycle on
+// target
+task automatic read_across(longint target, longint stop_at, int slot, string what);
+  logic [31:0] value;
+  bit          landed = 0;
+  if (target < 0 || longint'(cycle) + 1 > target) begin
+    fail($sformatf("edges: %s not known ahead of cycle %0d", what, cycle));
+    return;
+  end
+  if ((target - longint'(cycle) - 1) % 2 != 0) wait_cycles(1);
+  while (longint'(cycle) < stop_at) begin
+    bit on_target;
+    on_target = longint'(cycle) + 1 == target;
+    read_status(value);
+    if (on_target) begin
+      int held, defined;
+      landed = 1;
+      held = scw_dpi_rx_in_use(rx_model, target, WINDOW_ENTRY_DELAY, defined);
+      $display("edges: %s, read with setup cycle %0d shows RX_IN_USE %b, model bit %0d %0d", what,
+               target, value[ST_RX_IN_USE+:2], slot, held[slot]);
+      if (!defined[slot]) fail($sformatf("edges: %s, model leaves the bit open", what));
+      else if (value[ST_RX_IN_USE+slot] != held[slot])
+        fail($sformatf("edges: %s, read with setup cycle %0d shows RX_IN_USE[%0d] %0d, model %0d",
+                       what, target, slot, value[ST_RX_IN_USE+slot], held[slot]));
+    end
+  end
+  if (!landed) fail($sformatf("edges: no read with setup cycle %0d", target));
+endtask
+
+task automatic test_status_edges();
+  int          phase = 0;
+  int          lead = 8;
+  int          target_slot;
+  longint      claim, release_cycle, start;
+  longint      deadline;
+  logic [31:0] value;
+  void'($value$plusargs("phase=%d", phase));
+  void'($value$plusargs("lead=%d", lead));
+
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+
+  // First claim after lock
+  deadline = longint'(cycle) + 8 * WORDS_PER_FRAME;
+  claim = -1;
+  while (claim < 0 && longint'(cycle) < deadline) begin
+    read_status(value);
+    claim = model_in_use_change(0, 1, longint'(cycle), 2 * WORDS_PER_FRAME);
+  end
+  read_across(claim - 1 + phase, claim + EDGE_MARGIN, 0, "first claim after lock");
+
+  // Release of the old slot after a switch
+  arm_when_allowed(lead, target_slot);
+  start = longint'(cycle);
+  deadline = start + longint'(lead + 4) * WORDS_PER_FRAME;
+  while (!model_entered(target_slot, start) && longint'(cycle) < deadline) read_status(value);
+  release_cycle = model_in_use_change(1 - target_slot, 0, longint'(cycle), 8 * WORDS_PER_FRAME);
+  read_across(release_cycle - 1 + phase, release_cycle + EDGE_MARGIN, 1 - target_slot,
+              "release after the switch");
+
+  drain();
+  check_tx_figures();
+  check_rx_figures(8 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+  check_error_free();
+  if (apb.counters[CNT_RX_SWITCHES] != 1)
+    fail($sformatf("%0d receive switches counted, 1 made", apb.counters[CNT_RX_SWITCHES]));
+endtask
+
+// ============================================================================
 // err_irq
 // ============================================================================
 // Every error bit is raised by its own event. With IRQ_EN holding only that
@@ -673,7 +808,7 @@ task automatic expect_error(int bit_index, string what, logic [31:0] compare = R
   $display("err: bit %0d raised by %s", bit_index, what);
 endtask
 
-// Waits stop_at neither path holds slot
+// Waits until neither path holds slot
 task automatic wait_slot_free(int slot);
   logic [31:0] data;
   int          polls = 0;
@@ -1325,6 +1460,7 @@ task automatic run_feature_test(string name, output bit found);
     "slot_claim":        test_slot_claim();
     "arm_commit":        test_arm_commit();
     "status_fields":     test_status_fields();
+    "status_edges":      test_status_edges();
     "err_irq":           test_err_irq();
     "noise_burst":       test_noise_burst();
     "llr_minus32":       test_llr_minus32();

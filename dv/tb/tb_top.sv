@@ -246,6 +246,9 @@ module tb_top;
   int unsigned  rx_risk_matched = 0;
   bit           rx_compare = 1;
 
+  // Cleared by a test whose slot writes the receive model does not follow
+  bit           reg_compare = 1;
+
   // Counter and histogram words read after a snapshot, judged against the
   // model once every transfer before the snapshot has been matched
   typedef struct {
@@ -417,7 +420,8 @@ module tb_top;
       endcase
     end
     // Receive status and error bits
-    if (apb_done && !apb.pslverr && rx_model >= 0 && apb.paddr inside {REG_STATUS, REG_ERR}) begin
+    if (apb_done && !apb.pslverr && rx_model >= 0 && reg_compare &&
+        apb.paddr inside {REG_STATUS, REG_ERR}) begin
       reg_read_t  entry;
       err_clear_t clear;
       entry.model = rx_model;
