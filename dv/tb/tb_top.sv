@@ -793,6 +793,7 @@ module tb_top;
   // ==========================================================================
   `include "tb_tests.svh"
   `include "tb_feature_tests.svh"
+  `include "tb_random_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -806,7 +807,8 @@ module tb_top;
     begin
       bit found;
       read_args();
-      run_feature_test(test_name, found);
+      run_random_test(test_name, found);
+      if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
 
