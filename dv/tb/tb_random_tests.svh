@@ -366,6 +366,18 @@ task automatic random_reload();
   $display("random: slot %0d reloaded with profile %0d at cycle %0d", slot, id, cycle);
 endtask
 
+// Frames of the receive model, for tracing a failure to its frame
+task automatic dump_model_frames();
+  for (longint n = 0; n < scw_dpi_rx_frames(rx_model); n++) begin
+    int     slot, valid, deliver, lock_start, blocks;
+    longint closing;
+    if (scw_dpi_rx_frame(rx_model, n, slot, valid, deliver, lock_start, closing, blocks) == 0)
+      continue;
+    $display("frame: %0d slot %0d valid %0d deliver %0d lock start %0d closing word %0d blocks %0d",
+             n, slot, valid, deliver, lock_start, closing, blocks);
+  end
+endtask
+
 // ============================================================================
 // random_ops
 // ============================================================================
@@ -416,13 +428,19 @@ task automatic test_random_ops();
     wait_cycles(random_range(1, WORDS_PER_FRAME / 2));
   end
 
-  // Settle on the last state and drain
+  // Settle on the last state and drain. A gap or slip drawn last drops
+  // lock only after four missed alignment words, so lock is awaited after
+  // that time.
+  line.burst_tag   = -1;
   source.burst_on  = 0;
   source.burst_off = 0;
   source.enable    = 1;
   source_load(arg_load, arg_prof);
+  wait_frames(LOSS_MISSES + 2);
   wait_status(ST_RX_LOCK, 1, 16);
+  wait_frames(2);
   drain();
+  if ($test$plusargs("dump_frames")) dump_model_frames();
   check_tx_figures();
   check_rx_figures(4 * slots_of(arg_prof));
   check_counters();
@@ -452,12 +470,88 @@ task automatic test_random_ops();
 endtask
 
 // ============================================================================
+// rx_reset_err
+// ============================================================================
+// RX resets in lock and in hunt, each followed by ERR reads in the first
+// cycle after the reset and after the next lock, then a loss of lock by an
+// input gap. Every ERR read is compared with the model, which raises
+// ERR.LOCK_LOSS only for lock dropped by missed alignment words, the event
+// that the LOCK_LOSS counter counts.
+task automatic rx_reset_and_read(int hold, string what);
+  logic [31:0] data;
+  longint unsigned stop_at;
+  longint          first_set = -1;
+
+  sb.allow_gap();
+  apb.write_ok(REG_ERR, 32'h3FF);
+  apb.read_ok(REG_ERR, data);
+  ctrl_now(0, 1);
+  $display("reset: RX reset %s from the access cycle %0d", what, cycle - 1);
+
+  // ERR read back to back while the path is held in reset
+  stop_at = cycle + longint'(hold);
+  while (cycle < stop_at) begin
+    apb.read_ok(REG_ERR, data);
+    if (data[ERR_LOCK_LOSS] && first_set < 0) first_set = longint'(cycle) - 2;
+  end
+  ctrl_now(0, 0);
+  apb.read_ok(REG_ERR, data);
+  $display("reset: ERR 0x%03h in the first cycle after it (setup cycle %0d)", data[9:0],
+           cycle - 2);
+  if (first_set >= 0)
+    $display("reset: ERR.LOCK_LOSS first read set with setup cycle %0d", first_set);
+  wait_status(ST_RX_LOCK, 1, 8);
+  apb.read_ok(REG_ERR, data);
+  $display("reset: ERR 0x%03h after the next lock", data[9:0]);
+endtask
+
+task automatic test_rx_reset_err();
+  logic [31:0] data;
+  bring_up(arg_prof, arg_ebn0, arg_iters);
+  start_loopback(arg_prof, arg_load);
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_delivering(8);
+
+  // In lock, then in hunt just after a release
+  rx_reset_and_read(40, "in lock");
+  wait_frames(2);
+  sb.allow_gap();
+  ctrl_now(0, 1);
+  wait_cycles(8);
+  ctrl_now(0, 0);
+  wait_frames(1);
+  rx_reset_and_read(40, "in hunt");
+  wait_delivering(8);
+
+  // Lock dropped by a gap sets the bit
+  sb.allow_gap();
+  apb.write_ok(REG_ERR, 32'h3FF);
+  line.burst_kind  = BURST_GAP;
+  line.burst_words = 5 * WORDS_PER_FRAME;
+  line.burst_tag   = longint'(cycle) + 2;
+  wait_status(ST_RX_LOCK, 0, 7);
+  wait_frames(1);
+  apb.read_ok(REG_ERR, data);
+  $display("reset: ERR 0x%03h after a gap of five frames", data[9:0]);
+  wait_status(ST_RX_LOCK, 1, 10);
+  drain();
+  check_tx_figures();
+  check_rx_figures(2 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+  if (apb.counters[CNT_LOCK_LOSS] != 1)
+    fail($sformatf("%0d lock losses counted, one gap made", apb.counters[CNT_LOCK_LOSS]));
+endtask
+
+// ============================================================================
 // Dispatch
 // ============================================================================
 task automatic run_random_test(string name, output bit found);
   found = 1;
   case (name)
-    "random_ops": test_random_ops();
-    default:      found = 0;
+    "random_ops":   test_random_ops();
+    "rx_reset_err": test_rx_reset_err();
+    default:        found = 0;
   endcase
 endtask
