@@ -377,7 +377,8 @@ module tb_top;
             scw_dpi_tx_reset(tx_model);
             tx_running = 0;
           end
-          if (!next[CTRL_TX_EN] && tx_model >= 0 && tx_running) begin
+          if (ctrl_q[CTRL_TX_EN] && !next[CTRL_TX_EN] && !ctrl_q[CTRL_TX_SRST] && tx_model >= 0)
+          begin
             scw_dpi_tx_reset(tx_model);
             tx_running = 0;
           end
