@@ -1192,6 +1192,12 @@ unsigned scw_rx_in_use(const scw_rx_t *rx, long long cycle, int entry_delay, uns
         if (!info->valid) continue;
         claim = claim_cycle(info, entry_delay);
         if (claim > cycle) break;
+
+        /* A flush between the closing word and the claim empties the entry
+           delay, so the frame never claims its slot */
+        flush = next_flush(rx, info->closing_cycle);
+        if (flush >= 0 && flush < claim) continue;
+
         release = exit_end(rx, info, SCW_POS_PER_FRAME - 1, entry_delay) + RELEASE_HOLD + 1;
         flush = next_flush(rx, claim);
         if (flush >= 0 && flush < release) {
