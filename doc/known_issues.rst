@@ -232,3 +232,28 @@ marked as accepted.
      - The edge index left the lane tables. The register block is 33,312
        cells and 8,016 flip-flops in the reduced build, down from 37,421 and
        9,360 (``make synth-part-reduced-scw_regs``).
+   * - 20
+     - An RX reset in lock sets ``ERR.LOCK_LOSS`` (``rx_reset_err`` and
+       ``random_ops_mix``, expected to fail).
+     - ``ERR.LOCK_LOSS`` is set when the aligner drops lock after missed
+       alignment words, in the cycle in which LOCK_LOSS counts, and no
+       receive event is counted after the first cycle of an RX reset
+       (Interface Specification, sections 2.4 and 2.6). In ``rx_reset_err``
+       the ``CTRL`` write that sets ``RX_SRST`` in lock has its access cycle
+       at 1954. An ``ERR`` read with its setup cycle at 1955 shows the bit
+       clear, and the next one, at 1957, shows it set. LOCK_LOSS does not
+       count the reset, so the bit and the counter disagree. An RX reset in
+       hunt leaves the bit clear. Open in the design.
+   * - 21
+     - Blocks of a frame of gap words leave the client port 6 to 12 cycles
+       late (``random_ops_restart``, expected to fail).
+     - A TX reset in lock leaves gap words on the line, and the frames made
+       of them enter the window valid, with their alignment words missed and
+       every block slot delivered marked. In ``random_ops_restart`` the frame
+       whose word 0 closes at cycle 3832 is such a frame. Its block 0 leaves
+       in cycle 4127, 12 cycles after E + 20 of its last position (Interface
+       Specification, section 2.5), and its blocks 1 to 3 leave 6 cycles
+       late. 17 deliveries of the run are off the timing that every other
+       delivery keeps. Data and markers match the model. A block that leaves
+       more than 4 cycles late also leaves after its slot may have been
+       released (item 17). Open in the design.

@@ -66,7 +66,89 @@ The figures of each target are given in the README's results table, the
 Formal Proofs, Synthesis Results and Layout Results documents, and the
 failing tests with their reasons in the Known Issues document.
 
-3 What Is Not Run
+3 Random Operations
+===================
+
+The test ``random_ops`` runs the lane in loopback, with the line from
+``tx_data`` to ``rx_llr`` through the model's channel, and draws operations
+from its seed until the run has lasted ``+frames`` frames. The draw uses a
+generator of the testbench, so every run is repeated from its test list line.
+Each operation is drawn with the weight given by its ``+w_NAME`` argument.
+The operations and their default weights are listed below.
+
+============  ==========  ==================================================================
+Operation     Weight      Action
+============  ==========  ==================================================================
+switch        4           ``ARM`` of the other slot with a lead of 7 to 15, mostly once the
+                          20-frame rule allows it, now and then too early, while pending,
+                          with a lead below 7 or to the active slot, and sometimes a
+                          ``DEC`` write just after the commit
+dec           3           ``DEC`` with ``ITERS`` from ``+iters_low`` to N_PROC and
+                          ``OFFSET`` 0 to 3, or a refused ``ITERS`` of 0 or above N_PROC
+client        2           Client load from 10% to 100% of the slots, full rate, bursts of
+                          whole frames, or a pause
+noise         2           Eb/N0 from ``+ebn0_low`` to 2.4 dB above it, a clean line, or a
+                          zero or heavy-noise burst of 1 to 12 words
+read          4           ``STATUS``, ``ERR``, writes of 1 to ``ERR``, snapshots with or
+                          without ``CLEAR`` and reads of counter words and histogram bins
+loss          1           A slip of the line by a random number of bits, a gap of four to
+                          six frames, or a gap of up to two frames that misses alignment
+                          words without dropping lock
+rx_reset      1           ``RX_SRST`` held for 0 to 216 cycles, then a ``STATUS`` read in
+                          the first cycle after it
+tx_reset      1           ``TX_SRST`` or a ``TX_EN`` pulse, restarting under either slot.
+                          Once the restart latency is known, three in five ``TX_SRST``
+                          releases are placed so that word 0 of the new chain keeps the
+                          frame grid, so lock holds and a change of slot arrives as an
+                          unannounced chain
+reload        1           The slot that neither path holds is rewritten with a reference
+                          profile or one of four shift variants of them
+wait          2           6 to 144 cycles without an operation
+============  ==========  ==================================================================
+
+Every client block, line word, arm verdict, counter word and histogram bin
+read after a snapshot, receive bit of every ``ERR`` read and
+``STATUS.RX_IN_USE`` bit is compared with the model by the monitors of the
+testbench, as in the directed tests. The TX fields of every ``STATUS`` read
+that the test draws are compared with the transmit model at the lag that
+``status_fields`` establishes. The block scoreboard checks order, loss and
+duplicates against the blocks sent. Each loss, reset and channel burst opens
+one allowed gap in it, and an allowance that no loss uses is kept for later,
+so in this test a lost block is found by the model comparison, not by the
+scoreboard. Every operation is logged with its cycle, and ``+dump_frames``
+adds the model's record of every frame that entered the window, so that a
+failing cycle is traced to its frame.
+
+The test list entries of the random test and of the other tests added with
+it are listed below. Each runs at Z = 40 with 12 processors, and a random
+entry takes about 45 s of processor time. The expected failures and their
+reasons are given in the Known Issues document.
+
+=======================  ==========================================================
+Entry                    Mix and checks
+=======================  ==========================================================
+``random_ops_mix``       Default weights from rate 5/6
+``random_ops_78``        Default weights from rate 7/8
+``random_ops_switch``    Switches, ``DEC`` changes and reloads only, no loss or reset
+``random_ops_restart``   TX resets and switches, no RX reset
+``random_ops_lock``      Loss of lock and switches, no RX reset
+``random_ops_rxreset``   RX resets, loss of lock and switches
+``random_ops_noise``     Noise levels from 5.5 dB, ``ITERS`` from 1, no RX reset
+``rx_reset_err``         ``ERR`` read back to back through an RX reset in lock and
+                         one in hunt, then a loss of lock by a gap of five frames.
+                         Each read is compared with the model, and LOCK_LOSS must
+                         count the gap alone
+``*_78`` switch entries  ``switch``, ``switch_min``, ``switch_lost_lock``,
+                         ``switch_dec_change`` and ``arm_commit`` started under
+                         rate 7/8, so that each switch runs from 7/8 first
+=======================  ==========================================================
+
+The random test was run once against a wrong expectation. With the model's
+20-frame arm rule changed to 21 frames in a copy of the model, the mix of
+``random_ops_switch`` with seed 301 failed on the verdict of its first arm at
+the limit and then on the line words that followed.
+
+4 What Is Not Run
 =================
 
 The following are not run or not checked:
