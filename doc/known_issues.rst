@@ -257,3 +257,17 @@ marked as accepted.
        delivery keeps. Data and markers match the model. A block that leaves
        more than 4 cycles late also leaves after its slot may have been
        released (item 17). Open in the design.
+   * - 22
+     - An erased frame just after a relock delivers one block fewer than
+       the model (``random_ops_client``, expected to fail).
+     - In ``random_ops_client`` a TX reset at about cycle 3150 leaves the frame
+       after the priming frame of a new lock (word 0 closing at cycle 3219,
+       slot 1, rate 7/8) made of gap words. Its overhead is untrusted and
+       every valid-map bit leaves the window as a zero bit, so all 9 block
+       slots are selected and delivered marked (Functional Specification,
+       section 5.4). The model delivers 9. The design delivers blocks 0 to
+       7 and never block 8, which reaches into positions 10 and 11. The next
+       block that it delivers, at cycle 3646, is one that the model places
+       after block 8. The block scoreboard finds every delivered block equal
+       to a block sent or marked, in order, but RX_BLOCKS, RX_MARKED and the
+       delivered sequence differ from the model. Open in the design.

@@ -134,6 +134,7 @@ Entry                    Mix and checks
 ``random_ops_lock``      Loss of lock and switches, no RX reset
 ``random_ops_rxreset``   RX resets, loss of lock and switches
 ``random_ops_noise``     Noise levels from 5.5 dB, ``ITERS`` from 1, no RX reset
+``random_ops_client``    Client loads, noise and switches, no RX reset
 ``rx_reset_err``         ``ERR`` read back to back through an RX reset in lock and
                          one in hunt, then a loss of lock by a gap of five frames.
                          Each read is compared with the model, and LOCK_LOSS must
