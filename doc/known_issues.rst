@@ -263,3 +263,42 @@ marked as accepted.
        ``slot_claim_write`` and ``slot_claim_load`` read ``STATUS`` back to
        back across the claim, but without the receive model, so they judge
        the write sweep against the design's own claim cycle.
+   * - 21
+     - An RX reset in lock sets ``ERR.LOCK_LOSS`` (``rx_reset_err`` and
+       ``random_ops_mix``, expected to fail).
+     - ``ERR.LOCK_LOSS`` is set when the aligner drops lock after missed
+       alignment words, in the cycle in which LOCK_LOSS counts, and no
+       receive event is counted after the first cycle of an RX reset
+       (Interface Specification, sections 2.4 and 2.6). In ``rx_reset_err``
+       the ``CTRL`` write that sets ``RX_SRST`` in lock has its access cycle
+       at 1954. An ``ERR`` read with its setup cycle at 1955 shows the bit
+       clear, and the next one, at 1957, shows it set. LOCK_LOSS does not
+       count the reset, so the bit and the counter disagree. An RX reset in
+       hunt leaves the bit clear. Open in the design.
+   * - 22
+     - Blocks of a frame of gap words leave the client port 6 to 12 cycles
+       late (``random_ops_restart``, expected to fail).
+     - A TX reset in lock leaves gap words on the line, and the frames made
+       of them enter the window valid, with their alignment words missed and
+       every block slot delivered marked. In ``random_ops_restart`` the frame
+       whose word 0 closes at cycle 3832 is such a frame. Its block 0 leaves
+       in cycle 4127, 12 cycles after E + 20 of its last position (Interface
+       Specification, section 2.5), and its blocks 1 to 3 leave 6 cycles
+       late. 17 deliveries of the run are off the timing that every other
+       delivery keeps. Data and markers match the model. A block that leaves
+       more than 4 cycles late also leaves after its slot may have been
+       released (item 17). Open in the design.
+   * - 23
+     - An erased frame just after a relock delivers one block fewer than
+       the model (``random_ops_client``, expected to fail).
+     - In ``random_ops_client`` a TX reset at about cycle 3150 leaves the frame
+       after the priming frame of a new lock (word 0 closing at cycle 3219,
+       slot 1, rate 7/8) made of gap words. Its overhead is untrusted and
+       every valid-map bit leaves the window as a zero bit, so all 9 block
+       slots are selected and delivered marked (Functional Specification,
+       section 5.4). The model delivers 9. The design delivers blocks 0 to
+       7 and never block 8, which reaches into positions 10 and 11. The next
+       block that it delivers, at cycle 3646, is one that the model places
+       after block 8. The block scoreboard finds every delivered block equal
+       to a block sent or marked, in order, but RX_BLOCKS, RX_MARKED and the
+       delivered sequence differ from the model. Open in the design.

@@ -394,7 +394,8 @@ module tb_top;
             scw_dpi_tx_reset(tx_model);
             tx_running = 0;
           end
-          if (!next[CTRL_TX_EN] && tx_model >= 0 && tx_running) begin
+          if (ctrl_q[CTRL_TX_EN] && !next[CTRL_TX_EN] && !ctrl_q[CTRL_TX_SRST] && tx_model >= 0)
+          begin
             scw_dpi_tx_reset(tx_model);
             tx_running = 0;
           end
@@ -817,6 +818,7 @@ module tb_top;
   // ==========================================================================
   `include "tb_tests.svh"
   `include "tb_feature_tests.svh"
+  `include "tb_random_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -830,7 +832,8 @@ module tb_top;
     begin
       bit found;
       read_args();
-      run_feature_test(test_name, found);
+      run_random_test(test_name, found);
+      if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
 
