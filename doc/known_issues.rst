@@ -235,16 +235,18 @@ marked as accepted.
        cells and 8,016 flip-flops in the reduced build, down from 37,421 and
        9,360 (``make synth-part-reduced-scw_regs``).
    * - 20
-     - A ``STATUS`` read finds a receive claim or release that is one cycle
-       off only when its setup cycle falls in the cycle between the two.
-     - The tests read ``STATUS`` every few cycles, and ``RX_IN_USE`` changes
-       only at the first claim after lock or a switch and at the release
-       after a switch, so few reads fall on a change. With the window entry
-       delay moved one cycle earlier in a copy of the testbench, no read of
-       ``status_fields``, ``switch_min``, ``switch_leads`` or ``err_irq``
-       differs from the model, and with it moved one cycle later one read
-       of ``status_fields`` differs. A fault that moved the claim and the
-       release of a slot but not the deliveries could therefore pass.
-       ``slot_claim_write`` and ``slot_claim_load`` read ``STATUS`` back to
-       back across the claim, but without the receive model, so they judge
-       the write sweep against the design's own claim cycle.
+     - Closed. A ``STATUS`` read found a receive claim or release that was
+       one cycle off only when its setup cycle fell in the cycle between
+       the two, and ``status_fields`` learnt the lag of the TX fields.
+     - ``status_edges_before`` and ``status_edges_on`` read ``STATUS`` back
+       to back across the first claim after lock and across the release of
+       the old slot after a switch, with the setup cycle of one read in the
+       cycle before each change or in the change itself, as the model gives
+       them. ``slot_claim_write`` and ``slot_claim_load`` take the claim
+       cycle from the closing word of the model's aligner and judge every
+       read and write by it. ``status_fields`` compares the TX fields of each
+       read with the transmit model in its setup cycle (Interface
+       Specification, section 2). All 42 tests of the
+       Z = 40 build with 12 processors pass (``make test-top``), and so do
+       the four assertion runs of ``make formal-sim``. The other builds were
+       not run again.

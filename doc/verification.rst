@@ -56,6 +56,19 @@ same entry delay, also in a test that delivers no block. The release after a
 loss of lock or an RX reset and the cycles in which a vote arm holds its slot
 have no cycle in the specification, so those bits are not compared.
 
+``RX_IN_USE`` changes in few cycles, so the ``status_edges`` runs read
+``STATUS`` back to back across the first claim after lock and across the
+release of the old slot after a switch. The model gives both cycles ahead of
+time. In ``status_edges_before`` a read has its setup cycle in the cycle
+before each change, and in ``status_edges_on`` in the cycle of the change,
+so a claim or release one cycle early fails the first run and one cycle late
+fails the second. ``slot_claim_write`` and ``slot_claim_load`` take the claim
+cycle from the closing word that the model's aligner gives. Their back-to-back
+reads and each write of their sweep are judged by it, a write being refused
+exactly when its setup cycle is the claim cycle or later. ``status_fields``
+compares the TX fields of every read with the transmit model in the read's
+setup cycle (Interface Specification, section 2).
+
 2 What Is Run
 =============
 
