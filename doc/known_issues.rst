@@ -51,8 +51,8 @@ marked as accepted.
        setup and hold at the WC and BC corners, and their routed netlists are
        proved equal to their RTL (``make pnr-unit-UNIT``). The misses, with
        the best figure of each, are: ``scw_txfrm`` no answer from the
-       equivalence check of a clean and timed layout in 20 minutes (four
-       runs), ``scw_enc`` no answer from the same check (two runs),
+       equivalence check of a clean and timed layout in 20 and 45 minutes
+       (four runs), ``scw_enc`` no answer from the same check (two runs),
        ``scw_wctl`` BC hold -23.19 ps on its entry delay registers (two
        runs), ``scw_wmem`` WC hold -386.25 ps and WC setup -99.88 ps after a
        clean route (three runs), and ``scw_proc.1`` WC

@@ -238,9 +238,9 @@ are listed below.
 ===============  ===================  =================================  ===========================================
 Unit             Check missed         Best figures                       Next attempt
 ===============  ===================  =================================  ===========================================
-``scw_txfrm``    Equivalence          Routed clean, every slack met      The check with the whole one-hour budget,
-                                      (table above), no answer from      then a synthesis that keeps the framer's
-                                      the check in 20 minutes            registers as the RTL writes them
+``scw_txfrm``    Equivalence          Routed clean, every slack met      A synthesis that keeps the framer's
+                                      (table above), no answer from      registers as the RTL writes them, and a
+                                      the check in 20 and 45 minutes     proof with the whole one-hour budget
 ``scw_enc``      Equivalence          Routed clean, every slack met      A synthesis that keeps the encoder's
                                       (table above), no answer from      registers as the RTL writes them, and a
                                       the check in 16 and 20 minutes     proof with the reset named and the whole
@@ -285,8 +285,13 @@ is a register to register path of the client FIFO. The layout of run 4 took
 3.7 minutes on two threads, with a peak of 0.9 GB.
 
 The equivalence check of run 4 was stopped after 20 minutes of search without
-an answer, before its one-hour budget ran out, and that of run 3 after 7
-minutes, once its hold miss was known. Neither result is a pass.
+an answer, before its one-hour budget ran out. A second check of the same
+netlist on one thread (``make pnr-eq-scw_txfrm PNR_EQ_WALL=2700``) ended
+without an answer when its 45 minutes ran out. It found no partner for some
+registers of the gearbox, so 4,314 compare points were not compared in full,
+and it found no trace in which the two designs differ. The check of run 3 was
+stopped after 7 minutes, once its hold miss was known. None of these results
+is a pass.
 
 ``scw_enc`` routes and meets timing, but its equivalence is not proved. The
 first check, without the reset, ended without an answer after 16 minutes,
@@ -432,9 +437,10 @@ The following were not run or did not pass:
   but misses hold and setup, and has no proof of its last run. The other
   decoder units were not run again on the final RTL, whose changes to them
   are listed in section 7.
-- A proof of the routed ``scw_txfrm`` netlist. The check of its clean and
-  timed layout was stopped after 20 minutes without an answer, and the next
-  attempt is the whole one-hour budget (section 5.1).
+- A proof of the routed ``scw_txfrm`` netlist. Two checks of its clean and
+  timed layout gave no answer in 20 and 45 minutes, and the next attempt is a
+  synthesis that keeps its registers as the RTL writes them, with the whole
+  one-hour budget (section 5.1).
 - A proof of the routed ``scw_enc`` netlist. Two checks gave no answer in 16
   and 20 minutes, and the next attempt is a synthesis that keeps its registers
   as the RTL writes them, with the whole one-hour budget (section 5.1).
