@@ -56,7 +56,7 @@ marked as accepted.
        the RTL in which every read of its lane table and accumulators stays
        within its array. The misses, with the best figure of each, are:
        ``scw_txfrm`` no answer from the equivalence check of a clean and
-       timed layout in 20 minutes (four runs), and ``scw_wmem`` WC hold
+       timed layout in 20 and 45 minutes (four runs), and ``scw_wmem`` WC hold
        -386.25 ps and WC setup -99.88 ps after a clean route (three runs).
        The synthesized reduced top passes ``regs_basic_z40p3``,
        ``e2e_awgn_z40p3`` and the reset check from unknown state

@@ -277,9 +277,9 @@ listed below.
 ===============  ===================  =================================  ===========================================
 Unit             Check missed         Best figures                       Next attempt
 ===============  ===================  =================================  ===========================================
-``scw_txfrm``    Equivalence          Routed clean, every slack met      The check with the whole one-hour budget,
-                                      (table above), no answer from      then a synthesis that keeps the framer's
-                                      the check in 20 minutes            registers as the RTL writes them
+``scw_txfrm``    Equivalence          Routed clean, every slack met      A synthesis that keeps the framer's
+                                      (table above), no answer from      registers as the RTL writes them, and a
+                                      the check in 20 and 45 minutes     proof with the whole one-hour budget
 ===============  ===================  =================================  ===========================================
 
 ``scw_txfrm`` had four runs, listed below. Runs 1 and 2 built the client FIFO
@@ -320,8 +320,13 @@ is a register to register path of the client FIFO. The layout of run 4 took
 3.7 minutes on two threads, with a peak of 0.9 GB.
 
 The equivalence check of run 4 was stopped after 20 minutes of search without
-an answer, before its one-hour budget ran out, and that of run 3 after 7
-minutes, once its hold miss was known. Neither result is a pass.
+an answer, before its one-hour budget ran out. A second check of the same
+netlist on one thread (``make pnr-eq-scw_txfrm PNR_EQ_WALL=2700``) ended
+without an answer when its 45 minutes ran out. It found no partner for some
+registers of the gearbox, so 4,314 compare points were not compared in full,
+and it found no trace in which the two designs differ. The check of run 3 was
+stopped after 7 minutes, once its hold miss was known. None of these results
+is a pass.
 
 6 Top Netlist
 =============
@@ -495,9 +500,10 @@ The following were not run or did not pass:
   not run again on the final RTL, whose changes to it are listed in section 7.
 - The second run of ``scw_proc.1``, which was stopped after the clock tree
   step (section 7).
-- A proof of the routed ``scw_txfrm`` netlist. The check of its clean and
-  timed layout was stopped after 20 minutes without an answer, and the next
-  attempt is the whole one-hour budget (section 5.1).
+- A proof of the routed ``scw_txfrm`` netlist. Two checks of its clean and
+  timed layout gave no answer in 20 and 45 minutes, and the next attempt is a
+  synthesis that keeps its registers as the RTL writes them, with the whole
+  one-hour budget (section 5.1).
 - One ``make pnr`` from start to end. The figures come from the per-unit
   targets that it runs.
 - The layout of the top level with the units as blocks. The units are
