@@ -72,9 +72,9 @@ endif
 
 # Hold repair goes on after the clock tree step's own repair, which stops at
 # its default limit of inserted cells (hold_repair.tcl). scw_wctl needs about
-# 12,800 padded ends and scw_proc.1 about 23,000, more than that limit lets
-# through.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_proc.1),)
+# 12,800 padded ends, scw_proc.1 about 23,000 and scw_wmem about 90,400, more
+# than that limit lets through.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.1),)
 export POST_CTS_TCL        = $(LAYOUT_DIR)hold_repair.tcl
 export HOLD_BUFFER_PERCENT = 60
 endif
@@ -83,8 +83,10 @@ endif
 # first run packed those cells into full rows, the cells that made way cost
 # setup, and it missed WC setup after global routing. The lower density
 # leaves room beside the chains, and the setup margin keeps hold repair from
-# taking slack that the routes will need.
-ifeq ($(DESIGN_NICKNAME),scw_proc.1)
+# taking slack that the routes will need. scw_wmem inserted 117,649 hold
+# cells in its third run, a third of its routed cells, and the chains on its
+# wb_delta inputs took WC setup to -99.88 ps, so it takes the same settings.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.1),)
 export PLACE_DENSITY      = 0.45
 export SETUP_SLACK_MARGIN = 50
 endif
