@@ -57,10 +57,14 @@ marked as accepted.
        figure of each, are: ``scw_txfrm`` no answer from the equivalence
        check of a clean and timed layout in 20 minutes (four runs),
        ``scw_enc`` no answer from the same check (two runs), and ``scw_wmem``
-       WC hold -386.25 ps and WC setup -99.88 ps after a clean route (three
-       runs). The synthesized reduced top passes ``regs_basic_z40p3``,
-       ``e2e_awgn_z40p3`` and the reset check from unknown state
-       (``make pnr-netlist-synth``, ``make pnr-netlist-test``,
+       BC hold -2.13 ps after a clean route with setup met (four runs, the
+       last with the hold repair, density and setup margin of
+       ``scw_proc.1``, and its equivalence check still running). The routed
+       ``scw_wmem`` also has 76 hold cells above their output slew limit,
+       which the report check does not read. The synthesized reduced top
+       passes ``regs_basic_z40p3``, ``e2e_awgn_z40p3`` and the reset check
+       from unknown state (``make pnr-netlist-synth``,
+       ``make pnr-netlist-test``,
        ``make pnr-netlist-reset``). ``scw_txfrm`` and ``scw_wmem`` were laid
        out on commit ``a193efe``, which builds every memory deeper than 64
        words from 64-word macros. Their earlier runs with 128x64 macros left

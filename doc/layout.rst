@@ -71,17 +71,18 @@ Variable                   Value              Reason
 ``CORE_UTILIZATION``       40 %               Room for macros, hold buffers and
                                               repair
 ``CORE_ASPECT_RATIO``      1
-``PLACE_DENSITY``          0.60, and 0.45     Room beside the hold chains of the
-                           in ``scw_proc.1``  processor's inputs (section 7)
+``PLACE_DENSITY``          0.60, and 0.45     Room beside the hold chains on the
+                           in ``scw_wmem``    inputs of these units (section 7)
+                           and ``scw_proc.1``
 ``PLACE_PINS_ARGS``        every track        ``scw_rxalign`` has 5,812 pins,
                                               more than every second track of its
                                               edge holds
 ``MACRO_PLACE_HALO``       2 um, 2 um         Matches the macro grid of the power
                                               network
 ``TNS_END_PERCENT``        100                Every failing end is repaired
-``SETUP_SLACK_MARGIN``     0, and 50 ps in    Hold cells of ``scw_proc.1`` are
-                           ``scw_proc.1``     placed only where 50 ps of setup
-                                              slack stays for the routes
+``SETUP_SLACK_MARGIN``     0, and 50 ps in    Hold cells of these units are
+                           ``scw_wmem`` and   placed only where 50 ps of setup
+                           ``scw_proc.1``     slack stays for the routes
 ``HOLD_SLACK_MARGIN``      20 ps, and 10 ps   Repair works on global-route
                            where the hold     parasitics, and extraction after
                            buffers are let    detailed routing was seen to take up
@@ -93,8 +94,9 @@ Variable                   Value              Reason
                            ``scw_wmem`` and
                            ``scw_proc.1``
 ``POST_CTS_TCL``           hook in            ``hold_repair.tcl`` repairs hold
-                           ``scw_wctl`` and   again after the clock tree step's own
-                           ``scw_proc.1``     repair stops at its cell limit
+                           ``scw_wctl``,      again after the clock tree step's own
+                           ``scw_wmem`` and   repair stops at its cell limit
+                           ``scw_proc.1``
 ``HOLD_BUFFER_PERCENT``    60 %               Cell limit of that repair, as a
                                               share of the unit's cells
 ``RTLMP_FENCE_*``          core less 10 um    Pins on every track need room to
@@ -365,25 +367,26 @@ listed below. ``scw_wctl`` and ``scw_proc.1`` were laid out again on the
 final RTL (commit ``93318bc``), and their columns give those runs.
 ``scw_wmem`` was run on commit ``a193efe``, which holds the slot release of
 four slots and builds the channel sign store from 64-word macros, and its
-column gives the third of three runs. ``scw_proc.0`` was run once, on the RTL
-before the edge index left the lane tables, which the processors never read.
+column gives the fourth of four runs. Its RTL is the same in the final
+tree. ``scw_proc.0`` was run once, on the RTL before the edge index left the
+lane tables, which the processors never read.
 
 ========================  ============  ================  ==============  ==============
 Figure                    ``scw_wctl``  ``scw_wmem``      ``scw_proc.0``  ``scw_proc.1``
 ========================  ============  ================  ==============  ==============
 Synthesized cells         26,435        229,867           254,989         354,932
-Routed cells              48,066        389,148           374,721         521,873
+Routed cells              48,066        467,829           374,721         521,873
 Macros                    0             6                 28              42
 Die (um2)                 11,902        95,256            88,712          124,890
-WC setup (ps)             86.16         -99.88            91.40           37.99
-WC hold (ps)              74.32         -386.25           72.14           58.54
-BC setup (ps)             284.12        833.15            891.69          861.89
-BC hold (ps)              7.37          -232.81           12.23           6.01
+WC setup (ps)             86.16         56.05             91.40           37.99
+WC hold (ps)              74.32         34.83             72.14           58.54
+BC setup (ps)             284.12        894.48            891.69          861.89
+BC hold (ps)              7.37          -2.13             12.23           6.01
 DRC                       0             0                 0               0
 Unrouted nets             0             0                 0               0
-Equivalence               proved        stopped           proved          proved
-Layout time (min)         2.1           22                57              27
-Peak memory (GB)          0.58          3.9               5.1             6.9
+Equivalence               proved        running           proved          proved
+Layout time (min)         2.1           13                57              27
+Peak memory (GB)          0.58          4.7               5.1             6.9
 ========================  ============  ================  ==============  ==============
 
 ``scw_wctl``, ``scw_proc.0`` and ``scw_proc.1`` close. ``scw_wmem`` does not.
@@ -421,11 +424,49 @@ routing (64,871 cells). The worst WC hold path, from ``wb_delta[1093]`` to
 ``g_seg[3].u_seg.cell_q[4][1093]``, was left without a hold cell, while on
 other ``wb_delta`` inputs the chains of hold cells take the WC setup slack to
 -99.88 ps. The layout took 22 minutes on one thread. Its equivalence check
-was stopped after 2 minutes without an answer, so this run has no proof. The
-next attempt repairs hold again in a hook of the clock tree step with a
-wider limit of inserted cells (``repair_timing -max_buffer_percent``) and a
-setup margin, so that the chains on the ``wb_delta`` inputs keep their setup
-slack.
+was stopped after 2 minutes without an answer, so this run has no proof.
+
+The fourth run, on the same RTL, adds ``hold_repair.tcl`` after the clock
+tree step and takes the placement density of 0.45 and the 50 ps setup margin
+of ``scw_proc.1``. Its clock tree reaches the 90,358 sinks 238 to 531 ps
+after the clock port, and 90,352 ends failed hold after it. The step's own
+repair stopped at its limit of 53,988 inserted cells, the hook inserted
+128,918 more until every end met the 10 ps margin on placement parasitics
+with 79.01 ps of WC setup slack left, and the repair after global routing
+added 14,992 for 5,781 ends. The 197,884 hold cells in all bring the
+placement utilization of the core to 63 %. The run routes with no DRC
+violation and no unrouted net, meets setup at both corners and hold at WC,
+and misses BC hold by 2.13 ps. The hold cells in the table below are those
+that each repair inserted.
+
+=========================  ============  ===========  ==================
+Repair                     Failing ends  Hold cells   Worst hold after
+=========================  ============  ===========  ==================
+Clock tree step, own       90,352        53,974       -519.37 ps
+Hook after the clock tree  82,998        128,918      10.00 ps
+After global routing       5,781         14,992       10.00 ps
+=========================  ============  ===========  ==================
+
+The failing BC hold path runs from ``g_seg[0].u_seg.cell_q[17][419]`` to
+``g_seg[1].u_seg.cell_q[0][419]``, where the posterior conveyor passes from
+one segment to the next through one inverter and no hold cell. Its capture
+clock arrives 22.64 ps after its launch clock, of which 17.20 ps is common
+path. The repair after global routing left every end with at least 10 ps,
+so the routed parasitics took at least 12 ps from this path, three times the
+4 ps seen on ``scw_rxalign``. The worst WC setup path runs from the
+``entry.flush`` input to ``g_seg[1].u_seg.bin_q[0][0]`` and carries 17 hold
+cells. The layout (``make pnr-unit-scw_wmem``) took 13 minutes on three
+threads, with a peak of 4.7 GB in detailed routing. Its equivalence check
+was started with the whole one-hour budget and was still running when these
+figures were written.
+
+The limits section of the sign-off report also lists 76 hold cells whose
+output slew is above the 320 ps limit, by up to 42.22 ps. Each drives one
+write data bit of a column of two channel sign macros (``u_chan_ram``). The
+report check does not read the limits, so these fail no check, and they are
+listed in section 8. The next attempt raises the hold margin of
+``scw_wmem`` to the 20 ps of the units without hold buffers, for the larger
+loss on the conveyor paths between segments.
 
 ``scw_proc.1`` closes on its third run. Its first run, on the RTL before the
 edge index left the lane tables, missed WC setup by 381.73 ps (total
@@ -476,8 +517,12 @@ A run of a processor unit needs about 8 GB of free disk.
 
 The following were not run or did not pass:
 
-- A layout of ``scw_wmem`` that closes (section 7). It now routes clean but
-  misses hold and setup, and has no proof of its last run. ``scw_proc.0`` was
+- A layout of ``scw_wmem`` that closes (section 7). Its fourth run routes
+  clean and meets setup, but misses BC hold by 2.13 ps, and its equivalence
+  check was still running when these figures were written.
+- The output slew of 76 hold cells of ``scw_wmem`` at the write data pins of
+  its channel sign macros, which is above the cells' 320 ps limit by up to
+  42.22 ps. The report check does not read slew limits (section 7). ``scw_proc.0`` was
   not run again on the final RTL, whose changes to it are listed in section 7.
 - The second run of ``scw_proc.1``, which was stopped after the clock tree
   step (section 7).
