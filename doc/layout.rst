@@ -71,9 +71,9 @@ Variable                   Value              Reason
 ``CORE_UTILIZATION``       40 %               Room for macros, hold buffers and
                                               repair
 ``CORE_ASPECT_RATIO``      1
-``PLACE_DENSITY``          0.60, and 0.45     Room beside the hold chains on the
-                           in ``scw_wmem``    inputs of these units (section 7)
-                           and ``scw_proc.1``
+``PLACE_DENSITY``          0.60, and 0.45 in  Room beside the hold chains on the
+                           ``scw_wmem`` and   inputs of these units (section 7)
+                           ``scw_proc.1``
 ``PLACE_PINS_ARGS``        every track        ``scw_rxalign`` has 5,812 pins,
                                               more than every second track of its
                                               edge holds
