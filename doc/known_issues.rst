@@ -59,7 +59,7 @@ marked as accepted.
        ``scw_enc`` no answer from the same check (two runs), and ``scw_wmem``
        BC hold -2.13 ps after a clean route with setup met (four runs, the
        last with the hold repair, density and setup margin of
-       ``scw_proc.1``, and its equivalence check still running). The routed
+       ``scw_proc.1``, and a proof of its routed netlist). The routed
        ``scw_wmem`` also has 76 hold cells above their output slew limit,
        which the report check does not read. The synthesized reduced top
        passes ``regs_basic_z40p3``, ``e2e_awgn_z40p3`` and the reset check

@@ -384,7 +384,7 @@ BC setup (ps)             284.12        894.48            891.69          861.89
 BC hold (ps)              7.37          -2.13             12.23           6.01
 DRC                       0             0                 0               0
 Unrouted nets             0             0                 0               0
-Equivalence               proved        running           proved          proved
+Equivalence               proved        proved            proved          proved
 Layout time (min)         2.1           13                57              27
 Peak memory (GB)          0.58          4.7               5.1             6.9
 ========================  ============  ================  ==============  ==============
@@ -456,9 +456,8 @@ so the routed parasitics took at least 12 ps from this path, three times the
 4 ps seen on ``scw_rxalign``. The worst WC setup path runs from the
 ``entry.flush`` input to ``g_seg[1].u_seg.bin_q[0][0]`` and carries 17 hold
 cells. The layout (``make pnr-unit-scw_wmem``) took 13 minutes on three
-threads, with a peak of 4.7 GB in detailed routing. Its equivalence check
-was started with the whole one-hour budget and was still running when these
-figures were written.
+threads, with a peak of 4.7 GB in detailed routing. Its routed netlist was
+proved equal to the RTL in 153 s with a peak of 3.6 GB.
 
 The limits section of the sign-off report also lists 76 hold cells whose
 output slew is above the 320 ps limit, by up to 42.22 ps. Each drives one
@@ -518,8 +517,8 @@ A run of a processor unit needs about 8 GB of free disk.
 The following were not run or did not pass:
 
 - A layout of ``scw_wmem`` that closes (section 7). Its fourth run routes
-  clean and meets setup, but misses BC hold by 2.13 ps, and its equivalence
-  check was still running when these figures were written.
+  clean, meets setup and is proved equal to its RTL, but misses BC hold by
+  2.13 ps.
 - The output slew of 76 hold cells of ``scw_wmem`` at the write data pins of
   its channel sign macros, which is above the cells' 320 ps limit by up to
   42.22 ps. The report check does not read slew limits (section 7). ``scw_proc.0`` was
