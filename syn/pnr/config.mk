@@ -91,6 +91,14 @@ export PLACE_DENSITY      = 0.45
 export SETUP_SLACK_MARGIN = 50
 endif
 
+# The posterior conveyor of scw_wmem passes from one segment to the next
+# through an inverter alone, and detailed routing took at least 12 ps of hold
+# slack at BC from such a path after repair had left it 10 ps. Its hold
+# margin goes back to 20 ps.
+ifeq ($(DESIGN_NICKNAME),scw_wmem)
+export HOLD_SLACK_MARGIN  = 20
+endif
+
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
