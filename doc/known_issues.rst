@@ -45,23 +45,22 @@ marked as accepted.
        and, in a run made the same way as the 92 s one, was stopped by the
        900 s limit.
    * - 3
-     - ``make pnr`` does not pass. Seven of the ten layout units close.
+     - ``make pnr`` does not pass. Eight of the ten layout units close.
      - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat``, ``scw_wctl``,
-       ``scw_proc.0`` and ``scw_proc.1`` route with no DRC violation and no
-       unrouted net, meet setup and hold at the WC and BC corners, and their
-       routed netlists are proved equal to their RTL
+       ``scw_wmem``, ``scw_proc.0`` and ``scw_proc.1`` route with no DRC
+       violation and no unrouted net, meet setup and hold at the WC and BC
+       corners, and their routed netlists are proved equal to their RTL
        (``make pnr-unit-UNIT``). ``scw_wctl`` and ``scw_proc.1`` were run on
        commit ``93318bc``, with hold repair continued after the clock tree,
        and ``scw_proc.1`` also with the platform's hold buffers, a placement
-       density of 0.45 and a setup margin of 50 ps. The misses, with the best
-       figure of each, are: ``scw_txfrm`` no answer from the equivalence
-       check of a clean and timed layout in 20 minutes (four runs),
-       ``scw_enc`` no answer from the same check (two runs), and ``scw_wmem``
-       BC hold -2.13 ps after a clean route with setup met (four runs, the
-       last with the hold repair, density and setup margin of
-       ``scw_proc.1``, and a proof of its routed netlist). The routed
-       ``scw_wmem`` also has 76 hold cells above their output slew limit,
-       which the report check does not read. The synthesized reduced top
+       density of 0.45 and a setup margin of 50 ps. ``scw_wmem`` closes on
+       its fifth run, on commit ``a193efe``, with the hold repair, density
+       and setup margin of ``scw_proc.1`` and a hold margin of 20 ps. Its
+       routed netlist has 78 hold cells above their output slew limit, which
+       the report check does not read. The misses, with the best figure of
+       each, are: ``scw_txfrm`` no answer from the equivalence check of a
+       clean and timed layout in 20 minutes (four runs), and ``scw_enc`` no
+       answer from the same check (two runs). The synthesized reduced top
        passes ``regs_basic_z40p3``, ``e2e_awgn_z40p3`` and the reset check
        from unknown state (``make pnr-netlist-synth``,
        ``make pnr-netlist-test``,

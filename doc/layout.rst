@@ -83,10 +83,11 @@ Variable                   Value              Reason
 ``SETUP_SLACK_MARGIN``     0, and 50 ps in    Hold cells of these units are
                            ``scw_wmem`` and   placed only where 50 ps of setup
                            ``scw_proc.1``     slack stays for the routes
-``HOLD_SLACK_MARGIN``      20 ps, and 10 ps   Repair works on global-route
-                           where the hold     parasitics, and extraction after
-                           buffers are let    detailed routing was seen to take up
-                           through            to 4 ps more of hold slack at BC
+``HOLD_SLACK_MARGIN``      20 ps, 10 ps in    Repair works on global-route
+                           ``scw_wctl`` and   parasitics, and extraction after
+                           ``scw_proc.1``     detailed routing was seen to take up
+                                              to 4 ps more of hold slack at BC,
+                                              and at least 12 ps in ``scw_wmem``
 ``DONT_USE_CELLS``         platform's list,   Register chains and input bits that
                            less the hold      each need a hold chain of their own.
                            buffers, in        HB4xp67 gives 1.7 times the delay of
@@ -367,7 +368,7 @@ listed below. ``scw_wctl`` and ``scw_proc.1`` were laid out again on the
 final RTL (commit ``93318bc``), and their columns give those runs.
 ``scw_wmem`` was run on commit ``a193efe``, which holds the slot release of
 four slots and builds the channel sign store from 64-word macros, and its
-column gives the fourth of four runs. Its RTL is the same in the final
+column gives the fifth of five runs. Its RTL is the same in the final
 tree. ``scw_proc.0`` was run once, on the RTL before the edge index left the
 lane tables, which the processors never read.
 
@@ -375,21 +376,21 @@ lane tables, which the processors never read.
 Figure                    ``scw_wctl``  ``scw_wmem``      ``scw_proc.0``  ``scw_proc.1``
 ========================  ============  ================  ==============  ==============
 Synthesized cells         26,435        229,867           254,989         354,932
-Routed cells              48,066        467,829           374,721         521,873
+Routed cells              48,066        489,149           374,721         521,873
 Macros                    0             6                 28              42
 Die (um2)                 11,902        95,256            88,712          124,890
-WC setup (ps)             86.16         56.05             91.40           37.99
-WC hold (ps)              74.32         34.83             72.14           58.54
-BC setup (ps)             284.12        894.48            891.69          861.89
-BC hold (ps)              7.37          -2.13             12.23           6.01
+WC setup (ps)             86.16         54.04             91.40           37.99
+WC hold (ps)              74.32         66.35             72.14           58.54
+BC setup (ps)             284.12        895.05            891.69          861.89
+BC hold (ps)              7.37          5.93              12.23           6.01
 DRC                       0             0                 0               0
 Unrouted nets             0             0                 0               0
 Equivalence               proved        proved            proved          proved
-Layout time (min)         2.1           13                57              27
-Peak memory (GB)          0.58          4.7               5.1             6.9
+Layout time (min)         2.1           18                57              27
+Peak memory (GB)          0.58          4.8               5.1             6.9
 ========================  ============  ================  ==============  ==============
 
-``scw_wctl``, ``scw_proc.0`` and ``scw_proc.1`` close. ``scw_wmem`` does not.
+All four decoder units close.
 
 ``scw_wctl`` registers the entering word in a register that is cell 0 of the
 conveyor, so no path runs from the arm input to the entry output. Its first
@@ -436,16 +437,17 @@ with 79.01 ps of WC setup slack left, and the repair after global routing
 added 14,992 for 5,781 ends. The 197,884 hold cells in all bring the
 placement utilization of the core to 63 %. The run routes with no DRC
 violation and no unrouted net, meets setup at both corners and hold at WC,
-and misses BC hold by 2.13 ps. The hold cells in the table below are those
-that each repair inserted.
+and misses BC hold by 2.13 ps. The failing ends that each repair found and
+the hold cells that it inserted, in the fourth run and in the fifth, are
+listed below.
 
-=========================  ============  ===========  ==================
-Repair                     Failing ends  Hold cells   Worst hold after
-=========================  ============  ===========  ==================
-Clock tree step, own       90,352        53,974       -519.37 ps
-Hook after the clock tree  82,998        128,918      10.00 ps
-After global routing       5,781         14,992       10.00 ps
-=========================  ============  ===========  ==================
+=========================  ============  ==========  ============  ==========
+Repair                     Ends, run 4   Cells, 4    Ends, run 5   Cells, 5
+=========================  ============  ==========  ============  ==========
+Clock tree step, own       90,352        53,974      90,495        53,984
+Hook after the clock tree  82,998        128,918     83,251        140,408
+After global routing       5,781         14,992      11,323        24,812
+=========================  ============  ==========  ============  ==========
 
 The failing BC hold path runs from ``g_seg[0].u_seg.cell_q[17][419]`` to
 ``g_seg[1].u_seg.cell_q[0][419]``, where the posterior conveyor passes from
@@ -463,9 +465,20 @@ The limits section of the sign-off report also lists 76 hold cells whose
 output slew is above the 320 ps limit, by up to 42.22 ps. Each drives one
 write data bit of a column of two channel sign macros (``u_chan_ram``). The
 report check does not read the limits, so these fail no check, and they are
-listed in section 8. The next attempt raises the hold margin of
-``scw_wmem`` to the 20 ps of the units without hold buffers, for the larger
-loss on the conveyor paths between segments.
+listed in section 8.
+
+The fifth run, on the same RTL, raises the hold margin of ``scw_wmem`` to
+the 20 ps of the units without hold buffers, and closes. Every repair met
+the 20 ps margin, and the 219,204 hold cells bring the utilization of the
+core to 65 %. The worst BC hold path now runs from
+``g_seg[3].u_seg.cell_q[16][615]`` to ``hard_q[76]`` through one hold cell,
+and the worst WC setup path is again the one from ``entry.flush`` to
+``g_seg[1].u_seg.bin_q[0][0]``, with 17 hold cells. The layout took 18
+minutes on three threads while the machine was loaded with other jobs, with
+a peak of 4.8 GB, and the routed netlist was proved equal to the RTL in
+198 s with a peak of 3.6 GB. The sign-off report lists 78 hold cells
+above the 320 ps slew limit, by up to 30.76 ps, at the write data pins of the
+channel sign macros as in the fourth run.
 
 ``scw_proc.1`` closes on its third run. Its first run, on the RTL before the
 edge index left the lane tables, missed WC setup by 381.73 ps (total
@@ -516,13 +529,11 @@ A run of a processor unit needs about 8 GB of free disk.
 
 The following were not run or did not pass:
 
-- A layout of ``scw_wmem`` that closes (section 7). Its fourth run routes
-  clean, meets setup and is proved equal to its RTL, but misses BC hold by
-  2.13 ps.
-- The output slew of 76 hold cells of ``scw_wmem`` at the write data pins of
+- The output slew of 78 hold cells of ``scw_wmem`` at the write data pins of
   its channel sign macros, which is above the cells' 320 ps limit by up to
-  42.22 ps. The report check does not read slew limits (section 7). ``scw_proc.0`` was
-  not run again on the final RTL, whose changes to it are listed in section 7.
+  30.76 ps. The report check does not read slew limits (section 7).
+- A run of ``scw_proc.0`` on the final RTL, whose changes to it are listed in
+  section 7.
 - The second run of ``scw_proc.1``, which was stopped after the clock tree
   step (section 7).
 - A proof of the routed ``scw_txfrm`` netlist. The check of its clean and

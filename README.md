@@ -130,7 +130,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 3.6 ps (check processor 0), by the layout estimate | `make synth-units` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,375,022 cells as a sum of unit runs, worst slack 3.5 ps | `make synth`, with `scw_regs` from `make synth-part-full-scw_regs` |
-| Layout of the reduced build | every unit closes at WC and BC | 7 of 10 units close (`scw_regs`, `scw_rxalign`, `scw_ohp`, `scw_stat`, `scw_wctl`, `scw_proc.0`, `scw_proc.1`). `scw_wctl` closes with 7.37 ps of BC hold slack and `scw_proc.1` with 37.99 ps of WC setup slack, both on commit `93318bc`. `scw_txfrm` routes clean and meets timing on commit `a193efe` but, like `scw_enc`, has no equivalence answer. `scw_wmem` routes clean and meets setup on commit `a193efe` but misses BC hold by 2.13 ps (Known Issues) | `make pnr-unit-UNIT` |
+| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close (`scw_regs`, `scw_rxalign`, `scw_ohp`, `scw_stat`, `scw_wctl`, `scw_wmem`, `scw_proc.0`, `scw_proc.1`). `scw_wctl` closes with 7.37 ps of BC hold slack and `scw_proc.1` with 37.99 ps of WC setup slack, both on commit `93318bc`. `scw_wmem` closes on commit `a193efe` with 5.93 ps of BC hold slack. `scw_txfrm` routes clean and meets timing on commit `a193efe` but, like `scw_enc`, has no equivalence answer (Known Issues) | `make pnr-unit-UNIT` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,395,037 cells, `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, control outputs known for 256 cycles after reset | `make pnr-netlist-synth`, `make pnr-netlist-test`, `make pnr-netlist-reset` |
 
 The full build does not fit in the memory of one synthesis run, so `make
