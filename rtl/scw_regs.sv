@@ -132,7 +132,6 @@ module scw_regs
   logic   [        1:0][            3:0] cause_q;
   logic   [        1:0][            2:0] slot_rows_q;
   entry_t [        1:0][NUM_ENTRIES-1:0] slot_entry_q;
-  logic                                  lock_q;
 
   logic                                  load_busy;
   logic                                  load_done;
@@ -449,18 +448,16 @@ module scw_regs
     err_event[ERR_TX_SLOT_INV]  = TX_PATH && txctl.start_refused;
     err_event[ERR_ADDR]         = address_error_q;
     err_event[ERR_UNCORR]       = rxctl.uncorrectable;
-    err_event[ERR_LOCK_LOSS]    = lock_q && !rxctl.lock;
+    err_event[ERR_LOCK_LOSS]    = rxctl.lock_loss;
   end
 
   assign err_clear = err_write_q ? apb.pwdata[NUM_ERR-1:0] & err_mask : '0;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      err_q  <= '0;
-      lock_q <= 1'b0;
+      err_q <= '0;
     end else begin
-      err_q  <= (err_q & ~err_clear) | err_event;
-      lock_q <= rxctl.lock;
+      err_q <= (err_q & ~err_clear) | err_event;
     end
   end
 

@@ -270,4 +270,8 @@ module scw_rxalign
     end
   end
 
+  // The error bit takes the counter event, because a reset also drops the
+  // lock and must not set it.
+  assign rxctl.lock_loss = ev.lock_loss;
+
 endmodule

@@ -17,6 +17,7 @@ interface scw_rxctl_if;
   logic       slot_invalid;
   logic       unannounced;
   logic       uncorrectable;
+  logic       lock_loss;
 
   modport regs(
       input in_use,
@@ -27,7 +28,8 @@ interface scw_rxctl_if;
       input armed,
       input slot_invalid,
       input unannounced,
-      input uncorrectable
+      input uncorrectable,
+      input lock_loss
   );
 
   modport wctl(
@@ -40,7 +42,10 @@ interface scw_rxctl_if;
       output unannounced
   );
 
-  modport align(output lock);
+  modport align(
+      output lock,
+      output lock_loss
+  );
 
   modport ohp(output uncorrectable);
 endinterface
