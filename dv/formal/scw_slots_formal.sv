@@ -43,6 +43,7 @@ module scw_slots_formal
     input logic       rx_slot_invalid,
     input logic       rx_unannounced,
     input logic       rx_uncorrectable,
+    input logic       rx_lock_loss,
 
     // Counter snapshot
     input logic [NUM_CNT_WORDS-1:0][DATA_W-1:0] cnt,
@@ -94,6 +95,7 @@ module scw_slots_formal
   assign rxctl.slot_invalid  = rx_slot_invalid;
   assign rxctl.unannounced   = rx_unannounced;
   assign rxctl.uncorrectable = rx_uncorrectable;
+  assign rxctl.lock_loss     = rx_lock_loss;
 
   assign snap.cnt  = cnt;
   assign snap.hist = hist;

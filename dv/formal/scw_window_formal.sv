@@ -84,6 +84,7 @@ module scw_window_formal
 
   assign rxctl.lock          = 1'b0;
   assign rxctl.uncorrectable = 1'b0;
+  assign rxctl.lock_loss     = 1'b0;
 
   scw_wctl u_wctl (
       .clk  (clk),

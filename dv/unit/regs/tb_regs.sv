@@ -369,6 +369,7 @@ module tb_regs #(
     rxctl.slot_invalid  = 1'b0;
     rxctl.unannounced   = 1'b0;
     rxctl.uncorrectable = 1'b0;
+    rxctl.lock_loss     = 1'b0;
   endtask
 
   task automatic reset_block(input int cycles = 4);
@@ -828,7 +829,12 @@ module tb_regs #(
     err_expect(TX_PATH ? 10'h170 : 10'h130, "ERR after unit events and a rising lock");
     rxctl.lock = 1'b0;
     idle(2);
-    err_expect(TX_PATH ? 10'h370 : 10'h330, "ERR after a falling lock");
+    err_expect(TX_PATH ? 10'h170 : 10'h130, "ERR after a lock dropped without a loss event");
+    rxctl.lock_loss = 1'b1;
+    step();
+    rxctl.lock_loss = 1'b0;
+    idle(2);
+    err_expect(TX_PATH ? 10'h370 : 10'h330, "ERR after a loss event");
 
     // Clear per byte
     wr(REG_ERR, 32'hFFFF_FF00, 0, 4'b0010);
@@ -839,15 +845,14 @@ module tb_regs #(
     // Events in the access cycle of a clear win, one in its setup cycle is
     // cleared
     clear_err();
-    rxctl.lock = 1'b1;
-    idle(2);
     rxctl.unannounced = 1'b1;
     apb_begin(REG_ERR, 1'b1, 32'h3FF, 4'hF);
     rxctl.unannounced   = 1'b0;
     rxctl.uncorrectable = 1'b1;
-    rxctl.lock          = 1'b0;
+    rxctl.lock_loss     = 1'b1;
     apb_finish(data, data[0]);
     rxctl.uncorrectable = 1'b0;
+    rxctl.lock_loss     = 1'b0;
     step();
     err_expect(10'h300, "ERR after a clear that met two events in its access cycle");
     clear_err();

@@ -509,8 +509,8 @@ extern "C" int tb_drive(svBit *rst, svBit *rx_en, svBit *rx_valid, svBitVecVal *
 }
 
 extern "C" void tb_observe(svBit valid, const svBitVecVal *llr, int word_idx, svBit aw_hit, svBit aw_polarity,
-                           svBit lock_start, svBit lock, svBit lock_gain, svBit lock_loss, svBit aw_miss,
-                           svBit gap_word) {
+                           svBit lock_start, svBit lock, svBit lock_gain, svBit lock_loss,
+                           svBit error_lock_loss, svBit aw_miss, svBit gap_word) {
   if (!run.started) Start();
   const long long n = run.observe_count++;
   Observation e;
@@ -529,6 +529,7 @@ extern "C" void tb_observe(svBit valid, const svBitVecVal *llr, int word_idx, sv
   if (static_cast<bool>(lock) != e.lock) Fail("lock", n);
   if (static_cast<bool>(lock_gain) != e.lock_gain) Fail("lock_gain", n);
   if (static_cast<bool>(lock_loss) != e.lock_loss) Fail("lock_loss", n);
+  if (static_cast<bool>(error_lock_loss) != e.lock_loss) Fail("error lock_loss", n);
   if (static_cast<bool>(aw_miss) != e.aw_miss) Fail("aw_miss", n);
   if (static_cast<bool>(gap_word) != e.gap_word) Fail("gap_word", n);
   if (!valid || !e.valid) return;

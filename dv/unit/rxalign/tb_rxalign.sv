@@ -24,6 +24,7 @@ module tb_rxalign;
     input bit lock,
     input bit lock_gain,
     input bit lock_loss,
+    input bit error_lock_loss,
     input bit aw_miss,
     input bit gap_word
   );
@@ -75,7 +76,8 @@ module tb_rxalign;
     while (!done) begin
       @(negedge clk);
       tb_observe(out.valid, out.llr, int'(out.word_idx), out.aw_hit, out.aw_polarity,
-                 out.lock_start, rxctl.lock, ev.lock_gain, ev.lock_loss, ev.aw_miss, ev.gap_word);
+                 out.lock_start, rxctl.lock, ev.lock_gain, ev.lock_loss, rxctl.lock_loss,
+                 ev.aw_miss, ev.gap_word);
       if (tb_drive(next_rst, next_en, next_valid, next_llr) == 0) begin
         done = 1'b1;
       end else begin

@@ -97,6 +97,7 @@ module lint_dec
   // Driven by other units at the top level
   assign rxctl.lock          = 1'b0;
   assign rxctl.uncorrectable = 1'b0;
+  assign rxctl.lock_loss     = 1'b0;
   assign ev.lock_gain        = 1'b0;
   assign ev.lock_loss        = 1'b0;
   assign ev.aw_miss          = 1'b0;
