@@ -233,17 +233,19 @@ marked as accepted.
        cells and 8,016 flip-flops in the reduced build, down from 37,421 and
        9,360 (``make synth-part-reduced-scw_regs``).
    * - 20
-     - An RX reset in lock sets ``ERR.LOCK_LOSS`` (``rx_reset_err`` and
-       ``random_ops_mix``, expected to fail).
-     - ``ERR.LOCK_LOSS`` is set when the aligner drops lock after missed
-       alignment words, in the cycle in which LOCK_LOSS counts, and no
-       receive event is counted after the first cycle of an RX reset
-       (Interface Specification, sections 2.4 and 2.6). In ``rx_reset_err``
-       the ``CTRL`` write that sets ``RX_SRST`` in lock has its access cycle
-       at 1954. An ``ERR`` read with its setup cycle at 1955 shows the bit
-       clear, and the next one, at 1957, shows it set. LOCK_LOSS does not
-       count the reset, so the bit and the counter disagree. An RX reset in
-       hunt leaves the bit clear. Open in the design.
+     - Closed. An RX reset in lock set ``ERR.LOCK_LOSS``.
+     - The register block set the bit whenever the lock fell, which an RX
+       reset or ``RX_EN`` at 0 also causes, while LOCK_LOSS counts only a
+       loss after missed alignment words. The bit is now set by the
+       aligner's lock loss event, the one that LOCK_LOSS counts, which the
+       aligner passes to the register block with its lock state (Interface
+       Specification, sections 2.4 and 2.6). ``rx_reset_err`` and
+       ``random_ops_mix`` pass, as do ``resets_rx_srst``,
+       ``reset_traffic_rx``, ``relock``, ``err_irq``, ``status_fields``,
+       ``switch_lost_lock``, ``random_ops_lock`` and ``random_ops_rxreset``.
+       The register bench checks that a falling lock alone leaves the bit
+       clear, and the aligner bench compares the event with the expected
+       losses.
    * - 21
      - Blocks of a frame of gap words leave the client port 6 to 12 cycles
        late (``random_ops_restart``, expected to fail).
