@@ -42,10 +42,7 @@ interface scw_rxctl_if;
       output unannounced
   );
 
-  modport align(
-      output lock,
-      output lock_loss
-  );
+  modport align(output lock, output lock_loss);
 
   modport ohp(output uncorrectable);
 endinterface
