@@ -33,6 +33,7 @@ module rxalign_top
 
     // Status and events
     output logic                             lock,
+    output logic                             lock_loss,
     output logic                             ev_lock_gain,
     output logic                             ev_lock_loss,
     output logic                             ev_aw_miss,
@@ -63,6 +64,7 @@ module rxalign_top
   assign out_aw_polarity = out.aw_polarity;
   assign out_lock_start  = out.lock_start;
   assign lock            = rxctl.lock;
+  assign lock_loss       = rxctl.lock_loss;
   assign ev_lock_gain    = ev.lock_gain;
   assign ev_lock_loss    = ev.lock_loss;
   assign ev_aw_miss      = ev.aw_miss;
