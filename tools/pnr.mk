@@ -70,12 +70,14 @@ pnr-unit-%:
 # ----------------------------------------------------------------------------
 # Synthesis of one unit, with the stages that guide the equivalence check
 # ----------------------------------------------------------------------------
-# The encoder keeps its registers under their RTL names, and only unread,
-# constant and twin registers go, with the reason for each in removed.txt.
-# With the registers free, the check of its routed netlist found no partner
-# for 1,006 RTL registers and gave no answer. Retiming and state recoding
-# are off by default.
+# The encoder and the framer keep their registers under their RTL names, and
+# only unread, constant and twin registers go, with the reason for each in
+# removed.txt. With the registers free, the check of the routed encoder found
+# no partner for 1,006 RTL registers and gave no answer, and the check of the
+# routed framer left its gearbox registers unpaired in the same way.
+# Retiming and state recoding are off by default.
 PNR_SYNTH_ARGS_scw_enc := --registers keep --removed $(PNR_DIR)/scw_enc/synth/removed.txt
+PNR_SYNTH_ARGS_scw_txfrm := --registers keep --removed $(PNR_DIR)/scw_txfrm/synth/removed.txt
 
 # One run: unit, output folder, extra options
 define pnr-synth-run
