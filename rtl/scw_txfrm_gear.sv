@@ -39,7 +39,10 @@ module scw_txfrm_gear
     logic                       need_next;
   } gear_t;
 
-  typedef gear_t [WORDS_PER_FRAME-1:0] gear_table_t;
+  // The word counter is not reset and runs on past the frame until the first
+  // frame start, so the tables cover every count and read zero past the frame.
+  // A shorter table would give x there in simulation and any value in gates.
+  typedef gear_t [2**WORD_IDX_W-1:0] gear_table_t;
 
   typedef struct packed {
     logic                   slot;
@@ -69,7 +72,7 @@ module scw_txfrm_gear
   endfunction
 
   function automatic gear_table_t gear_table(int k);
-    gear_table_t table_out;
+    gear_table_t table_out = '0;
     for (int word = 0; word < WORDS_PER_FRAME; word++) begin
       int start = word_start(k, word);
       int block = word_block(k, word);
