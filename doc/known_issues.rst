@@ -44,31 +44,32 @@ marked as accepted.
        quieter machine) and, in a run made the same way as the 92 s one, was
        stopped by the 900 s limit.
    * - 3
-     - ``make pnr`` does not pass. Eight of the ten layout units close.
+     - ``make pnr`` does not pass. Nine of the ten layout units close.
      - ``scw_regs``, ``scw_rxalign``, ``scw_ohp``, ``scw_stat``, ``scw_wctl``,
-       ``scw_proc.0``, ``scw_proc.1`` and ``scw_enc`` route with no DRC
-       violation and no unrouted net, meet setup and hold at the WC and BC
+       ``scw_proc.0``, ``scw_proc.1``, ``scw_txfrm`` and ``scw_enc`` route
+       with no DRC violation and no unrouted net, meet setup and hold at the WC and BC
        corners, and their routed netlists are proved equal to their RTL
        (``make pnr-unit-UNIT``). ``scw_wctl`` and ``scw_proc.1`` were run on
        commit ``93318bc``, with hold repair continued after the clock tree,
        and ``scw_proc.1`` also with the platform's hold buffers, a placement
        density of 0.45 and a setup margin of 50 ps. ``scw_enc`` closes on
        the RTL in which every read of its lane table and accumulators stays
-       within its array. The misses, with the best figure of each, are:
-       ``scw_txfrm`` no answer from the equivalence check of a clean and
-       timed layout in 20 minutes (four runs), and ``scw_wmem`` WC hold
-       -386.25 ps and WC setup -99.88 ps after a clean route (three runs).
+       within its array, and ``scw_txfrm`` on the RTL in which its gearbox
+       tables cover every count of the word counter. Both are synthesized
+       with their registers kept as the RTL names them. The one miss is
+       ``scw_wmem``, with WC hold -386.25 ps and WC setup -99.88 ps after a
+       clean route (three runs).
        The synthesized reduced top passes ``regs_basic_z40p3``,
        ``e2e_awgn_z40p3`` and the reset check from unknown state
        (``make pnr-netlist-synth``, ``make pnr-netlist-test``,
-       ``make pnr-netlist-reset``). ``scw_txfrm`` and ``scw_wmem`` were laid
-       out on commit ``a193efe``, which builds every memory deeper than 64
-       words from 64-word macros. Their earlier runs with 128x64 macros left
-       625 and 261 DRC violations at the macro pins. The Layout Results
-       document gives every figure, the RTL each unit was run on, and the
-       next attempt for each miss.
+       ``make pnr-netlist-reset``). ``scw_wmem`` was laid out on commit
+       ``a193efe``, which builds every memory deeper than 64 words from
+       64-word macros. The earlier runs of ``scw_txfrm`` and ``scw_wmem`` with
+       128x64 macros left 625 and 261 DRC violations at the macro pins. The
+       Layout Results document gives every figure, the RTL each unit was run
+       on, and the next attempt for the miss.
    * - 4
-     - The reduced build is 1,418,778 cells by the sum of its units, against a
+     - The reduced build is 1,418,874 cells by the sum of its units, against a
        budget of 1,200,000 (``make synth-units``, with six units from
        ``make synth-part-reduced-UNIT``).
      - Every unit is below the 400,000-cell limit for a layout alone and has
@@ -83,7 +84,7 @@ marked as accepted.
      - Closed. ``make synth`` of the full build did not finish.
      - The full build cannot be flattened in 24 GB, so ``make synth`` now sums
        the distinct full-size units, each counted as often as it is
-       instantiated. The lane is 21,376,472 cells by that sum, with 3.5 ps of
+       instantiated. The lane is 21,376,484 cells by that sum, with 3.5 ps of
        worst slack by the layout estimate (``make synth``, with ``scw_top``,
        ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``, ``scw_txfrm`` and
        the window memory segments from ``make synth-part-full-UNIT`` on the final RTL).
@@ -108,8 +109,8 @@ marked as accepted.
        (``make synth-units``).
      - High fan-out nets driven by small cells. The synthesis layout estimate
        buffers them and meets timing, but no layout confirms it.
-       ``scw_txfrm``, which missed it too, has 430.6 ps of ideal slack with
-       the 64-word macros of commit ``a193efe``
+       ``scw_txfrm``, which missed it too, has 436.5 ps of ideal slack with
+       the 64-word macros and gearbox tables of its latest RTL
        (``make synth-part-reduced-scw_txfrm``).
    * - 8
      - Closed. A zero-LLR burst over position 0 of a frame lost that frame's

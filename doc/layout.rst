@@ -145,9 +145,10 @@ the top level, read from one make variable (``PNR_UNITS``): ``scw_regs``,
 ``scw_ohp`` were laid out on the RTL of commit ``ac5f7d6``, which holds their
 last changes: the slot claim timing and the lane tables without the edge
 index in ``scw_regs``, and the judging of exit slots and the marking of
-termination blocks in ``scw_ohp``. ``scw_txfrm`` was laid out on the RTL of
-commit ``a193efe``, in which every memory deeper than 64 words is built of
-64-word macros. ``scw_rxalign`` and ``scw_stat`` were laid out while the
+termination blocks in ``scw_ohp``. ``scw_txfrm`` was laid out on its latest
+RTL, in which every memory deeper than 64 words is built of 64-word macros
+and the gearbox tables are read within their range, from a synthesis that
+keeps its registers as the RTL names them (section 5.1). ``scw_rxalign`` and ``scw_stat`` were laid out while the
 window decoder was still one unit of 2.2 million cells, before it was split
 into ``scw_wctl``, ``scw_wmem`` and the processors. Their RTL files are the
 same in commit ``ac5f7d6`` as in their runs, but the common package has since
@@ -168,7 +169,7 @@ Unit             Function                           Synthesized  Routed      Mac
 ``scw_rxalign``  Alignment hunt, descrambling       45,766       71,483      0       17,927
 ``scw_ohp``      Syndromes, vote, client blocks     39,890       65,819      23      21,087
 ``scw_stat``     Counters and histogram             4,321        7,545       0       1,782
-``scw_txfrm``    Client FIFO, framer, line stage    21,084       42,836      36      29,022
+``scw_txfrm``    Client FIFO, framer, line stage    24,106       46,815      36      29,384
 ``scw_enc``      Coupled encoder                    48,805       74,141      0       17,359
 ===============  =================================  ===========  ==========  ======  =========
 
@@ -187,7 +188,7 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivale
 ``scw_rxalign``  876.17    82.92    1,238.18  12.86    0      0         proved
 ``scw_ohp``      79.19     89.21    285.45    13.93    0      0         proved
 ``scw_stat``     176.08    75.74    869.57    18.92    0      0         proved
-``scw_txfrm``    42.40     18.68    282.15    15.41    0      0         no answer
+``scw_txfrm``    90.28     23.55    306.85    16.45    0      0         proved
 ``scw_enc``      566.93    88.42    1,087.18  16.02    0      0         proved
 ===============  ========  =======  ========  =======  =====  ========  ==============
 
@@ -212,7 +213,8 @@ Unit             Pins                    Macro fence   Hold margin (ps)     Rese
 not touch them.
 
 The runs of ``scw_regs`` and ``scw_ohp`` on commit ``ac5f7d6`` used three
-threads (``PNR_CORES=3``), and the last run of ``scw_enc`` two.
+threads (``PNR_CORES=3``), the last run of ``scw_enc`` two and the last run of
+``scw_txfrm`` one.
 Their run times and the peak memory of the largest process of each run are
 listed below.
 
@@ -222,6 +224,7 @@ Unit             Synthesis  Layout      Equivalence       Whole run   Peak memor
 ``scw_regs``     21 s       3.7 min     426 s             11.2 min    1.1 GB
 ``scw_ohp``      11 s       3.8 min     32 s              4.5 min     1.0 GB
 ``scw_enc``      14 s       4.6 min     51 s              5.7 min     1.0 GB
+``scw_txfrm``    8 s        5.2 min     52 s              6.2 min     0.9 GB
 ===============  =========  ==========  ================  ==========  ===========
 
 The WC setup slack of ``scw_ohp`` fell from 518.71 ps on its earlier RTL to
@@ -267,27 +270,18 @@ smaller either leave the row block copies free to pass the array until the
 first reset edge, or keep a guarded read in the solve that synthesis still
 warns of.
 
-5.1 Listed Misses
------------------
+5.1 Framer Runs
+---------------
 
-One unit routes clean and meets every slack, but the equivalence check of
-its routed netlist gave no answer. Its best figures and the next attempt are
-listed below.
-
-===============  ===================  =================================  ===========================================
-Unit             Check missed         Best figures                       Next attempt
-===============  ===================  =================================  ===========================================
-``scw_txfrm``    Equivalence          Routed clean, every slack met      The check with the whole one-hour budget,
-                                      (table above), no answer from      then a synthesis that keeps the framer's
-                                      the check in 20 minutes            registers as the RTL writes them
-===============  ===================  =================================  ===========================================
-
-``scw_txfrm`` had four runs, listed below. Runs 1 and 2 built the client FIFO
+``scw_txfrm`` closed on its sixth run. Its earlier runs routed clean and,
+from the fourth on, met every slack, but their equivalence checks gave no
+answer. Its runs are listed below. Runs 1 and 2 built the client FIFO
 of 80 blocks from 16 ``fakeregfile_128x64`` macros and were stopped in
 detailed routing, so their setup slack is that of the flow's report after
 global routing and their hold was not read. Runs 3 and 4 were made on commit
 ``a193efe``, which builds it from 32 ``fakeregfile_64x64`` macros in two rows
-of 16. Slacks are in picoseconds.
+of 16, and runs 5 and 6 were made on the framer's latest RTL. Slacks are in
+picoseconds.
 
 =======  ========================================  ==========  ========  ========  ========
 Run      Macros and setting                        DRC         WC setup  WC hold   BC hold
@@ -296,6 +290,8 @@ Run      Macros and setting                        DRC         WC setup  WC hold
 2        128x64, macros fenced 10 um inside core   625         37.29     not read  not read
 3        64x64, settings of section 2              0           26.85     -47.16    -41.36
 4        64x64, with the platform's hold buffers   0           42.40     18.68     15.41
+5        As run 4, registers kept                  0           -5.59     16.07     7.30
+6        As run 5, gearbox tables read in range    0           90.28     23.55     16.45
 =======  ========================================  ==========  ========  ========  ========
 
 Most of the violations of run 1 were spacing faults on M4 at the right edge,
@@ -321,7 +317,26 @@ is a register to register path of the client FIFO. The layout of run 4 took
 
 The equivalence check of run 4 was stopped after 20 minutes of search without
 an answer, before its one-hour budget ran out, and that of run 3 after 7
-minutes, once its hold miss was known. Neither result is a pass.
+minutes, once its hold miss was known. A later check of run 4 with a budget
+of 45 minutes gave no answer either, with gearbox registers left unpaired.
+None of these results is a pass.
+
+Run 5 kept the framer's registers under their RTL names in synthesis, as for
+``scw_enc``, which gave 24,106 cells against 21,084. Synthesis warned that the
+read of the gearbox word tables could pass their end. The tables held the 72
+words of a frame, but the word counter has 7 bits, is not reset and runs on
+until the first frame start, so the read gives an unknown value in the RTL
+there. A diagnosis check of run 5 that takes the unknown values of the RTL as
+don't care (``PNR_EQ_GOLDEN_X=dont_care``) ended in 242 s with a difference
+at ``to_enc.data[11]``. Every differing point was a bit of the registered
+table entry (``u_gear.g1_gear``), and the bits that synthesis had found
+constant had no partner in the RTL. That check is a diagnosis and no pass.
+The tables now cover all 128 counts and read zero past the frame, which the
+valid word never reaches. Run 6, on that RTL, met every slack, and the check
+with the unknown values of the RTL free proved all 355 outputs equal in 52 s.
+The worst WC setup path of runs 4 to 6 runs from a ``from_enc.phase`` input
+to a ``u_line.scrambled`` register, and its slack went from 42.40 ps to
+-5.59 ps and 90.28 ps as the netlist changed, so its margin is thin.
 
 6 Top Netlist
 =============
@@ -495,9 +510,6 @@ The following were not run or did not pass:
   not run again on the final RTL, whose changes to it are listed in section 7.
 - The second run of ``scw_proc.1``, which was stopped after the clock tree
   step (section 7).
-- A proof of the routed ``scw_txfrm`` netlist. The check of its clean and
-  timed layout was stopped after 20 minutes without an answer, and the next
-  attempt is the whole one-hour budget (section 5.1).
 - One ``make pnr`` from start to end. The figures come from the per-unit
   targets that it runs.
 - The layout of the top level with the units as blocks. The units are

@@ -141,9 +141,9 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_proc.1``       2      355,737     35,231     42      47,960      4.0         116.5
 ``scw_ohp``          1      39,918      6,548      23      7,522       534.7       -524.8
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
-``scw_txfrm``        1      20,944      5,014      36      10,835      288.6       430.6
+``scw_txfrm``        1      21,040      5,014      36      10,840      226.2       436.5
 ``scw_enc``          1      49,955      5,402      0       6,616       744.7       604.8
-Sum                         1,418,778   237,745    177     208,540     3.6
+Sum                         1,418,874   237,745    177     208,545     3.6
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
 The rows of ``scw_regs``, ``scw_wctl``, ``scw_wmem`` and ``scw_ohp`` were
@@ -158,7 +158,10 @@ memory deeper than 64 words from 64-word macros. The channel sign store of
 FIFO of ``scw_txfrm`` from 16 to 32. The row of ``scw_enc`` was measured
 again by ``make synth-part-reduced-scw_enc`` after its lane table and
 accumulator reads were kept within their arrays, which added 707 cells. The
-sum was updated with them. The other rows are from the earlier runs of
+row of ``scw_txfrm`` was measured again by ``make
+synth-part-reduced-scw_txfrm`` after its gearbox word tables were made to
+cover every count of the word counter, which added 96 cells. The sum was
+updated with them. The other rows are from the earlier runs of
 ``make synth-units``, whose units did not change in logic.
 
 Every unit is within the budget of 400,000 cells and has no negative slack by
@@ -191,9 +194,9 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_proc.1``       11     1,487,865   138,527    168     198,636     6.8
 ``scw_ohp``          1      127,120     15,166     23      18,982      654.3
 ``scw_stat``         1      6,480       1,664      0       884         135.2
-``scw_txfrm``        1      32,236      6,940      46      13,355      45.3
+``scw_txfrm``        1      32,248      6,940      46      13,357      9.0
 ``scw_enc``          1      165,490     10,202     14      22,563      308.0
-Sum                         21,376,472  2,955,716  2,083   2,933,088   3.5
+Sum                         21,376,484  2,955,716  2,083   2,933,090   3.5
 ===================  =====  ==========  =========  ======  ==========  ==========
 
 The rows of ``scw_top``, ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``,
@@ -213,7 +216,8 @@ Unit                 Change since the earlier row
 ``scw_wmem_seg.N``   Entering word moved from segment 0 to the window control
 ``scw_ohp``          Marking of blocks that end in a termination position
 ``scw_enc``          Lane table and accumulator reads kept within their arrays
-``scw_txfrm``        Client FIFO built of 64-word macros
+``scw_txfrm``        Client FIFO built of 64-word macros, gearbox word tables
+                     that cover every count of the word counter
 ===================  ==============================================================
 
 The entering word took 5,120 registers out of segment 0 and added 4,516 to the
@@ -222,7 +226,10 @@ from the frame index register to the ``rxctl.claim`` port. Segments 1 to 12
 came out exactly as before, and ``scw_regs``, ``scw_ohp`` and ``scw_enc``
 moved by less than 0.5% in cells. With memories deeper than 64 words built of
 64-word macros, ``scw_top`` went from 20 macros to 40 and ``scw_txfrm`` from 30
-to 46, and their read selects added 663 and 1,728 cells.
+to 46, and their read selects added 663 and 1,728 cells. The gearbox word tables
+added 12 cells to ``scw_txfrm``, whose worst slack fell from 45.3 ps to 9.0 ps
+on a path of the last-frame CRC (``u_gear.g2_phase`` to ``to_enc.data``),
+which the change does not touch.
 
 The other rows are from earlier runs of ``make synth``. The RTL of
 ``scw_rxalign`` and ``scw_stat`` has not changed since then.
