@@ -143,19 +143,19 @@ the top level, read from one make variable (``PNR_UNITS``): ``scw_regs``,
 ``scw_rxalign``, ``scw_wctl``, ``scw_wmem``, ``scw_proc.0``, ``scw_proc.1``,
 ``scw_ohp``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc``. ``scw_regs`` and
 ``scw_ohp`` were laid out on the RTL of commit ``ac5f7d6``, which holds their
-last changes: the slot claim timing and the lane tables without the edge
-index in ``scw_regs``, and the judging of exit slots and the marking of
-termination blocks in ``scw_ohp``. ``scw_txfrm`` was laid out on its latest
-RTL, in which every memory deeper than 64 words is built of 64-word macros
-and the gearbox tables are read within their range, from a synthesis that
-keeps its registers as the RTL names them (section 5.1). ``scw_rxalign`` and ``scw_stat`` were laid out while the
-window decoder was still one unit of 2.2 million cells, before it was split
-into ``scw_wctl``, ``scw_wmem`` and the processors. Their RTL files are the
-same in commit ``ac5f7d6`` as in their runs, but the common package has since
-gained the types of the check processors. ``scw_enc`` was laid out on its
-latest RTL, whose reads stay within their arrays, from a synthesis that keeps
-its registers as the RTL names them (section 5). The decoder units are
-covered in section 7.
+last changes: the slot claim timing and the lane tables without the edge index
+in ``scw_regs``, and the judging of exit slots and the marking of termination
+blocks in ``scw_ohp``. ``scw_txfrm`` was laid out on its latest RTL, in which
+every memory deeper than 64 words is built of 64-word macros and the gearbox
+tables are read within their range, from a synthesis that keeps its registers
+as the RTL names them (section 5.1). ``scw_rxalign`` and ``scw_stat`` were
+laid out while the window decoder was still one unit of 2.2 million cells,
+before it was split into ``scw_wctl``, ``scw_wmem`` and the processors. Their
+RTL files are the same in commit ``ac5f7d6`` as in their runs, but the common
+package has since gained the types of the check processors. ``scw_enc`` was
+laid out on its latest RTL, whose reads stay within their arrays, from a
+synthesis that keeps its registers as the RTL names them (section 5). The
+decoder units are covered in section 7.
 
 The units, with the size of their netlists before layout
 (``make pnr-synth-UNIT``) and after routing (``make pnr-flow-UNIT``), are
@@ -327,16 +327,16 @@ read of the gearbox word tables could pass their end. The tables held the 72
 words of a frame, but the word counter has 7 bits, is not reset and runs on
 until the first frame start, so the read gives an unknown value in the RTL
 there. A diagnosis check of run 5 that takes the unknown values of the RTL as
-don't care (``PNR_EQ_GOLDEN_X=dont_care``) ended in 242 s with a difference
-at ``to_enc.data[11]``. Every differing point was a bit of the registered
-table entry (``u_gear.g1_gear``), and the bits that synthesis had found
-constant had no partner in the RTL. That check is a diagnosis and no pass.
-The tables now cover all 128 counts and read zero past the frame, which the
-valid word never reaches. Run 6, on that RTL, met every slack, and the check
-with the unknown values of the RTL free proved all 355 outputs equal in 52 s.
-The worst WC setup path of runs 4 to 6 runs from a ``from_enc.phase`` input
-to a ``u_line.scrambled`` register, and its slack went from 42.40 ps to
--5.59 ps and 90.28 ps as the netlist changed, so its margin is thin.
+don't care ended in 242 s with a difference at ``to_enc.data[11]``. Every
+differing point was a bit of the registered table entry (``u_gear.g1_gear``),
+and the bits that synthesis had found constant had no partner in the RTL. That
+check is a diagnosis and no pass. The tables now cover all 128 counts and read
+zero past the frame, which the valid word never reaches. Run 6, on that RTL,
+met every slack, and the check with the unknown values of the RTL free proved
+all 355 outputs equal in 52 s. The worst WC setup path of runs 4 to 6 runs
+from a ``from_enc.phase`` input to a ``u_line.scrambled`` register, and its
+slack went from 42.40 ps to -5.59 ps and 90.28 ps as the netlist changed, so
+its margin is thin.
 
 6 Top Netlist
 =============
