@@ -76,7 +76,7 @@ pnr-unit-%:
 # no partner for 1,006 RTL registers and gave no answer, and the check of the
 # routed framer left its gearbox registers unpaired in the same way.
 # Retiming and state recoding are off by default.
-PNR_SYNTH_ARGS_scw_enc := --registers keep --removed $(PNR_DIR)/scw_enc/synth/removed.txt
+PNR_SYNTH_ARGS_scw_enc   := --registers keep --removed $(PNR_DIR)/scw_enc/synth/removed.txt
 PNR_SYNTH_ARGS_scw_txfrm := --registers keep --removed $(PNR_DIR)/scw_txfrm/synth/removed.txt
 
 # One run: unit, output folder, extra options
