@@ -497,17 +497,38 @@ module tb_top;
     delivered_log.push_back(entry);
   endfunction
 
+  // Earliest exit cycle of a block from the window entry delay, or -1 when
+  // the model holds no record of its frame
+  function automatic longint earliest_exit(model_block_t expected);
+    int     rows, position;
+    int     slot, valid, deliver, lock_start, blocks;
+    longint closing;
+    rows = scw_dpi_rx_frame_rows(rx_model, expected.frame_number);
+    if (rows == 0 ||
+        scw_dpi_rx_frame(rx_model, expected.frame_number, slot, valid, deliver, lock_start,
+                         closing, blocks) == 0)
+      return -1;
+    position = (OH_BITS + CLIENT_W * expected.block + CLIENT_W - 1) / ((NUM_COLS - rows) * Z);
+    return closing + longint'(NUM_PHASES * position) + WINDOW_ENTRY_DELAY +
+           longint'(NUM_PHASES * (EXIT_SLOTS + 1) - 1 + EXIT_TO_CLIENT);
+  endfunction
+
   // A block that the model marks at risk may be missing from the design, and
-  // its marker is free.
+  // its marker is free. It is taken only from a block that leaves within a
+  // slot of its exit cycle, because erased blocks of later frames carry the
+  // same data.
   function automatic void match_blocks();
     while (dut_q.size() > 0 && model_q.size() > 0) begin
       model_block_t expected;
       dut_block_t   seen;
+      longint       latest;
       expected = model_q[0];
       seen = dut_q[0];
       if (expected.at_risk) begin
         void'(model_q.pop_front());
-        if (seen.data == expected.data) begin
+        latest = earliest_exit(expected);
+        if (latest >= 0) latest += longint'(NUM_PHASES);
+        if (seen.data == expected.data && (latest < 0 || longint'(seen.cycle) <= latest)) begin
           void'(dut_q.pop_front());
           count_transfer(seen.cycle, expected.marked);
           log_delivery(expected, seen);
