@@ -23,6 +23,7 @@ module tb_line
     bit        valid;
     longint    tag;
     bit        frame_start;
+    bit        source;
   } line_entry_t;
 
   // --------------------------------------------------------------------------
@@ -59,10 +60,12 @@ module tb_line
   // --------------------------------------------------------------------------
   // The tag of an rx_llr word is the cycle of its tx_data word in loopback
   // and the generator cycle in injection, or -1 for a word with no source.
-  // rx_frame_start marks the word that holds bit 0 of a source frame.
+  // rx_frame_start marks the word that holds bit 0 of a source frame, and
+  // rx_source is low for a word sent while the source had no word.
   line_entry_t                     pipe                                [$];
   longint                          rx_tag;
   bit                              rx_frame_start;
+  bit                              rx_source;
   longint unsigned                 loop_words = 0;
   longint unsigned                 words_out = 0;
   bit              [WORD_BITS-1:0] previous = '0;
@@ -72,6 +75,7 @@ module tb_line
     rx_llr         = '0;
     rx_valid       = 1'b0;
     rx_frame_start = 1'b0;
+    rx_source      = 1'b0;
   end
 
   function automatic void set_generator_load(int unsigned ppm, int unsigned slots);
@@ -135,6 +139,7 @@ module tb_line
     // Offset, channel and delay
     entry.tag         = tag;
     entry.frame_start = frame_start;
+    entry.source      = word_valid;
     entry.valid       = 0;
     entry.llr         = '0;
     if (word_valid) begin
@@ -161,6 +166,7 @@ module tb_line
       rx_valid       <= entry.valid;
       rx_tag         <= entry.tag;
       rx_frame_start <= entry.frame_start;
+      rx_source      <= entry.source;
       words_out++;
     end
   end

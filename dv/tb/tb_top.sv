@@ -216,12 +216,14 @@ module tb_top;
   longint unsigned tx_first_word = 0;
   bit              tx_check = 1;
 
-  // Tags of rx words pushed into the receive model, for latency, and the
-  // closing words of the frames that the line fed
+  // Tags of rx words pushed into the receive model, for latency, the
+  // closing words of the frames that the line fed, and the words that it
+  // sent with no source word behind them
   longint          rx_word_tag       [$];
   longint unsigned rx_word_cycle     [$];
   longint unsigned rx_words = 0;
   bit              line_closing      [longint];
+  bit              line_idle         [longint];
 
   // Matching of delivered blocks against the model
   typedef struct {
@@ -354,6 +356,7 @@ module tb_top;
       rx_word_tag.push_back(line.rx_tag);
       rx_word_cycle.push_back(cycle);
       if (line.rx_frame_start) line_closing[longint'(cycle)+1] = 1;
+      if (!line.rx_source) line_idle[longint'(cycle)] = 1;
       rx_words++;
     end
 
@@ -711,16 +714,36 @@ module tb_top;
     err_clears.delete();
   endtask
 
+  // A frame that the aligner enters in lock after its source stopped (a TX
+  // reset or TX_EN pulse) lies on the grid of the last source frame before
+  // the stop and holds no source frame for the line to mark. It is accepted
+  // only up to LOSS_MISSES frames on and only across a stop, so a closing
+  // word off the grid, or on the grid of a running source, still fails.
+  function automatic bit after_source_stop(longint closing);
+    for (int frames = 1; frames <= LOSS_MISSES; frames++) begin
+      longint start = closing - longint'(frames * WORDS_PER_FRAME);
+      if (!line_closing.exists(start)) continue;
+      for (longint word = start; word < closing - 1; word++)
+        if (line_idle.exists(word)) return 1;
+      return 0;
+    end
+    return 0;
+  endfunction
+
   // Every delivery against the exit timing, and STATUS.RX_IN_USE of every
   // STATUS read against the model under the same entry delay. The closing
   // word of a frame comes from the model's aligner, and must follow a word
-  // that the line fed as bit 0 of a frame.
+  // that the line fed as bit 0 of a frame, except in a frame entered after
+  // its source stopped, which is counted and still timed.
   task automatic check_status_reads();
     int unsigned differ = 0;
     int unsigned open_bits = 0;
     int unsigned timed = 0;
     int unsigned late = 0;
     int unsigned unframed = 0;
+    int unsigned unplaced = 0;
+    int unsigned unplaced_frames = 0;
+    longint      last_unplaced = -1;
     longint      last_frame = -1;
     int          last_position = -1;
     int          rank = 0;
@@ -734,13 +757,25 @@ module tb_top;
       rows = scw_dpi_rx_frame_rows(delivered_log[i].model, delivered_log[i].frame_number);
       if (rows == 0 ||
           scw_dpi_rx_frame(delivered_log[i].model, delivered_log[i].frame_number, slot, valid,
-                           deliver, lock_start, closing, blocks) == 0 ||
-          !line_closing.exists(closing)) begin
+                           deliver, lock_start, closing, blocks) == 0) begin
         unframed++;
         if (unframed <= 4)
-          fail($sformatf("status: frame %0d of block %0d has no closing word after a line frame start",
+          fail($sformatf("status: frame %0d of block %0d is not in the model's frame log",
                          delivered_log[i].frame_number, delivered_log[i].block));
         continue;
+      end
+      if (!line_closing.exists(closing)) begin
+        if (!after_source_stop(closing)) begin
+          unframed++;
+          if (unframed <= 4)
+            fail($sformatf(
+                 "status: frame %0d of block %0d has no closing word after a line frame start",
+                 delivered_log[i].frame_number, delivered_log[i].block));
+          continue;
+        end
+        unplaced++;
+        if (delivered_log[i].frame_number != last_unplaced) unplaced_frames++;
+        last_unplaced = delivered_log[i].frame_number;
       end
       position = (OH_BITS + CLIENT_W * delivered_log[i].block + CLIENT_W - 1) /
                  ((NUM_COLS - rows) * Z);
@@ -767,6 +802,9 @@ module tb_top;
     if (timed != 0 || unframed != 0)
       $display("status: %0d deliveries timed from window entry %0d cycles after the closing word, %0d off it, %0d untimed",
                timed, WINDOW_ENTRY_DELAY, late, unframed);
+    if (unplaced != 0)
+      $display("status: %0d deliveries of %0d frames entered after their source stopped, not placed by the line",
+               unplaced, unplaced_frames);
 
     // Reads
     foreach (status_reads[i]) begin
