@@ -42,14 +42,20 @@ Bench                    Contents
 The top-level testbench holds every client block to the cycle that the
 Interface Specification gives it (sections 2.2 and 2.5). The model's aligner
 gives the closing word of aligned word 0 of each frame, and the line must have
-fed bit 0 of a source frame in the input word before it. Position p of the
-frame enters the window 18 cycles after the closing word of its own aligned
-word 0, which comes 6p cycles after that of the frame. These are the 12 cycles to
-its tag cycle and one slot. The first block whose last bit lies in position p
-must leave the client port 20 cycles after the last cycle of the position's
-exit slot, p + 3 N_PROC + 3 slots from entry, and every further such block one
-cycle later. The first delivery of a test is checked like every other. Blocks
-that the model marks at risk are not timed.
+fed bit 0 of a source frame in the input word before it. The exception is a
+frame that the aligner enters in lock after the source stopped, as over the gap
+of a TX reset or a ``TX_EN`` pulse. Such a frame holds no source frame, so the
+line cannot place it. It is accepted only when its closing word lies on the
+grid of the last source frame, at most four frames later, with a word sent
+without a source in between. Its blocks are still timed, and the test log
+reports how many deliveries took this exception. Position p of the frame enters
+the window 18 cycles after the closing word of its own aligned word 0, which
+comes 6p cycles after that of the frame. These are the 12 cycles to its tag
+cycle and one slot. The first block whose last bit lies in position p must
+leave the client port 20 cycles after the last cycle of the position's exit
+slot, p + 3 N_PROC + 3 slots from entry, and every further such block one cycle
+later. The first delivery of a test is checked like every other. Blocks that
+the model marks at risk are not timed.
 
 Every ``STATUS`` read is compared with the model's ``RX_IN_USE`` under the
 same entry delay, also in a test that delivers no block. The release after a
