@@ -287,29 +287,28 @@ marked as accepted.
        clear, and the aligner bench compares the event with the expected
        losses.
    * - 22
-     - Blocks of a frame of gap words leave the client port 6 to 12 cycles
-       late (``random_ops_restart``, expected to fail).
-     - A TX reset in lock leaves gap words on the line, and the frames made
-       of them enter the window valid, with their alignment words missed and
-       every block slot delivered marked. In ``random_ops_restart`` the frame
-       whose word 0 closes at cycle 3832 is such a frame. Its block 0 leaves
-       in cycle 4127, 12 cycles after E + 20 of its last position (Interface
-       Specification, section 2.5), and its blocks 1 to 3 leave 6 cycles
-       late. 17 deliveries of the run are off the timing that every other
-       delivery keeps. Data and markers match the model. A block that leaves
-       more than 4 cycles late also leaves after its slot may have been
-       released (item 17). Open in the design.
+     - Closed. Blocks of a frame of gap words seemed to leave the client port
+       6 to 12 cycles late in ``random_ops_restart``.
+     - The design delivers them at the cycles of the Interface Specification
+       (section 2.5). A trace of the deframer showed block 0 of the frame
+       whose word 0 closes at cycle 3832 leaving at 4115, E + 20 of its
+       position. The testbench had matched an erased block that the model
+       marked at risk at an earlier flush (frame 7, block 2) to that
+       delivery, because both were all zeros, and labelled every later
+       delivery as the block before it. A block that the model marks at risk
+       is now taken only from a delivery within one slot of its exit cycle.
+       The frames that the aligner enters in lock after the source stopped
+       hold no source frame for the line to mark, and the line cross-check
+       now accepts them on the grid of the last source frame, counts them
+       and still times their deliveries.
    * - 23
-     - An erased frame just after a relock delivers one block fewer than
-       the model (``random_ops_client``, expected to fail).
-     - In ``random_ops_client`` a TX reset at about cycle 3150 leaves the frame
-       after the priming frame of a new lock (word 0 closing at cycle 3219,
-       slot 1, rate 7/8) made of gap words. Its overhead is untrusted and
-       every valid-map bit leaves the window as a zero bit, so all 9 block
-       slots are selected and delivered marked (Functional Specification,
-       section 5.4). The model delivers 9. The design delivers blocks 0 to
-       7 and never block 8, which reaches into positions 10 and 11. The next
-       block that it delivers, at cycle 3646, is one that the model places
-       after block 8. The block scoreboard finds every delivered block equal
-       to a block sent or marked, in order, but RX_BLOCKS, RX_MARKED and the
-       delivered sequence differ from the model. Open in the design.
+     - Closed. An erased frame just after a relock seemed to deliver one
+       block fewer than the model in ``random_ops_client``.
+     - The design delivers all 9 block slots of that frame, marked, at the
+       cycles of the Interface Specification (section 2.5), which a trace of
+       the deframer showed. The mismatch came from the same matching fault
+       of the testbench as item 22: two blocks of an earlier erased frame
+       (word 0 closing at 2230) were dropped at a loss-of-lock flush, as the
+       Functional Specification allows (section 5.6), and the model's
+       at-risk copy of one of them was matched to block 0 of the later
+       erased frame, which shifted every later pairing by one.

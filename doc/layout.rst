@@ -344,8 +344,8 @@ its margin is thin.
 6 Top Netlist
 =============
 
-The whole reduced top is synthesized flat from the RTL of commit ``ac5f7d6``
-(``make pnr-netlist-synth``) with the same libraries and constraints as the
+The whole reduced top is synthesized flat from the RTL of commit ``c419b00``,
+which holds every RTL change of the units laid out (``make pnr-netlist-synth``), with the same libraries and constraints as the
 units. The testbench runs it in place of the RTL inside a shell of the same
 name and parameters, which refuses any parameters other than those that the
 netlist was built with. The cell models of the platform run without their
@@ -355,9 +355,9 @@ models. The results are listed below.
 ==========================  ==========================  ====================  ============================
 Check                       Target                      Result                Measured by
 ==========================  ==========================  ====================  ============================
-Top netlist                 one netlist of the top      1,395,037 cells       ``make pnr-netlist-synth``
-                                                        (230,606 registers,
-                                                        144 macros)
+Top netlist                 one netlist of the top      1,392,858 cells       ``make pnr-netlist-synth``
+                                                        (230,643 registers,
+                                                        163 macros)
 Test ``regs_basic_z40p3``   passes                      passes at cycle 6496  ``make pnr-netlist-test``
 Test ``e2e_awgn_z40p3``     passes                      passes at cycle 3439  ``make pnr-netlist-test``
 Reset from X                every control output known  known for 256 cycles  ``make pnr-netlist-reset``
@@ -371,12 +371,14 @@ the transmitter, the model's AWGN channel at 6.0 dB and the receiver, with the
 decoder at 3 iterations. On the netlist it checked 348 transmitted positions
 against their checks and the model, matched 76 client blocks and 17 counter
 words with the model (299,520 decoded bits, 1,407 corrected), and lost or
-duplicated no block. Both tests were also run on the RTL of the same commit in
-the simulator, by hand with the RTL file list in place of the netlist, and
-passed at the same cycles with the same figures.
+duplicated no block, and every delivery left at the cycle of the Interface
+Specification. On the netlist of commit ``ac5f7d6`` (1,395,037 cells) both
+tests were also run on the RTL of the same commit in the simulator, by hand
+with the RTL file list in place of the netlist, and passed at the same cycles
+with the same figures. That comparison was not repeated for ``c419b00``.
 
-The synthesis of the flat top took 3.8 minutes on three threads and peaked at
-3.9 GB of memory. The netlist before the decoder rework held 2,384,511 cells
+The synthesis of the flat top of commit ``ac5f7d6`` took 3.8 minutes on three
+threads and peaked at 3.9 GB of memory. The netlist before the decoder rework held 2,384,511 cells
 (367,752 registers) and took 6.3 GB. On the netlist, ``regs_basic_z40p3``
 took 1.0 minute and ``e2e_awgn_z40p3`` 37 s, within 2.1 GB, and the reset
 check took 15 s and 1.7 GB.

@@ -150,8 +150,8 @@ Every client block, line word, arm verdict, counter word and histogram bin
 read after a snapshot, receive bit of every ``ERR`` read and
 ``STATUS.RX_IN_USE`` bit is compared with the model by the monitors of the
 testbench, as in the directed tests. The TX fields of every ``STATUS`` read
-that the test draws are compared with the transmit model at the lag that
-``status_fields`` establishes. The block scoreboard checks order, loss and
+that the test draws are compared with the transmit model in the read's
+setup cycle. The block scoreboard checks order, loss and
 duplicates against the blocks sent. Each loss, reset and channel burst opens
 one allowed gap in it, and an allowance that no loss uses is kept for later,
 so in this test a lost block is found by the model comparison, not by the
@@ -161,8 +161,7 @@ failing cycle is traced to its frame.
 
 The test list entries of the random test and of the other tests added with
 it are listed below. Each runs at Z = 40 with 12 processors, and a random
-entry takes about 45 s of processor time. The expected failures and their
-reasons are given in the Known Issues document.
+entry takes about 45 s of processor time.
 
 =======================  ==========================================================
 Entry                    Mix and checks

@@ -132,7 +132,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 3.6 ps (check processor 0), by the layout estimate | `make synth-units` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,376,484 cells as a sum of unit runs, worst slack 3.5 ps | `make synth`, with `scw_top`, `scw_regs`, `scw_wctl`, `scw_ohp`, `scw_enc`, `scw_txfrm` and the window memory segments from `make synth-part-full-UNIT` on the final RTL |
 | Layout of the reduced build | every unit closes at WC and BC | 10 of 10 units close, each in its own `make pnr-unit-UNIT` run. `scw_wctl` closes with 7.37 ps of BC hold slack and `scw_proc.1` with 37.99 ps of WC setup slack, both on commit `93318bc`, and `scw_wmem` on commit `a193efe` with 5.93 ps of BC hold slack and 78 hold cells above their output slew limit. One `make pnr` from start to end was not run (Known Issues) | `make pnr-unit-UNIT` |
-| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,395,037 cells, `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, control outputs known for 256 cycles after reset | `make pnr-netlist-synth`, `make pnr-netlist-test`, `make pnr-netlist-reset` |
+| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,392,858 cells, `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, control outputs known for 256 cycles after reset | `make pnr-netlist-synth`, `make pnr-netlist-test`, `make pnr-netlist-reset` |
 
 The full build does not fit in the memory of one synthesis run, so `make
 synth` synthesizes each distinct unit alone and reports the lane as the sum of
