@@ -824,7 +824,7 @@ module tb_top;
       $display("status: %0d deliveries timed from window entry %0d cycles after the closing word, %0d off it, %0d untimed",
                timed, WINDOW_ENTRY_DELAY, late, unframed);
     if (unplaced != 0)
-      $display("status: %0d deliveries of %0d frames entered after their source stopped, not placed by the line",
+      $display("status: %0d deliveries from frames entered after their source stopped (%0d frames), not placed by the line",
                unplaced, unplaced_frames);
 
     // Reads
