@@ -75,7 +75,7 @@ marked as accepted.
        Layout Results document gives every figure and the RTL each unit was
        run on.
    * - 4
-     - The reduced build is 1,418,874 cells by the sum of its units, against a
+     - The reduced build is 1,419,060 cells by the sum of its units, against a
        budget of 1,200,000 (``make synth-units``, with six units from
        ``make synth-part-reduced-UNIT``).
      - Every unit is below the 400,000-cell limit for a layout alone and has
@@ -90,7 +90,7 @@ marked as accepted.
      - Closed. ``make synth`` of the full build did not finish.
      - The full build cannot be flattened in 24 GB, so ``make synth`` now sums
        the distinct full-size units, each counted as often as it is
-       instantiated. The lane is 21,376,484 cells by that sum, with 3.5 ps of
+       instantiated. The lane is 21,376,700 cells by that sum, with 3.5 ps of
        worst slack by the layout estimate (``make synth``, with ``scw_top``,
        ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``, ``scw_txfrm`` and
        the window memory segments from ``make synth-part-full-UNIT`` on the final RTL).
@@ -111,13 +111,14 @@ marked as accepted.
        with many other loads. The whole reduced build has not been
        synthesized again.
    * - 7
-     - ``scw_ohp`` misses the clock with an ideal clock and no buffering
-       (``make synth-units``).
-     - High fan-out nets driven by small cells. The synthesis layout estimate
-       buffers them and meets timing, but no layout confirms it.
-       ``scw_txfrm``, which missed it too, has 436.5 ps of ideal slack with
-       the 64-word macros and gearbox tables of its latest RTL
-       (``make synth-part-reduced-scw_txfrm``).
+     - Closed. ``scw_ohp`` and ``scw_txfrm`` missed the clock with an ideal
+       clock and no buffering (``make synth-units``).
+     - The misses were on nets of high fan-out driven by small cells, which
+       the synthesis layout estimate buffers. Both units now close in layout
+       at WC and BC (``make pnr-unit-scw_ohp``, ``make pnr-unit-scw_txfrm``).
+       ``scw_ohp`` still misses with an ideal clock and no buffering, and
+       ``scw_txfrm`` has 436.5 ps of ideal slack with the 64-word macros and
+       gearbox tables of its latest RTL (``make synth-part-reduced-scw_txfrm``).
    * - 8
      - Closed. A zero-LLR burst over position 0 of a frame lost that frame's
        blocks.

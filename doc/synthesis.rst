@@ -133,7 +133,7 @@ up with each unit counted as often as it is instantiated.
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 ``scw_top``          1      15          0          0       1           29.0        389.4
-``scw_regs``         1      33,318      8,016      0       4,753       583.1       704.8
+``scw_regs``         1      33,504      8,015      0       4,764       463.1       623.8
 ``scw_rxalign``      1      45,819      10,289     0       6,751       283.1       275.8
 ``scw_wctl``         1      26,429      12,858     0       4,417       299.9       540.9
 ``scw_wmem``         1      231,361     90,346     6       37,154      432.8       1,200.8
@@ -143,7 +143,7 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
 ``scw_txfrm``        1      21,040      5,014      36      10,840      226.2       436.5
 ``scw_enc``          1      49,955      5,402      0       6,616       744.7       604.8
-Sum                         1,418,874   237,745    177     208,545     3.6
+Sum                         1,419,060   237,744    177     208,556     3.6
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
 The rows of ``scw_regs``, ``scw_wctl``, ``scw_wmem`` and ``scw_ohp`` were
@@ -160,8 +160,10 @@ again by ``make synth-part-reduced-scw_enc`` after its lane table and
 accumulator reads were kept within their arrays, which added 707 cells. The
 row of ``scw_txfrm`` was measured again by ``make
 synth-part-reduced-scw_txfrm`` after its gearbox word tables were made to
-cover every count of the word counter, which added 96 cells. The sum was
-updated with them. The other rows are from the earlier runs of
+cover every count of the word counter, which added 96 cells. The row of
+``scw_regs`` was measured last, after ``ERR.LOCK_LOSS`` came to be set by the
+aligner's lock loss event. That change removed one flip-flop, and the run gave
+186 cells more than the one before it. The sum was updated with them. The other rows are from the earlier runs of
 ``make synth-units``, whose units did not change in logic.
 
 Every unit is within the budget of 400,000 cells and has no negative slack by
@@ -184,7 +186,7 @@ summary is missing. The units are listed below.
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========
 ``scw_top``          1      7,937       1,484      40      10,281      92.3
-``scw_regs``         1      33,342      8,016      0       4,765       568.5
+``scw_regs``         1      33,558      8,015      0       4,776       320.4
 ``scw_rxalign``      1      194,742     40,162     0       28,169      42.0
 ``scw_wctl``         1      103,722     50,778     0       17,368      233.1
 ``scw_wmem_seg.0``   1      179,493     87,133     0       29,604      1,054.4
@@ -196,7 +198,7 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_stat``         1      6,480       1,664      0       884         135.2
 ``scw_txfrm``        1      32,248      6,940      46      13,357      9.0
 ``scw_enc``          1      165,490     10,202     14      22,563      308.0
-Sum                         21,376,484  2,955,716  2,083   2,933,090   3.5
+Sum                         21,376,700  2,955,715  2,083   2,933,101   3.5
 ===================  =====  ==========  =========  ======  ==========  ==========
 
 The rows of ``scw_top``, ``scw_regs``, ``scw_wctl``, ``scw_ohp``, ``scw_enc``,
@@ -210,7 +212,8 @@ Unit                 Change since the earlier row
 ``scw_top``          Slot held until its last block leaves, in the window memory
                      logic that is built here, and the channel sign store built
                      of 64-word macros
-``scw_regs``         Receive claim shown in ``STATUS`` in its own cycle
+``scw_regs``         Receive claim shown in ``STATUS`` in its own cycle, and
+                     ``ERR.LOCK_LOSS`` set by the aligner's lock loss event
 ``scw_wctl``         Entering word in a register, delay of one slot (six stages)
                      on the ``DEC`` values
 ``scw_wmem_seg.N``   Entering word moved from segment 0 to the window control

@@ -127,10 +127,10 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage`, run in `.ci/run` |
 | Formal proofs | every proof passes | window schedule proved by k-induction, slot ownership by PDR, the held profile and the client block order at the deframer by k-induction, all unbounded; the block order without the priming rule proved to 76 cycles from reset | `make formal` |
 | Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent (M9, M12, M18, M30, M36) on the final RTL, none survives or is waived | `make mutants`, run in `.ci/run` |
-| Reduced build size | at most 1.2 million cells | 1,418,874 cells by the sum of its units (missed) | `make synth-units`, with `scw_regs`, `scw_wctl`, `scw_wmem`, `scw_ohp`, `scw_txfrm` and `scw_enc` from `make synth-part-reduced-UNIT` on the final RTL |
+| Reduced build size | at most 1.2 million cells | 1,419,060 cells by the sum of its units (missed) | `make synth-units`, with `scw_regs`, `scw_wctl`, `scw_wmem`, `scw_ohp`, `scw_txfrm` and `scw_enc` from `make synth-part-reduced-UNIT` on the final RTL |
 | Largest unit of the reduced build | at most 400,000 cells | 355,737 cells (check processors 1 and 2) | `make synth-units` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 3.6 ps (check processor 0), by the layout estimate | `make synth-units` |
-| Full build size and timing | `make synth` completes at 384 MHz | 21,376,484 cells as a sum of unit runs, worst slack 3.5 ps | `make synth`, with `scw_top`, `scw_regs`, `scw_wctl`, `scw_ohp`, `scw_enc`, `scw_txfrm` and the window memory segments from `make synth-part-full-UNIT` on the final RTL |
+| Full build size and timing | `make synth` completes at 384 MHz | 21,376,700 cells as a sum of unit runs, worst slack 3.5 ps | `make synth`, with `scw_top`, `scw_regs`, `scw_wctl`, `scw_ohp`, `scw_enc`, `scw_txfrm` and the window memory segments from `make synth-part-full-UNIT` on the final RTL |
 | Layout of the reduced build | every unit closes at WC and BC | 10 of 10 units close, each in its own `make pnr-unit-UNIT` run. `scw_wctl` closes with 7.37 ps of BC hold slack and `scw_proc.1` with 37.99 ps of WC setup slack, both on commit `93318bc`, and `scw_wmem` on commit `a193efe` with 5.93 ps of BC hold slack and 78 hold cells above their output slew limit. One `make pnr` from start to end was not run (Known Issues) | `make pnr-unit-UNIT` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,392,858 cells, `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, control outputs known for 256 cycles after reset | `make pnr-netlist-synth`, `make pnr-netlist-test`, `make pnr-netlist-reset` |
 
