@@ -55,7 +55,10 @@ cycle and one slot. The first block whose last bit lies in position p must
 leave the client port 20 cycles after the last cycle of the position's exit
 slot, p + 3 N_PROC + 3 slots from entry, and every further such block one cycle
 later. The first delivery of a test is checked like every other. Blocks that
-the model marks at risk are not timed.
+the model marks at risk are not timed. Such a block may be missing from the
+design, and it is matched only to a delivery that leaves at most one slot after
+the exit cycle of its position, because an erased block of a later frame can
+carry the same data.
 
 Every ``STATUS`` read is compared with the model's ``RX_IN_USE`` under the
 same entry delay, also in a test that delivers no block. The release after a
