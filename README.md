@@ -134,6 +134,15 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Layout of the reduced build | every unit closes at WC and BC | 10 of 10 units close, each in its own `make pnr-unit-UNIT` run. `scw_wctl` closes with 7.37 ps of BC hold slack and `scw_proc.1` with 37.99 ps of WC setup slack, both on commit `93318bc`, and `scw_wmem` on commit `a193efe` with 5.93 ps of BC hold slack and 78 hold cells above their output slew limit. One `make pnr` from start to end was not run (Known Issues) | `make pnr-unit-UNIT` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,392,858 cells, `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, control outputs known for 256 cycles after reset | `make pnr-netlist-synth`, `make pnr-netlist-test`, `make pnr-netlist-reset` |
 
+The four full-size tests (`z160p12`) were not run on the final RTL. Their
+figures come from the tree before the memories deeper than 64 words were built
+of 64-word macros, and `smoke_full` and `perf_full` were run again on that
+change (commit `a193efe`) with the same figures. The later RTL changes (reads
+of the encoder and the gearbox kept within their tables, and `ERR.LOCK_LOSS`
+taken from the aligner's event) do not change a cycle of the traffic, but
+that was not measured at full size. The two tests of the reduced build and the
+synthesized reduced top were run on the final RTL.
+
 The full build does not fit in the memory of one synthesis run, so `make
 synth` synthesizes each distinct unit alone and reports the lane as the sum of
 those unit runs, with each unit counted as often as it is instantiated. The
