@@ -41,11 +41,20 @@ while IFS='|' read -r name seed plusargs watchdog entry_build status; do
     log="$out/$name.log"
     ran=$((ran + 1))
 
+    # Tests of one build share a working folder and may end together, so
+    # each writes its coverage file straight into the data folder under its
+    # own name instead of through coverage.dat.
+    coverage_file=()
+    if [[ -n "${SCW_COVERAGE_DIR:-}" ]]; then
+        mkdir -p "$SCW_COVERAGE_DIR"
+        coverage_file=(+verilator+coverage+file+"$SCW_COVERAGE_DIR/$(basename "$binary")-$name-$$.dat")
+    fi
+
     # The seed sets both the test and the random initial state.
     # shellcheck disable=SC2086
     timeout "$wall_limit" "$binary" $plusargs +seed="$seed" +watchdog="$watchdog" \
         +verilator+seed+"$seed" +verilator+rand+reset+2 +verilator+error+limit+100 \
-        > "$log" 2>&1
+        "${coverage_file[@]}" > "$log" 2>&1
     rc=$?
 
     if [[ $rc -eq 0 ]] && grep -q "^PASS " "$log" && ! grep -q "%Error" "$log"; then
