@@ -204,9 +204,12 @@ marked as accepted.
        tests pass.
    * - 14
      - The CI run misses the half-hour aim on two cores.
-     - On a clean clone of the final tree held to two cores of a shared
-       machine, ``.ci/run`` took 3,675 s and 6,866 s of processor time,
-       against the aim of 1,800 s. A run on six cores took 1,832 s. The checks
+     - On a clean clone of the tree before the random tests were added, held
+       to two cores of a shared machine, ``.ci/run`` took 3,675 s and 6,866 s
+       of processor time, against the aim of 1,800 s. A run on six cores took
+       1,832 s. The 16 top-level tests added since then take about 13
+       minutes of processor time more, and the run on two cores was not
+       measured again. The checks
        of all six targets share one list, every generated C++ file is
        compiled alone so that mutant copies hit the compiler cache, and the
        mutant equivalence proofs are recorded so that CI does not repeat

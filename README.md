@@ -82,7 +82,17 @@ its fault changed. The coverage report is written to
 `build/coverage/report.txt` and the exclusions, each with its reason, are
 listed in `dv/coverage/exclusions.txt`.
 
-The CI time was measured on the final tree with `bash .ci/run` (`CI=true`,
+On the final tree, `bash .ci/run` on a clean clone (`CI=true`, an empty
+`HOME`, an empty compiler cache) on the eight-core machine, shared with test
+and synthesis runs for its first half, ran every check in about 28 minutes.
+Every check passed but the coverage report, which found one cover point of
+`zero_burst_pos0` unhit: two tests that ended together had written the same
+`coverage.dat`, and one run's data was lost. Each test now writes its own
+coverage file, and `make coverage` was run again on that change (below). The
+whole run was not repeated. The two-core figures below are from the tree
+before the random tests were added.
+
+The CI time was measured on the earlier tree with `bash .ci/run` (`CI=true`,
 an empty `HOME` and an empty compiler cache) on two clean clones at once, on
 an eight-core machine shared with other work, the two runs side by side for
 the first 31 minutes. Held to two cores by
@@ -90,7 +100,7 @@ the first 31 minutes. Held to two cores by
 processor time) and passed. Held to the other six cores, it took 1,832 s
 (7,213 s of processor time) and passed. The aim is half an hour (1,800 s) on
 two cores, and it is missed (Known Issues). Most of the time is processor
-time: the two top-level testbench builds, the 42 top-level tests, the proofs
+time: the two top-level testbench builds, the top-level tests, the proofs
 and the 30 mutant rows.
 
 The tools that run each step are named in `tools/README.rst`. The register
@@ -121,7 +131,7 @@ the reduced build's synthesis partition, less the top level: `scw_regs`,
 | Throughput across a profile switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles (290 positions in 290 slots) | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Latency across a profile switch, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
 | Profile switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
-| Top-level tests at Z = 40, 12 processors | all pass | 40 of 40 pass | `make tb-test BUILD_NAME=z40p12`, run in `.ci/run` |
+| Top-level tests at Z = 40, 12 processors | all pass | 56 of 56 pass | `make tb-test BUILD_NAME=z40p12`, run in `.ci/run` |
 | Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly`, run in `.ci/run` |
 | Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
 | Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage`, run in `.ci/run` |
