@@ -88,8 +88,9 @@ and synthesis runs for its first half, ran every check in about 28 minutes.
 Every check passed but the coverage report, which found one cover point of
 `zero_burst_pos0` unhit: two tests that ended together had written the same
 `coverage.dat`, and one run's data was lost. Each test now writes its own
-coverage file, and `make coverage` was run again on that change (below). The
-whole run was not repeated. The two-core figures below are from the tree
+coverage file. On that change `make coverage` ran every test again and passed
+(100.0% of lines, 99.0% of branches, 74 of 74 cover points), but the whole CI
+run was not repeated. The two-core figures below are from the tree
 before the random tests were added.
 
 The CI time was measured on the earlier tree with `bash .ci/run` (`CI=true`,
