@@ -14,11 +14,9 @@ export SDC_FILE     = $(LAYOUT_DIR)scw_unit.sdc
 export CORNER       = WC
 export CORNERS      = WC BC
 
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
                          $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
-export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_128x64.lib \
-                         $(LIB_DIR)/fakeregfile_64x64.lib \
+export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_64x64.lib \
                          $(LIB_DIR)/fakeregfile_32x46.lib
 
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -9,7 +9,7 @@ MODEL   := $(ROOT)/dv/model
 
 SOURCES := $(RTL)/scw_pkg.sv $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv \
            $(RTL)/macros/fakeregfile_32x46.sv $(RTL)/macros/fakeregfile_64x64.sv \
-           $(RTL)/macros/fakeregfile_128x64.sv $(RTL)/scw_ram_1r1w.sv \
+           $(RTL)/scw_ram_1r1w.sv \
            $(RTL)/scw_enc_rot.sv $(RTL)/scw_enc_solve.sv $(RTL)/scw_enc.sv \
            $(ROOT)/dv/sva/scw_enc_sva.sv tb_enc.sv
 CSOURCES := $(abspath tb_enc.c $(MODEL)/scw_ref.c)

@@ -16,7 +16,6 @@ RTL := $(ROOT)/rtl/scw_pkg.sv \
        $(ROOT)/rtl/scw_event_if.sv \
        $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/macros/fakeregfile_64x64.sv \
-       $(ROOT)/rtl/macros/fakeregfile_128x64.sv \
        $(ROOT)/rtl/scw_ram_1r1w.sv \
        $(ROOT)/rtl/scw_ohp_syn.sv \
        $(ROOT)/rtl/scw_ohp_crc.sv \

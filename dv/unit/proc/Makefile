@@ -8,7 +8,6 @@ SEED   ?= 1
 
 RTL := $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/macros/fakeregfile_64x64.sv \
-       $(ROOT)/rtl/macros/fakeregfile_128x64.sv \
        $(ROOT)/rtl/scw_pkg.sv \
        $(ROOT)/rtl/scw_cfg_if.sv \
        $(ROOT)/rtl/scw_proc_if.sv \

@@ -11,7 +11,7 @@ PKG     ?= $(RTL)/scw_pkg.sv
 SOURCES := $(PKG) $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_if.sv \
            $(RTL)/scw_txctl_if.sv $(RTL)/scw_event_if.sv \
            $(RTL)/macros/fakeregfile_32x46.sv $(RTL)/macros/fakeregfile_64x64.sv \
-           $(RTL)/macros/fakeregfile_128x64.sv $(RTL)/scw_ram_1r1w.sv \
+           $(RTL)/scw_ram_1r1w.sv \
            $(RTL)/scw_enc_rot.sv $(RTL)/scw_enc_solve.sv $(RTL)/scw_enc.sv \
            $(RTL)/scw_txfrm_fifo.sv $(RTL)/scw_txfrm_build.sv $(RTL)/scw_txfrm_gear.sv \
            $(RTL)/scw_txfrm_line.sv $(RTL)/scw_txfrm.sv \

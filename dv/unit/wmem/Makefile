@@ -19,8 +19,7 @@ PKG = $(SCW_PKG) \
       $(RTL)/scw_link_if.sv \
       $(RTL)/scw_entry_if.sv
 MACROS = $(RTL)/macros/fakeregfile_32x46.sv \
-         $(RTL)/macros/fakeregfile_64x64.sv \
-         $(RTL)/macros/fakeregfile_128x64.sv
+         $(RTL)/macros/fakeregfile_64x64.sv
 DUT = $(RTL)/scw_ram_1r1w.sv \
       $(RTL)/scw_wmem_seg.sv \
       $(RTL)/scw_wmem.sv \
