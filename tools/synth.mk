@@ -23,8 +23,7 @@ ASAP7_CELL_LIBS  := asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
                     asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
                     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
                     asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
-ASAP7_MACRO_LIBS := fakeregfile_128x64.lib \
-                    fakeregfile_64x64.lib \
+ASAP7_MACRO_LIBS := fakeregfile_64x64.lib \
                     fakeregfile_32x46.lib
 ASAP7_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
