@@ -500,18 +500,21 @@ module tb_top;
     delivered_log.push_back(entry);
   endfunction
 
-  // Earliest exit cycle of a block from the window entry delay, or -1 when
-  // the model holds no record of its frame
-  function automatic longint earliest_exit(model_block_t expected);
-    int     rows, position;
-    int     slot, valid, deliver, lock_start, blocks;
-    longint closing;
-    rows = scw_dpi_rx_frame_rows(rx_model, expected.frame_number);
+  // Exit cycle of the first block of a block's position, from the window
+  // entry delay, or -1 when the model holds no record of its frame. The
+  // frame's closing word and the block's position come back too.
+  function automatic longint exit_cycle(int model, longint frame_number, int block,
+                                        output longint closing, output int position);
+    int rows;
+    int slot, valid, deliver, lock_start, blocks;
+    closing = -1;
+    position = -1;
+    rows = scw_dpi_rx_frame_rows(model, frame_number);
     if (rows == 0 ||
-        scw_dpi_rx_frame(rx_model, expected.frame_number, slot, valid, deliver, lock_start,
-                         closing, blocks) == 0)
+        scw_dpi_rx_frame(model, frame_number, slot, valid, deliver, lock_start, closing,
+                         blocks) == 0)
       return -1;
-    position = (OH_BITS + CLIENT_W * expected.block + CLIENT_W - 1) / ((NUM_COLS - rows) * Z);
+    position = (OH_BITS + CLIENT_W * block + CLIENT_W - 1) / ((NUM_COLS - rows) * Z);
     return closing + longint'(NUM_PHASES * position) + WINDOW_ENTRY_DELAY +
            longint'(NUM_PHASES * (EXIT_SLOTS + 1) - 1 + EXIT_TO_CLIENT);
   endfunction
@@ -529,7 +532,12 @@ module tb_top;
       seen = dut_q[0];
       if (expected.at_risk) begin
         void'(model_q.pop_front());
-        latest = earliest_exit(expected);
+        begin
+          longint closing;
+          int     position;
+          latest = exit_cycle(rx_model, expected.frame_number, expected.block, closing,
+                              position);
+        end
         if (latest >= 0) latest += longint'(NUM_PHASES);
         if (seen.data == expected.data && (latest < 0 || longint'(seen.cycle) <= latest)) begin
           void'(dut_q.pop_front());
@@ -771,14 +779,12 @@ module tb_top;
 
     // Deliveries
     foreach (delivered_log[i]) begin
-      int     rows, position;
-      int     slot, valid, deliver, lock_start, blocks;
-      longint closing, entry, expected;
+      int     position;
+      longint closing, expected;
       if (delivered_log[i].at_risk) continue;
-      rows = scw_dpi_rx_frame_rows(delivered_log[i].model, delivered_log[i].frame_number);
-      if (rows == 0 ||
-          scw_dpi_rx_frame(delivered_log[i].model, delivered_log[i].frame_number, slot, valid,
-                           deliver, lock_start, closing, blocks) == 0) begin
+      expected = exit_cycle(delivered_log[i].model, delivered_log[i].frame_number,
+                            delivered_log[i].block, closing, position);
+      if (expected < 0) begin
         unframed++;
         if (unframed <= 4)
           fail($sformatf("status: frame %0d of block %0d is not in the model's frame log",
@@ -798,14 +804,11 @@ module tb_top;
         if (delivered_log[i].frame_number != last_unplaced) unplaced_frames++;
         last_unplaced = delivered_log[i].frame_number;
       end
-      position = (OH_BITS + CLIENT_W * delivered_log[i].block + CLIENT_W - 1) /
-                 ((NUM_COLS - rows) * Z);
       if (delivered_log[i].frame_number == last_frame && position == last_position) rank++;
       else rank = 0;
       last_frame = delivered_log[i].frame_number;
       last_position = position;
-      entry = closing + longint'(NUM_PHASES * position) + WINDOW_ENTRY_DELAY;
-      expected = entry + longint'(NUM_PHASES * (EXIT_SLOTS + 1) - 1 + EXIT_TO_CLIENT + rank);
+      expected += longint'(rank);
       if (longint'(delivered_log[i].cycle) != expected) begin
         late++;
         if (late <= 4)
