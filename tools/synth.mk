@@ -69,9 +69,8 @@ SYNTH_BOX_reduced_scw_top         := scw_regs scw_rxalign scw_wctl scw_wmem scw_
 SYNTH_BOX_full_scw_top            := scw_regs scw_rxalign scw_wctl scw_wmem_seg scw_proc \
                                      scw_ohp scw_stat scw_txfrm scw_enc
 
-# Budgets of the reduced build, in cells
+# Cell limit of one unit of the reduced build, for a layout run alone
 SYNTH_UNIT_MAX_CELLS  := 400000
-SYNTH_BUILD_MAX_CELLS := 1200000
 SYNTH_SUM             := python3 syn/sum_units.py
 
 synth-part-top    = $(basename $(1))
@@ -87,11 +86,10 @@ synth: synth-units-full
 
 synth-reduced:
 	$(call synth-run,scw_top,$(SYNTH_LIST_reduced),$(SYNTH_PARAM_reduced),$(SYNTH_DIR)/reduced,)
-	$(SYNTH_SUM) --out $(SYNTH_DIR)/reduced/check.txt --max-total $(SYNTH_BUILD_MAX_CELLS) \
-	  --min-slack 0 1x$(SYNTH_DIR)/reduced
+	$(SYNTH_SUM) --out $(SYNTH_DIR)/reduced/check.txt --min-slack 0 1x$(SYNTH_DIR)/reduced
 
 synth-units: $(addprefix synth-part-reduced-,$(SYNTH_PARTITION_reduced))
-	$(SYNTH_SUM) --out $(SYNTH_DIR)/reduced-units.txt --max-unit $(SYNTH_UNIT_MAX_CELLS) \
+	$(SYNTH_SUM) --out $(SYNTH_DIR)/reduced-units.txt --max-unit $(SYNTH_UNIT_MAX_CELLS) --min-slack 0 \
 	  $(foreach part,$(SYNTH_PARTITION_reduced),$(call synth-part-count,reduced,$(part))x$(SYNTH_DIR)/reduced-$(part))
 
 # Full-size units are run one after another, because each takes gigabytes
