@@ -12,6 +12,9 @@ CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
 DRC_ENTRY = re.compile(r"^\s*violation type", re.IGNORECASE)
+LIMIT_KINDS = {"max slew": "slew", "max capacitance": "cap", "max fanout": "fanout"}
+LIMIT_HEADER = re.compile(r"^Pin\s+Limit\s+(Slew|Cap|Fanout)\s+Slack$")
+LIMIT_ROW = re.compile(r"^\S+(?:\s+-?\d+(?:\.\d+)?){3} \((MET|VIOLATED)\)$")
 
 
 def sections(text):
@@ -24,6 +27,25 @@ def sections(text):
         elif title is not None:
             found[title].append(line)
     return found
+
+
+def limit_rows(lines):
+    """Verdicts of a limit report by kind, or None where a line is not understood."""
+    rows = {}
+    kind = None
+    for line in lines:
+        text = line.strip()
+        if text in LIMIT_KINDS:
+            kind = LIMIT_KINDS[text]
+            rows[kind] = []
+            continue
+        if not text or (kind and (set(text) == {"-"} or LIMIT_HEADER.match(text))):
+            continue
+        match = LIMIT_ROW.match(text)
+        if not match or kind is None:
+            return None
+        rows[kind].append(match.group(1))
+    return rows
 
 
 def main():
@@ -76,8 +98,26 @@ def main():
         if counts[0]:
             faults.append(f"{counts[0]} unrouted nets")
 
-    if "design rule limits" not in found:
-        faults.append("missing section 'design rule limits'")
+    # Slew, load and fanout limits by corner. The libraries and constraints
+    # may set no fanout limit, and then the worst section has no fanout rows.
+    for corner in CORNERS:
+        worst, violations = (limit_rows(found[title]) if title in found else None
+                             for title in (f"limits {corner}", f"limit violations {corner}"))
+        if worst is None or violations is None:
+            faults.append(f"missing or unparsed limit sections at {corner}")
+            continue
+        for kind in LIMIT_KINDS.values():
+            count = violations.get(kind, []).count("VIOLATED")
+            if kind not in worst:
+                if kind != "fanout" or count:
+                    faults.append(f"no {kind} limit checked at {corner}")
+                figures[f"{kind} {corner}"] = "no_limit"
+                continue
+            figures[f"{kind} {corner}"] = count
+            if count != len(violations.get(kind, [])) or (count == 0) != (worst[kind] == ["MET"]):
+                faults.append(f"{kind} limit reports disagree at {corner}")
+            elif count:
+                faults.append(f"{count} {kind} limit violations at {corner}")
 
     # Router DRC
     drc_text = drc.read_text()
@@ -92,7 +132,7 @@ def main():
 
 def report(unit, figures, faults):
     shown = " ".join(
-        f"{key.replace(' ', '_')}={value:.2f}" if isinstance(value, float) else f"{key}={value}"
+        f"{key.replace(' ', '_')}={value:.2f}" if isinstance(value, float) else f"{key.replace(' ', '_')}={value}"
         for key, value in figures.items())
     print(f"{unit}: {'PASS' if not faults else 'FAIL'} {shown}")
     for fault in faults:

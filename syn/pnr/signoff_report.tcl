@@ -1,5 +1,5 @@
 # ============================================================================
-# signoff_report.tcl : slack by corner and routing state after extraction
+# signoff_report.tcl : slack, routing and limits after extraction
 # ============================================================================
 
 set signoff_report $::env(REPORTS_DIR)/6_signoff.rpt
@@ -45,6 +45,13 @@ foreach name $unrouted_names {
 }
 close $channel
 
-# Limits after extraction
-signoff_section $signoff_report "design rule limits"
-report_check_types -max_slew -max_capacitance -max_fanout -violators >> $signoff_report
+# Slew, load and fanout limits by corner, the worst pin of each and then
+# every violator
+foreach corner $::env(CORNERS) {
+  signoff_section $signoff_report "limits $corner"
+  report_check_types -max_slew -max_capacitance -max_fanout -corner $corner \
+    -digits 2 -no_line_splits >> $signoff_report
+  signoff_section $signoff_report "limit violations $corner"
+  report_check_types -max_slew -max_capacitance -max_fanout -corner $corner \
+    -violators -digits 2 -no_line_splits >> $signoff_report
+}
