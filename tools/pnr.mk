@@ -8,6 +8,7 @@ PNR_SDC        := syn/pnr/scw_unit.sdc
 PNR_CHECK      := python3 syn/pnr/check_reports.py
 PNR_LIST       := $(SYNTH_LIST_reduced)
 PNR_CORES      ?= 2
+PNR_JOBS       ?= 1
 PNR_EQ_WALL    ?= 3600
 
 # An x of the RTL is free by default, the stricter reading. dont_care lets
@@ -41,19 +42,31 @@ pnr-log    = $(call pnr-work,$(1))/logs/asap7/$(1)/base
 PNR_SYNTH_LIBS = $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(ASAP7_LIB_DIR)/$(lib))
 PNR_EQ_LIBS    = $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),'$(ASAP7_LIB_DIR)/$(lib)')
 
-.PHONY: pnr pnr-units
+# The longest units start first, so that a run of several jobs ends soonest
+PNR_LONG_UNITS ?= scw_proc.0 scw_proc.1
+PNR_ORDER       = $(filter $(PNR_LONG_UNITS),$(PNR_UNITS)) $(filter-out $(PNR_LONG_UNITS),$(PNR_UNITS))
 
-# Every unit runs even after one fails; the target fails if any did
+.PHONY: pnr pnr-units pnr-jobs
+
+# Every unit runs even after one fails; the target fails if any did. Up to
+# PNR_JOBS units, and the top netlist, run side by side, each with its own
+# steps in order. A step that fails leaves its name in failed.txt.
 pnr:
 	@mkdir -p $(PNR_DIR)
-	@rm -f $(PNR_DIR)/summary.txt
-	@failed=""; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
-	done; \
-	$(MAKE) --no-print-directory pnr-netlist || failed="$$failed scw_top-netlist"; \
+	@rm -f $(PNR_DIR)/summary.txt $(PNR_DIR)/failed.txt
+	@status=0; \
+	$(MAKE) --no-print-directory -j$(PNR_JOBS) -Otarget pnr-jobs || status=$$?; \
 	echo "== layout summary"; cat $(PNR_DIR)/summary.txt; \
-	if [ -n "$$failed" ]; then echo "layout failed:$$failed" >&2; exit 1; fi
+	if [ $$status -ne 0 ]; then echo "layout jobs ended with exit $$status" >&2; exit 1; fi; \
+	if [ -s $(PNR_DIR)/failed.txt ]; then echo "layout failed:" $$(cat $(PNR_DIR)/failed.txt) >&2; exit 1; fi
+
+pnr-jobs: $(addprefix pnr-job-,$(PNR_ORDER)) pnr-job-netlist
+
+pnr-job-netlist:
+	@$(MAKE) --no-print-directory pnr-netlist || echo scw_top-netlist >> $(PNR_DIR)/failed.txt
+
+pnr-job-%:
+	@$(MAKE) --no-print-directory pnr-unit-$* || echo $* >> $(PNR_DIR)/failed.txt
 
 pnr-units:
 	@echo $(PNR_UNITS)
@@ -101,7 +114,8 @@ pnr-synth-%: tool-check-$(SYNTH_TOOL)
 # Layout under the OpenROAD flow scripts, with laypnr as OPENROAD_EXE
 # ----------------------------------------------------------------------------
 # The netlist and constraints are put in place by hand and passed with -o,
-# because otherwise every make call of the flow runs every stage again.
+# because otherwise every make call of the flow runs every stage again. The
+# flow's stages run one at a time (-j1), outside the job slots of make pnr.
 pnr-flow-%: tool-check-$(PNR_TOOL)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@test -f $(call pnr-unit,$*)/synth/$*.v || { echo "no netlist for $*" >&2; exit 1; }
@@ -114,7 +128,7 @@ pnr-flow-%: tool-check-$(PNR_TOOL)
 	  DESIGN_NAME=$(call pnr-top,$*) DESIGN_NICKNAME=$* \
 	  SYNTH_NETLIST_FILES=$(abspath $(call pnr-unit,$*)/synth/$*.v) \
 	  WORK_HOME=$(call pnr-work,$*) \
-	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	  OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) -j1 \
 	  -o $(call pnr-result,$*)/1_2_yosys.v -o $(call pnr-result,$*)/1_2_yosys.sdc \
 	  finish > $(call pnr-unit,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr-unit,$*)/flow.log; exit 1; }
