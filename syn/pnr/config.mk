@@ -110,6 +110,14 @@ export PRE_GLOBAL_PLACE_TCL = $(LAYOUT_DIR)reset_untimed.tcl
 export PRE_MACRO_PLACE_TCL   = $(LAYOUT_DIR)macro_fence.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
 
+# Slew and load are repaired once more after the hold cells of global
+# routing (limit_repair.tcl). The margins apply to every repair of slew and
+# load. Extraction after detailed routing put 78 hold cells of scw_wmem up to
+# 30.76 ps (10 %) above the 320 ps slew limit, so twice that is kept in hand.
+export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)limit_repair.tcl
+export SLEW_MARGIN           = 20
+export CAP_MARGIN            = 20
+
 # ----------------------------------------------------------------------------
 # Framer
 # ----------------------------------------------------------------------------

@@ -1,0 +1,25 @@
+# ============================================================================
+# limit_repair.tcl : slew and load repair after the last hold cells
+# ============================================================================
+
+# Hold repair after global routing inserts cells that no later repair of
+# slew and load sees, and extraction after detailed routing raised the slew
+# of such cells at the macro pins of scw_wmem above the limit. The limits
+# are repaired here with SLEW_MARGIN and CAP_MARGIN kept in hand for the
+# routes. Buffers and larger drivers take delay off some of the hold paths,
+# so hold is repaired again before the changed nets are routed.
+log_cmd estimate_parasitics -global_routing
+log_cmd repair_design \
+  -slew_margin $::env(SLEW_MARGIN) \
+  -cap_margin $::env(CAP_MARGIN) \
+  -verbose
+log_cmd repair_timing -hold \
+  -hold_margin $::env(HOLD_SLACK_MARGIN) \
+  -setup_margin $::env(SETUP_SLACK_MARGIN) \
+  -verbose
+
+# Legal rows and routes for the changed nets
+log_cmd global_route -start_incremental
+log_cmd detailed_placement
+log_cmd global_route -end_incremental
+log_cmd estimate_parasitics -global_routing
