@@ -6,13 +6,18 @@
 # slew and load sees, and extraction after detailed routing raised the slew
 # of such cells at the macro pins of scw_wmem above the limit. The limits
 # are repaired here with SLEW_MARGIN and CAP_MARGIN kept in hand for the
-# routes. Buffers and larger drivers take delay off some of the hold paths,
-# so hold is repaired again before the changed nets are routed.
+# routes. Larger drivers take delay off some of the hold paths, so hold is
+# repaired again before the changed nets are routed.
 log_cmd estimate_parasitics -global_routing
 log_cmd repair_design \
   -slew_margin $::env(SLEW_MARGIN) \
   -cap_margin $::env(CAP_MARGIN) \
   -verbose
+
+# The platform's hold buffers are kept out of this last hold repair. It put
+# them back as the last cell before the macro pins whose drivers had just
+# been resized, and 46 of them missed the slew limit after extraction.
+set_dont_use {HB*xp67_ASAP7*}
 log_cmd repair_timing -hold \
   -hold_margin $::env(HOLD_SLACK_MARGIN) \
   -setup_margin $::env(SETUP_SLACK_MARGIN) \
