@@ -59,7 +59,7 @@ export HOLD_SLACK_MARGIN = 20
 # and 1.7 times that of a BUFx4 of the same area. The margin is 10 ps, still
 # more than twice what extraction was seen to take after repair. The
 # platform sets its list after this file is read, hence the override.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.1),)
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
 override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
                            INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
@@ -72,7 +72,7 @@ endif
 # its default limit of inserted cells (hold_repair.tcl). scw_wctl needs about
 # 12,800 padded ends, scw_proc.1 about 23,000 and scw_wmem about 90,400, more
 # than that limit lets through.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.1),)
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
 export POST_CTS_TCL        = $(LAYOUT_DIR)hold_repair.tcl
 export HOLD_BUFFER_PERCENT = 60
 endif
@@ -84,7 +84,11 @@ endif
 # taking slack that the routes will need. scw_wmem inserted 117,649 hold
 # cells in its third run, a third of its routed cells, and the chains on its
 # wb_delta inputs took WC setup to -99.88 ps, so it takes the same settings.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.1),)
+# scw_proc.0 has the same inputs. With the platform's defaults its hold
+# repair after the clock tree inserted 53,554 buffers and stopped at
+# -118 ps, because the rows at its pins were full, so it takes every
+# setting of scw_proc.1.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.0 scw_proc.1),)
 export PLACE_DENSITY      = 0.45
 export SETUP_SLACK_MARGIN = 50
 endif
