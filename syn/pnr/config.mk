@@ -85,9 +85,9 @@ endif
 # cells in its third run, a third of its routed cells, and the chains on its
 # wb_delta inputs took WC setup to -99.88 ps, so it takes the same settings.
 # scw_proc.0 has the same inputs. With the platform's defaults its hold
-# repair after the clock tree inserted 53,554 buffers and stopped at
-# -118 ps, because the rows at its pins were full, so it takes every
-# setting of scw_proc.1.
+# repair after the clock tree had inserted 53,554 buffers and stood at
+# -118 ps, with its passes undone because the rows at its pins were full, so
+# it takes every setting of scw_proc.1.
 ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.0 scw_proc.1),)
 export PLACE_DENSITY      = 0.45
 export SETUP_SLACK_MARGIN = 50
@@ -115,9 +115,10 @@ export PRE_MACRO_PLACE_TCL   = $(LAYOUT_DIR)macro_fence.tcl
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
 
 # Slew and load are repaired once more after the hold cells of global
-# routing (limit_repair.tcl). The margins apply to every repair of slew and
-# load. Extraction after detailed routing put 78 hold cells of scw_wmem up to
-# 30.76 ps (10 %) above the 320 ps slew limit, so twice that is kept in hand.
+# routing (limit_repair.tcl), which keeps a wider slew margin of its own.
+# These margins apply to every other repair of slew and load. Extraction
+# after detailed routing put 78 hold cells of scw_wmem up to 30.76 ps (10 %)
+# above the 320 ps slew limit, so twice that is kept in hand.
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)limit_repair.tcl
 export SLEW_MARGIN           = 20
 export CAP_MARGIN            = 20

@@ -5,12 +5,17 @@
 # Hold repair after global routing inserts cells that no later repair of
 # slew and load sees, and extraction after detailed routing raised the slew
 # of such cells at the macro pins of scw_wmem above the limit. The limits
-# are repaired here with SLEW_MARGIN and CAP_MARGIN kept in hand for the
-# routes. Larger drivers take delay off some of the hold paths, so hold is
-# repaired again before the changed nets are routed.
+# are repaired here once more. Larger drivers take delay off some of the
+# hold paths, so hold is repaired again before the changed nets are routed.
+#
+# The slew margin here is 40 %, twice SLEW_MARGIN. Extraction put a 240 um
+# net of scw_proc.1 from one inverter to two macro pins at 1.39 times its
+# slew on global-route parasitics, 344 ps after 248 ps, which the 20 %
+# margin had passed.
+set limit_slew_margin 40
 log_cmd estimate_parasitics -global_routing
 log_cmd repair_design \
-  -slew_margin $::env(SLEW_MARGIN) \
+  -slew_margin $limit_slew_margin \
   -cap_margin $::env(CAP_MARGIN) \
   -verbose
 
