@@ -59,7 +59,7 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - data corruption
      - With an untrusted overhead the decoded map is used and every block it
        selects is marked (specification 5.4).
-     - ``zero_burst_pos0``, which allows the gap of Known Issues item 8
+     - ``zero_burst_pos0``
    * - 4
      - In a receive-only build firmware reloads slot 0 while the line is down.
        The line returns, the decoder starts under slot 0 and the rest of the
@@ -87,8 +87,8 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        bank could hold only two words. The posteriors stay in registers. The
        layout takes the reduced build unit by unit with the window memory
        sliced per processor. The channel LLRs stay in SRAM macros.
-     - ``make synth-reduced``: 2.4 million cells, far past the estimate
-       (Known Issues)
+     - ``make synth-units``: every unit of the reduced build below 400,000
+       cells (Synthesis Results, section 4)
    * - 7
      - Check-state storage undercounted. Processor i+1 needs a row block's
        state again at write-back, two slots after reading it.
@@ -117,8 +117,7 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - A position with any information bit leaving the window with posterior
        0 is uncorrectable, and a frame whose position 0 is uncorrectable has
        its overhead untrusted (specification 5.4).
-     - ``zero_burst_pos3to9``, ``zero_burst_pos0``. An erased position 0
-       still loses the frame's blocks (Known Issues)
+     - ``zero_burst_pos3to9``, ``zero_burst_pos0``, ``zero_burst_frame``
    * - 11
      - The last parity column of the last position has a single B0 edge, so a
        strongly wrong channel value cannot be corrected, row block N-1 fails
