@@ -415,3 +415,5 @@ The following were not run or are not covered:
   does not read.
 - Timing of the macros from a view of their own at each corner. The macros
   have one Liberty view, which is read at WC and at BC.
+- Parasitics of each corner. Extraction runs once, with the platform's one
+  set of RC rules, and both corners are timed on the same parasitics.
