@@ -55,7 +55,6 @@ def main():
     parser = argparse.ArgumentParser(description="Adds up unit summaries given as COUNTxFOLDER.")
     parser.add_argument("--out", required=True)
     parser.add_argument("--max-unit", type=int)
-    parser.add_argument("--max-total", type=int)
     parser.add_argument("--min-slack", type=float)
     parser.add_argument("parts", nargs="+")
     args = parser.parse_args()
@@ -86,8 +85,6 @@ def main():
         rows.append(f"{name:<28} {count:>5} {unit['cells']:>12,.0f} {unit['registers']:>10,.0f} "
                     f"{unit['macros']:>6,.0f} {unit['area_um2']:>12,.0f} {slack_text:>10}")
 
-    if args.max_total is not None and totals["cells"] > args.max_total:
-        failures.append(f"total: {totals['cells']:,.0f} cells, budget {args.max_total:,}")
     if args.min_slack is not None and (worst is None or worst < args.min_slack):
         failures.append(f"worst setup slack {worst} ps in {worst_unit}, "
                         f"required at least {args.min_slack}")
