@@ -25,7 +25,7 @@ package scw_pkg;
   localparam int NUM_PHASES       = 6;
   localparam int POS_PER_FRAME    = 12;
   localparam int WORDS_PER_FRAME  = POS_PER_FRAME * NUM_PHASES;
-  localparam int NUM_MATS         = 3;
+  localparam int NUM_MATS         = 4;
   localparam int MAX_ROWS         = 4;
   localparam int MIN_ROWS         = 3;
   localparam int MAX_COL_EDGES    = 4;
@@ -40,6 +40,9 @@ package scw_pkg;
   localparam int EDGE_W           = 7;
   localparam int ROW_W            = 2;
   localparam int MAT_W            = 2;
+  localparam int MEM_W            = 2;
+  localparam int MIN_MEMORY       = 2;
+  localparam int MAX_MEMORY       = 3;
   localparam int COL_W            = 5;
   localparam int PHASE_W          = 3;
   localparam int POS_W            = 4;
@@ -67,10 +70,10 @@ package scw_pkg;
   // --------------------------------------------------------------------------
   // Window schedule
   // --------------------------------------------------------------------------
-  // Stage 3*N_PROC+2 holds only the last processor's B2 write-back.
-  localparam int N_STAGES         = 3 * N_PROC + 3;
+  // Stage 3*N_PROC+3 holds only the last processor's B3 write-back.
+  localparam int N_STAGES         = 3 * N_PROC + 4;
   localparam int WB_LAG           = 4;
-  localparam int ENTRY_DELAY      = 2 * NUM_PHASES;
+  localparam int ENTRY_DELAY      = 3 * NUM_PHASES;
   localparam int ARM_DELAY_SLOTS  = 4;
 
   // --------------------------------------------------------------------------
@@ -92,9 +95,10 @@ package scw_pkg;
   localparam logic [CRC_W-1:0] CRC_POLY = 32'h04C1_1DB7;
   localparam logic [CRC_W-1:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam logic [30:0] PRBS_SEED = 31'h7FFF_FFFF;
-  localparam int MIN_LEAD         = 7;
+  localparam int MIN_LEAD         = 8;
   localparam int MAX_LEAD         = 15;
-  localparam int MIN_CHAIN_FRAMES = 20;
+  localparam int MIN_CHAIN_FRAMES_M2 = 20;
+  localparam int MIN_CHAIN_FRAMES_M3 = 28;
   localparam int TX_MAP_LEAD      = 48;
   localparam int TX_FIFO_DEPTH    = 80;
 
@@ -140,6 +144,7 @@ package scw_pkg;
   typedef proc_lane_t [LANES-1:0]           proc_lanes_t;
 
   typedef struct packed {
+    logic [MEM_W-1:0]   memory;
     logic [2:0]         rows;
     logic [EDGE_W-1:0]  num_edges;
     lane_table_t        lanes;
@@ -192,6 +197,7 @@ package scw_pkg;
     logic                skip;
     logic                mask_b1;
     logic                mask_b2;
+    logic                mask_b3;
     logic [ITER_W-1:0]   iters;
     logic [OFFSET_W-1:0] offset;
   } rb_desc_t;

@@ -26,6 +26,7 @@ package scw_regmap_pkg;
   localparam logic [ADDR_W-1:0] REG_SLOT_BASE   = 16'h1000;
   localparam logic [ADDR_W-1:0] REG_SLOT_STRIDE = 16'h1000;
   localparam logic [ADDR_W-1:0] SLOT_ROWS       = 16'h0000;
+  localparam logic [ADDR_W-1:0] SLOT_MEMORY     = 16'h0004;
   localparam logic [ADDR_W-1:0] SLOT_ENTRY_BASE = 16'h0400;
 
   localparam logic [DATA_W-1:0] ID_VALUE        = 32'h5343_4C44;
@@ -70,7 +71,8 @@ package scw_regmap_pkg;
     CAUSE_DEGREE  = 4'd2,
     CAUSE_EDGES   = 4'd3,
     CAUSE_PARITY  = 4'd4,
-    CAUSE_SHIFT   = 4'd5
+    CAUSE_SHIFT   = 4'd5,
+    CAUSE_MEMORY  = 4'd6
   } load_cause_e;
 
   // ARM fields
