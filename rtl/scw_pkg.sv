@@ -210,6 +210,7 @@ package scw_pkg;
     logic                   term;
     logic                   last_frame;
     logic                   chain_start;
+    logic [MEM_W-1:0]       memory;
     logic [FRAME_IDX_W-1:0] frame_idx;
     logic [POS_W-1:0]       pos;
   } pos_tag_t;
