@@ -120,7 +120,8 @@ Address     Name             Access  Fields
 0x2000      ``SLOT1``        RW      profile slot 1
 ==========  ===============  ======  ===========================================================
 
-The reset values are zero except ``DEC.ITERS`` (N_PROC) and ``DEC.OFFSET`` (1).
+The reset values are zero except ``DEC.ITERS`` (N_PROC), ``DEC.OFFSET`` (1)
+and the ``MEMORY`` word of each slot (2).
 
 2.2 Control
 -----------
@@ -132,9 +133,11 @@ their path in reset for as long as they are 1 (section 4).
 ``DEC.ITERS`` is the iteration count, 1 to N_PROC, and ``DEC.OFFSET`` the
 min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
 refused and sets ``ERR.ITER_RANGE``. Both values are tagged onto each
-position in its tag cycle, which is 12 cycles after the closing word of the
+position in its tag cycle, which is 18 cycles after the closing word of the
 position's word 0 (section 2.6) and one slot before that word enters the
-window. A position takes the values held at the start of its tag cycle, so a
+window. Word k of a position enters the window 24 cycles after the closing
+word of its aligned word k, which is the aligner's 6 cycles and the window
+entry delay of three slots. A position takes the values held at the start of its tag cycle, so a
 write whose access cycle is the tag cycle or later reaches only later
 positions. ``OFFSET`` and ``ITERS`` follow the same rule.
 
@@ -185,10 +188,21 @@ Bit    Name             Set when
 2.5 Profile slots
 -----------------
 
-Each slot window holds the row count at offset 0x000 (``ROWS``, bits [2:0])
-and one entry word per matrix m, row j and column c at offset
-0x400 + 4 x ((4m + j) x 24 + c). An entry holds the shift in bits [7:0] and the
-nonzero flag in bit 16.
+Each slot window holds the words listed below. An entry holds the shift in
+bits [7:0] and the nonzero flag in bit 16. Every field reads back as written,
+and the other bits of a word read as zero.
+
+==================  =====================  ==================================================
+Offset              Name                   Fields
+==================  =====================  ==================================================
+0x000               ``ROWS``               [2:0] row count R
+0x004               ``MEMORY``             [1:0] coupling memory M, 2 after reset
+0x400 + 4 x n       ``ENTRY[n]``           [7:0] shift, [16] nonzero, for
+                                           n = (4m + j) x 24 + c (matrix m, row j, column c)
+==================  =====================  ==================================================
+
+The entries of B0 lie at 0x400 to 0x57C, of B1 at 0x580 to 0x6FC, of B2 at
+0x700 to 0x87C and of B3 at 0x880 to 0x9FC.
 
 A slot is in use while the TX path encodes under it or has a switch armed to
 it, or while the receive path carries it anywhere from window entry to the
@@ -200,22 +214,26 @@ valid bit at the end of its setup cycle.
 A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT`` and clears
 its valid bit at the end of its setup cycle. The load is refused like a slot
 write when the slot is in use or a load is running. ``BUSY`` is high for the
-30 cycles after the setup cycle, and the valid bit or the error bit is set at
-the end of the last of them. The load checks the
-rules of section 2.1 of the functional specification and sets the slot's valid
-bit, or sets ``ERR.PROF_ILLEGAL`` and leaves it clear. ``CAUSE`` reports the
-first rule that failed, in the order below.
+30 cycles after the setup cycle, for every profile, and the valid bit or the
+error bit is set at the end of the last of them. The load checks the rules of
+section 2.1 of the Functional Specification over B0 to B3 and sets the slot's
+valid bit, or sets ``ERR.PROF_ILLEGAL`` and leaves it clear. ``CAUSE`` reports
+the first rule that failed. The rules are checked in the order of the table
+below, which is not the order of the codes.
 
-=====  ==============================================================
-Code   Cause
-=====  ==============================================================
-0      legal
-1      ``ROWS`` is not 3 or 4
-2      a column has fewer than 3 or more than 4 nonzero entries
-3      more than 80 nonzero entries
-4      the parity part of B0 is not lower bidiagonal
-5      a nonzero entry has a shift of Z or more
-=====  ==============================================================
+=====  =====  ==========================================================================
+Order  Code   Cause
+=====  =====  ==========================================================================
+1      1      ``ROWS`` is not 3 or 4
+2      6      ``MEMORY`` is not 2 or 3, or it is 2 and an entry of B3 in rows 0 to R-1
+              is nonzero
+3      2      a column has fewer than 3 or more than 4 nonzero entries
+4      3      more than 80 nonzero entries
+5      4      the parity part of B0 is not lower bidiagonal
+6      5      a nonzero entry has a shift of Z or more
+=====  =====  ==========================================================================
+
+A legal profile reports code 0.
 
 The block protects a slot only while it uses the slot itself. A frame on the
 line between two blocks is protected by neither, so firmware must not rewrite
@@ -237,14 +255,14 @@ receive path never claims a slot that is not valid.
 The receive path keeps a slot in use until the last client block that it
 decoded under the slot has left the client port. Let cycle E be the last cycle
 of the slot in which the last valid position under the slot leaves the window.
-The slot stays in ``RX_IN_USE`` up to cycle E + 24 and, unless a later claim,
-position or arm holds it, leaves it in cycle E + 25. A block leaves once the
-verdict of its last position is known, which takes the two following exit
-slots and the deframer pipeline. The first block whose last bit lies in the
-position therefore leaves the client port in cycle E + 20, and every further
-such block one cycle later. A position holds at most 21 Z information bits, so
-at most four blocks end in it at Z = 160 and the last of them leaves in cycle
-E + 23 at the latest.
+A block leaves once the verdict of its last position is known, which takes
+the three following exit slots and the deframer pipeline, under either
+memory. The first block whose last bit lies in the position therefore leaves
+the client port in cycle E + 26, and every further such block one cycle later.
+A position holds at most 21 Z information bits, so at most four blocks end in
+it at Z = 160 and the last of them leaves in cycle E + 29 at the latest. The
+slot stays in ``RX_IN_USE`` up to cycle E + 30 and, unless a later claim,
+position or arm holds it, leaves it in cycle E + 31.
 
 2.6 Counters and histogram
 --------------------------
@@ -294,11 +312,11 @@ cycle.
 ===================================  ========================================  ===================  =========  =========
 Counter                              Reference cycle                           Delay                N_PROC 12  N_PROC 3
 ===================================  ========================================  ===================  =========  =========
-CORR, DEC, histogram bin             closing word of word 5 of position p      18 N_PROC + 39       255        93
-UNCORR_POS                           closing word of word 5 of position p      18 N_PROC + 54       270        108
+CORR, DEC, histogram bin             closing word of word 5 of position p      18 N_PROC + 51       267        105
+UNCORR_POS                           closing word of word 5 of position p      18 N_PROC + 72       288        126
 LOCK_GAIN, LOCK_LOSS, AW_MISS        closing word of the AW check              6                    6          6
 GAP_WORDS                            the gap word at ``rx_llr``                1                    1          1
-RX_SWITCHES, UNANNOUNCED             closing word of word 0 of the chain's     19                   19         19
+RX_SWITCHES, UNANNOUNCED             closing word of word 0 of the chain's     25                   25         25
                                      first frame
 RX_BLOCKS, RX_MARKED                 transfer at ``m_axis``                    0                    0          0
 TX_BLOCKS                            transfer at ``s_axis``                    0                    0          0
@@ -306,7 +324,7 @@ TX_BLOCKS                            transfer at ``s_axis``                    0
 
 Error bits follow the same timing. ``ERR.UNCORR`` is set at the end of the
 cycle in which UNCORR_POS counts, ``ERR.LOCK_LOSS`` with LOCK_LOSS,
-``ERR.UNANNOUNCED`` with UNANNOUNCED, and ``ERR.RX_SLOT_INV`` 19 cycles after
+``ERR.UNANNOUNCED`` with UNANNOUNCED, and ``ERR.RX_SLOT_INV`` 25 cycles after
 the closing word of word 0 of the frame that would enter under an invalid
 slot.
 
@@ -331,8 +349,14 @@ It is refused with ``ERR.ARM_REFUSED`` when any of the following holds:
 * the TX path is not running, or the build has no TX path;
 * ``SLOT`` is not valid, or is the active TX slot;
 * a switch is already pending;
-* ``LEAD`` is outside 7 to 15;
-* the chain would end before its 20th frame, that is ``CHAIN_FRAMES`` + ``LEAD`` is below 20.
+* ``LEAD`` is outside 8 to 15;
+* the chain would end too early, that is ``CHAIN_FRAMES`` + ``LEAD`` is below
+  20 when the active TX slot holds a memory-2 profile, or below 28 when it
+  holds a memory-3 profile.
+
+The chain limit is taken from the memory of the chain that the switch ends,
+whatever the memory of ``SLOT``. A switch may change the memory, and the new
+chain starts under the memory of ``SLOT``.
 
 An accepted arm is taken by the next frame start. That frame and the following
 frames carry the countdown ``LEAD``, ``LEAD`` - 1, down to 1, and the frame with

@@ -240,14 +240,16 @@ polarity). The frame of the third hit carries the lock-start flag.
 5.2 Window entry
 ----------------
 
-Aligned words enter the window two slots after the aligner delivers them, so
-that the AW result of the next frame is known when positions 10 and 11 of a
-frame enter. Slots are numbered so that word k of position p enters stage 0 of
-the window at phase k of slot p. It moves from stage b to stage b+1 at phase k
-of slot p + b + 1 and leaves the window as it moves out of the last stage,
-3 N_PROC + 2, in slot p + 3 N_PROC + 3. The rules below that decide a frame
-are applied in the slot in which its word 0 enters, and rule 5 in the slot in
-which position 10 enters.
+Aligned words enter the window three slots (18 cycles) after the aligner
+delivers them, so that the AW result of the next frame is known when position
+9 of a frame enters. Slots are numbered so that word k of position p enters
+stage 0 of the window at phase k of slot p. It moves from stage b to stage b+1
+at phase k of slot p + b + 1 and leaves the window as it moves out of the last
+stage, 3 N_PROC + 3 (section 5.4). The window has 3 N_PROC + 4 stages for
+every profile, so a change of memory changes no timing. Rules 1 to 4 below are
+applied in the slot in which the frame's word 0 enters. Rule 5 is applied in
+the slot in which position 12-M of the frame enters, M being the memory of the
+frame's profile.
 
 Each frame F that enters is given a slot, a frame index, a priming flag and a
 chain-start flag, in this order of rules:
@@ -258,26 +260,42 @@ chain-start flag, in this order of rules:
 2. When that slot is not valid, F enters invalid and ``ERR.RX_SLOT_INV`` is set.
 3. F is a priming frame when F-1 did not enter valid (the first frame after
    lock, after an invalid slot, or after reset). A priming frame is decoded and
-   not delivered, its overhead is never trusted, and its first two row
-   blocks are skipped.
+   not delivered, its overhead is never trusted, and its first M row blocks
+   are skipped, M being the memory of its slot's profile. They reach positions
+   that never entered valid.
 4. F starts a chain when it is valid and not priming and its slot differs from
    the slot of F-1. The chain start is counted as a switch. When no visible arm
    targets F with that slot, it is also counted and flagged as unannounced.
-5. Positions 10 and 11 of F enter as termination positions when frame F+1 will
-   start a chain by rule 1 (its slot differs from F's).
+5. Positions 12-M to 11 of F enter as termination positions, M being the
+   memory of F's profile, when frame F+1 will start a chain by rule 1 (the
+   slot that rule 1 gives F+1 in this slot differs from F's).
 
 The frame index counts entered frames modulo 16 from the frame of lock start,
 which has index 0. Rules 1 to 4 read the slot valid bits in the cycle in which
 the frame's slot is claimed, never earlier, so a slot invalidated by a write
 in the cycle before is never claimed.
 
-Every position carries a tag (valid, slot, deliver, termination, last frame,
-chain start, frame index, position in frame). Every row block r carries a
-descriptor made as position r enters: valid, slot, skip, mask B1 (r is
-position 0 of a chain), mask B2 (r is position 0 or 1 of a chain), iteration
-count and offset. The iteration count and offset are the ``DEC`` values of
-the position's tag cycle, one slot earlier, which the Interface Specification
-(section 2.2) times from the ports. Termination positions enter their information bits as +127.
+Every position carries a tag (valid, slot, memory, deliver, termination,
+last frame, chain start, frame index, position in frame). The memory is that
+of the frame's profile. Every row block r carries a descriptor made as
+position r enters, with the fields listed below.
+
+==============  ==============================================================
+Field           Value
+==============  ==============================================================
+valid           The position entered valid
+slot            Slot of the position
+skip            r is position 0 to M-1 of a priming frame
+mask B1         r is position 0 of a chain
+mask B2         r is position 0 or 1 of a chain
+mask B3         r is position 0, 1 or 2 of a chain
+iterations      ``DEC.ITERS`` of the position's tag cycle
+offset          ``DEC.OFFSET`` of the position's tag cycle
+==============  ==============================================================
+
+Row block t of a chain therefore masks every Bm with m > t (section 2.3). The tag cycle is one slot before word 0 of the position enters, and the
+Interface Specification (section 2.2) times it from the ports. Termination
+positions enter their information bits as +127.
 All other bits enter as their descrambled LLR, sign extended to 8 bits.
 
 5.3 Decoder schedule and arithmetic
@@ -285,13 +303,16 @@ All other bits enter as their descrambled LLR, sign extended to 8 bits.
 
 The decoder advances one slot every 6 cycles whatever the iteration count. In
 slot u processor i updates row block r = u - 3i - 1. It reads positions r,
-r-1 and r-2 through B0, B1 and B2, taking word k of each as it leaves stages
-3i, 3i+1 and 3i+2 at phase k. Its write-back for word k is added to the same
-words while they sit in stages 3i+3, 3i+4 and 3i+5, WB_LAG (4) cycles after
-they arrive there. An update in slot u therefore sees every write-back of the
-updates of slots u-3 and earlier and none of slots u-2 and u-1. Write-backs of
-one slot reach distinct positions, and the write-backs to one position are
-applied in slot order.
+r-1, r-2 and r-3 through B0, B1, B2 and B3, taking word k of each as it
+leaves stages 3i to 3i+3 at phase k. The word that leaves stage 3i+3 is read
+in the same cycle by processor i through B3 and by processor i+1 through B0.
+Processor i adds its write-back for word k to the same words while they sit
+in stages 3i+3 to 3i+6, WB_LAG (4) cycles after they arrive there. An update
+in slot u therefore sees every write-back of the updates of slots u-3 and
+earlier and none of slots u-2 and u-1. The write-backs to one position are
+applied in slot order. Write-backs of one slot reach distinct positions,
+except at stage 3i+6, where the B3 write-back of processor i and the B0
+write-back of processor i+1 reach the same word in the same cycle.
 
 Processor i updates row block r when the descriptor is valid, not skipped and
 i is below its iteration count. Otherwise it writes nothing back and passes on
@@ -323,7 +344,12 @@ between -15 and 15.
 
 The write-back to bit b of column c of position r - m is the sum over the
 unmasked edges of (m, c) of msg(S, e) - msg(S', e) at check (b - p) mod Z.
-It is added to the posterior and the result is limited to -127 to 127.
+It is added to the posterior and the result is limited to -127 to 127. When
+two write-backs reach one word in one cycle (stage 3i+6), both are added to
+the posterior in full precision and the sum is limited once. A posterior of
+120 with write-backs of +20 and -15 thus becomes 125, and not 112. The
+fixed-point model applies exactly this rule. Under a memory-2 profile B3 has
+no entry and its write-back is zero.
 
 The row block is satisfied when the XOR of the posterior sign bits read over
 every unmasked edge of each check is 0. The histogram bin of a row block is
@@ -333,21 +359,26 @@ processor updated it, or N_PROC when none did.
 5.4 Window exit and deframer
 ----------------------------
 
-Position p leaves the window in slot p + 3 N_PROC + 3, after every processor
+Position p leaves the window in slot p + 3 N_PROC + 4, after every processor
 has written back to it. Its hard decision is 1 for a negative posterior. A bit
 whose posterior is 0 is a zero bit. The deframer recomputes the syndrome of
 every row block on the hard decisions. Row block r covers position r,
-position r-1 unless mask B1, and position r-2 unless mask B2. A skipped or
-invalid row block covers nothing. A position is uncorrectable when a valid
-row block that covers it fails or any of its information bits is a zero bit.
-A last frame is one whose positions 10 and 11 entered as termination
-positions. In a last frame, positions 8 and 9 are judged instead by row
-blocks up to 9 and the CRC of section 3.4, and both are uncorrectable when the
-CRC fails.
+position r-1 unless mask B1, position r-2 unless mask B2, and position r-3
+unless mask B3. Under a memory-2 profile row block r does not cover position
+r-3, because it has no B3 edge. A skipped or invalid row block covers nothing.
+A position is uncorrectable when a valid row block that covers it fails or
+any of its information bits is a zero bit.
+
+A last frame is one whose positions 12-M to 11 entered as termination
+positions, M being the memory of its profile. In a last frame, positions
+12-2M to 11-M are judged instead by row blocks up to 11-M and the CRC of
+section 3.4, and all of them are uncorrectable when the CRC fails. These are
+positions 8 and 9 under memory 2 and positions 6 to 8 under memory 3.
 
 Every slot of the window exit carries a row block, valid or not, so the
-verdict of position p is made in the slot in which row block p+2 leaves,
-whatever that row block holds. A position never waits for a later valid
+verdict of position p is made in the slot in which row block p+3 leaves,
+for every profile and whatever that row block holds. The deframer's timing
+is therefore the same under both memories and across a switch between them. A position never waits for a later valid
 position. A block leaves as soon as every position that holds one of its bits
 has its verdict, in order and once.
 
@@ -365,7 +396,7 @@ position. It leaves in order and marked, because its bits there were replaced
 by the known zeros of termination, and the verdict of that position need not
 show it. A transmitter leaves these block slots idle in a last frame
 (section 3.1), so the case arises only when the far end starts a new chain
-after a full frame without ending the old one. Positions 8 and 9 of that
+after a full frame without ending the old one. Positions 12-2M to 11-M of that
 frame are then also uncorrectable, because they fail the last-frame CRC.
 
 5.5 Vote and arm
@@ -376,15 +407,33 @@ frame index, its own frame index plus the countdown modulo 16. Three
 announcements that name the same slot and target frame arm the window control
 for that frame. An announcement that names another slot or frame restarts the
 vote with itself as the first. Once a pair has armed, further announcements of
-the same pair are ignored. The arm is visible to window entry from
-ARM_DELAY_SLOTS (4) slots after position 2 of the third voting frame leaves the
-window, that is from slot q + 3 N_PROC + 7 where q is that position's
-number. It is consumed when its target frame enters, and cleared with the vote
-on loss of lock and in RX reset, also while it is still waiting out its delay.
+the same pair are ignored. A frame's overhead is trusted or not when its
+position 0 has its verdict, which is made as position 3 leaves the window.
+The arm is visible to window entry from ARM_DELAY_SLOTS (4) slots after
+position 3 of the third voting frame leaves the window, that is from slot
+q + 3 N_PROC + 8 where q is that position's number. It is consumed when its
+target frame enters, and cleared with the vote on loss of lock and in RX
+reset, also while it is still waiting out its delay.
+
 An arm whose target frame has already entered when it becomes visible is
 dropped. With 4-bit frame indices, a target 13 to 15 frames ahead of the next
-frame to enter counts as already entered. This happens when the third
-announcement carries a countdown below 4 at N_PROC = 12.
+frame to enter counts as already entered. With V the third voting frame and c
+its countdown, the arm is visible from slot 12V + 3 N_PROC + 11 and the
+target enters in slot 12(V + c), so the cases are those listed below.
+
+=========  ============================  ==================  =======================
+N_PROC     Arm visible during entry of   Already entered     In time for rule 1 only
+=========  ============================  ==================  =======================
+12         position 11 of frame V+3      countdown 1 to 3    countdown 4
+3          position 8 of frame V+1       countdown 1         none
+=========  ============================  ==================  =======================
+
+An arm in time for rule 1 only is seen by rule 1 of its target frame but
+comes after rule 5 of the frame before it, under either memory, so a missed
+AW of the target then leaves the termination positions of that frame entered
+as data. With the minimum lead of 8 and any one announcement untrusted, the
+third agreeing announcement carries a countdown of 5 or more and is in time
+for both rules.
 
 5.6 Loss of lock
 ----------------
