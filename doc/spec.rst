@@ -17,17 +17,25 @@ bit-exact reference model.
 
 The main figures are listed below. Z and N_PROC are build options.
 
-=========================  ==========================================================
-Quantity                   Value
-=========================  ==========================================================
-Circulant size Z           160, or 40 in the reduced build
-Line word                  4 circulants, 4Z bits or 4Z LLRs
-Spatial position           24 circulants (columns), 6 line words, one slot of 6 cycles
-Line frame                 12 positions, 72 line words
-Check processors N_PROC    12, or 3 in the reduced build
-Window                     3 N_PROC + 3 position stages
-Clock                      384 MHz, 245.76 Gb/s of coded bits at Z = 160
-=========================  ==========================================================
+==============================  ==========================================================
+Quantity                        Value
+==============================  ==========================================================
+Circulant size Z                160, or 40 in the reduced build
+Coupling memory M               2 or 3, per profile
+Line word                       4 circulants, 4Z bits or 4Z LLRs
+Spatial position                24 circulants (columns), 6 line words, one slot of 6 cycles
+Line frame                      12 positions, 72 line words
+Check processors N_PROC         12, or 3 in the reduced build
+Window                          3 N_PROC + 4 position stages, for every profile
+Window entry delay              3 slots (18 cycles) after the aligner
+Switch lead                     8 to 15 frames
+Shortest chain ended by a       20 frames under memory 2, 28 under memory 3
+switch
+Throughput                      one position per slot, for every profile and iteration
+                                count
+Receive latency                 at most 297 cycles (target 360), section 5.8
+Clock                           384 MHz, 245.76 Gb/s of coded bits at Z = 160
+==============================  ==========================================================
 
 The build options are listed below.
 
@@ -46,39 +54,54 @@ Option         Default   Meaning
 2.1 Profiles
 ------------
 
-A profile has R check rows, R = 4 for rate 5/6 and R = 3 for rate 7/8, and
-K = 24 - R information columns. Columns 0 to K-1 carry information and columns
-K to 23 carry parity. A profile holds three component matrices B0, B1 and B2
-of R x 24 entries. Each entry is a nonzero flag and a shift p below Z. A
-nonzero entry (j, c) of Bm with shift p connects check z of row j of row block
-t to bit (z + p) mod Z of column c of position t - m.
+A profile has R check rows, R = 4 for rate 5/6 and R = 3 for rate 7/8,
+K = 24 - R information columns and a coupling memory M of 2 or 3. Columns 0 to
+K-1 carry information and columns K to 23 carry parity. A profile holds four
+component matrices B0, B1, B2 and B3 of R x 24 entries. Each entry is a
+nonzero flag and a shift p below Z. A nonzero entry (j, c) of Bm with shift p
+connects check z of row j of row block t to bit (z + p) mod Z of column c of
+position t - m. A memory-2 profile has no nonzero entry in B3.
 
 A profile is legal when all of the following hold:
 
 * R is 3 or 4;
-* every column has 3 or 4 nonzero entries over B0, B1 and B2 together;
-* the three matrices hold at most 80 nonzero entries;
+* M is 2 or 3, and B3 has no nonzero entry when M is 2;
+* every column has 3 or 4 nonzero entries over B0 to B3 together;
+* the four matrices hold at most 80 nonzero entries;
 * the parity part of B0 is lower bidiagonal, with entries (j, K+j) for every j
   and (j+1, K+j) for j < R-1 and no other B0 entry in a parity column;
 * every nonzero entry has a shift below Z.
 
 When R is 3 the entries of row 3 are ignored, by the checks and by the lane
-tables.
+tables, in all four matrices. A memory-3 profile whose B3 is empty is legal.
+The Interface Specification (section 2.5) gives the order in which a load
+checks the rules and the cause that it reports.
 
-Rows of B1 and B2 may have entries in parity columns. The project's reference
-profiles are given in the Reference Profiles datasheet.
+Rows of B1 to B3 may have entries in parity columns. The project's reference
+profiles are given in the Reference Profiles datasheet. They are listed
+below by index.
+
+=====  ======  ======
+Index  Rate    Memory
+=====  ======  ======
+0      5/6     2
+1      7/8     2
+2      5/6     3
+3      7/8     3
+=====  ======  ======
 
 2.2 Edge numbering and lane tables
 ----------------------------------
 
 The edges of a profile are numbered in the order of column c = 0 to 23, then
-matrix m = 0 to 2, then row j = 0 to R-1. The edge index runs from 0 to at most
+matrix m = 0 to 3, then row j = 0 to R-1. The edge index runs from 0 to at most
 79.
 
 Column group k (k = 0 to 5) holds columns 4k to 4k+3 and is read in phase k.
 Lane l = 4a + e of group k carries the e-th edge, in edge order, of column
-4k + a, and the place of that edge is 16k + l. A lane holds a valid bit, the
-matrix, the row and the shift. The lane tables of both slots are derived when
+4k + a, and the place of that edge is 16k + l. A column has at most four
+edges over B0 to B3, so a group carries at most 16 edges, one per lane. A lane
+holds a valid bit, the matrix (0 to 3), the row and the shift. The lane tables of both slots are derived when
 a slot is loaded. The check processors use the valid bit, the matrix, the row
 and the low ceil(log2 Z) bits of the shift, which hold every legal shift.
 
@@ -90,30 +113,34 @@ lowest edge index. Check states (section 5.3) name an edge by its place, and
 2.3 Chains and termination
 --------------------------
 
-A chain is a run of positions 0 to N-1 under one profile. Its checks are row
-blocks 0 to N-1, where row block t is B0 v(t) + B1 v(t-1) + B2 v(t-2) = 0 and
-positions outside the chain count as zero. Row block 0 therefore has no B1 or
-B2 edges and row block 1 has no B2 edges. These edges are masked. A masked
-edge takes part in no check and receives no write-back.
+A chain is a run of positions 0 to N-1 under one profile of memory M. Its
+checks are row blocks 0 to N-1, where row block t is
+B0 v(t) + B1 v(t-1) + ... + BM v(t-M) = 0 and positions outside the chain
+count as zero. Row block t therefore masks every Bm with m > t, counting t
+from the chain's first position, so that row block 0 has no B1 to B3 edges,
+row block 1 no B2 or B3 edges and row block 2 no B3 edges. A masked edge takes
+part in no check and receives no write-back.
 
-The last two positions of a chain, N-2 and N-1, are termination positions.
+The last M positions of a chain, N-M to N-1, are termination positions.
 Their information bits are zero and their parity comes from the ordinary
-recursion, so row blocks N-2 and N-1 are satisfied. Row blocks N and N+1 do not
-exist. The two termination positions give 2R unknown parity circulants, and
-row blocks N-2 to N+1 would give 4R circulant equations, so no general
+recursion, so row blocks N-M to N-1 are satisfied. Row blocks N to N+M-1 do
+not exist. The M termination positions give MR unknown parity circulants, and
+row blocks N-M to N+M-1 would give 2MR circulant equations, so no general
 solution satisfies them all. Every data position keeps all of its edges.
 
 The parity of position t is found from row block t. With s_j the sum over row
 j of every edge that reaches an information column of position t or any column
-of positions t-1 and t-2, the parity circulants follow the bidiagonal
+of positions t-1 to t-M, the parity circulants follow the bidiagonal
 recursion
 
   P_{K+j} = shift^{-1}( s_j + [j > 0] shift(P_{K+j-1}) )
 
 in which each shift uses the shift of the B0 entry concerned.
 
-A chain ends only at the end of a frame. A new chain starts at the first
-position of a frame.
+A chain ends only at the end of a frame, so its termination positions are
+positions 12-M to 11 of its last frame. A new chain starts at the first
+position of a frame, and its profile may have another memory than the chain
+before it.
 
 3 Frame
 =======
@@ -134,11 +161,25 @@ floor((12KZ - 512) / 1024), which is 37 at rate 5/6 and 38 at rate 7/8 with
 Z = 160, and 8 and 9 with Z = 40. Bits past the last slot are pad bits and
 are zero.
 
-In the last frame of a chain every slot that reaches into position 10 or 11 is
-idle. A slot b is usable in a last frame when 512 + 1024(b+1) is at most
-10KZ - 32, so that no block reaches the CRC.
-The information bits of positions 10 and 11 are zero. The last 32 information
-bits of position 9 hold a CRC (section 3.4) when the frame is a last frame.
+In the last frame of a chain of memory M the information bits of the
+termination positions 12-M to 11 are zero, and the last 32 information bits
+of position 11-M hold a CRC (section 3.4). A slot b is usable in a last frame
+when it ends at or before (12-M)KZ - 32, that is when 512 + 1024(b+1) is at
+most (12-M)KZ - 32, so that no block reaches the CRC. Every other slot of a
+last frame is idle. The usable slots are listed below.
+
+======  ======  =======  ===================  ===================
+Rate    Memory  Z        Slots in a frame     Usable in a last frame
+======  ======  =======  ===================  ===================
+5/6     2       160      37                   30
+7/8     2       160      38                   32
+5/6     3       160      37                   27
+7/8     3       160      38                   29
+5/6     2       40       8                    7
+7/8     2       40       9                    7
+5/6     3       40       8                    6
+7/8     3       40       9                    6
+======  ======  =======  ===================  ===================
 
 3.2 Overhead
 ------------
@@ -177,11 +218,15 @@ every bit with p(n) = 1, except the AW bits.
 3.4 Last-frame CRC
 ------------------
 
-The CRC covers the information bits of positions 8 and 9 of a last frame, from
-8KZ to 10KZ - 33, in bit order. It is CRC-32 with polynomial 0x04C11DB7,
-initial value all ones, no reflection and no final XOR. For each bit d the
-register C becomes (C << 1) xor (0x04C11DB7 if C[31] xor d else 0). Bit
-10KZ - 32 + i holds C[31 - i].
+The CRC of a last frame of memory M covers the information bits of the M
+positions before the termination positions, positions 12-2M to 11-M, except
+their last 32 bits. These are bits (12-2M)KZ to (12-M)KZ - 33, in bit order,
+so positions 8 and 9 under memory 2 and positions 6 to 8 under memory 3. It
+is CRC-32 with polynomial 0x04C11DB7, initial value all ones, no reflection
+and no final XOR. For each bit d the register C becomes
+(C << 1) xor (0x04C11DB7 if C[31] xor d else 0). The CRC sits in the last 32
+information bits of position 11-M, and bit (12-M)KZ - 32 + i holds
+C[31 - i].
 
 4 Transmit path
 ===============
@@ -198,17 +243,39 @@ At each frame start the framer fixes the number of blocks n and the valid map
 (the first n slots valid), as the Interface Specification gives. Frames follow
 each other with no gap.
 
+The encoder keeps four accumulator sets of R x Z bits, for row blocks t to
+t+3, where t is the position being encoded. Every edge of position t through
+Bm is added into the set of row block t+m. Once the parity of position t is
+solved (section 2.3) and fed into its sets, row block t is complete and its
+set starts again, clear, as the set of row block t+4. A memory-2 chain leaves
+the t+3 set clear. Every set is cleared at a chain start, so a chain starts
+from zero state whatever the memory of the chain before it.
+
 4.2 Switch
 ----------
 
 An accepted arm (slot T, lead L) is taken by the next frame start. That frame
 carries announcement valid, target T and countdown L, and each following frame
 of the chain carries a countdown one lower. The frame with countdown 1 has the
-last-frame flag and is the last of its chain. The next frame starts a new chain
-under T, and T becomes the active slot. The old slot leaves TX use when the
-last word of the old chain leaves on ``tx_data``, 48 cycles after that frame
-start. A TX reset cancels a pending switch, and the TX path restarts
-under ``CTRL.TX_SLOT``.
+last-frame flag and is the last of its chain, and its positions 12-M to 11 are
+termination positions, M being the memory of the chain's profile. The next
+frame starts a new chain under T, with the memory of T's profile, and T
+becomes the active slot. A switch may change the memory only at this chain
+boundary. The old slot leaves TX use when the last word of the old chain
+leaves on ``tx_data``, 48 cycles after that frame start. A TX reset cancels a
+pending switch, and the TX path restarts under ``CTRL.TX_SLOT``.
+
+The Interface Specification (section 2.7) refuses an arm with a lead below 8
+or a chain that would end too short. The lead of 8 leaves one announcement to
+spare, so that an arm voted with one announcement lost is still visible
+before rule 5 of the last old frame (section 5.5). The chain limits follow
+from the block slots that a last frame loses. A 200 Gb/s client offers 36.62
+blocks per frame. At rate 5/6 and Z = 160 every frame but the last has 0.38
+slots to spare, and the last frame has 7 slots fewer under memory 2 and 10
+fewer under memory 3 (section 3.1). A chain must therefore be at least 19
+frames long under memory 2 and 27 under memory 3 to carry the client without
+holding it off, and the arm rule asks for 20 and 28 frames. The limit is that
+of the chain being ended.
 
 5 Receive path
 ==============
@@ -453,6 +520,34 @@ every valid, unskipped row block as it leaves. The uncorrectable-position
 counter and ``ERR.UNCORR`` count only positions of frames that are delivered,
 so a priming frame never moves them.
 
+5.8 Latency
+-----------
+
+The receive latency runs from the last LLR of a position at ``rx_llr`` to
+the last bit of that position's payload at ``m_axis``. The worst case is a
+position whose last payload bit lies in a block that ends in the next
+position, so that the block waits for that position's verdict. The steps are
+listed below, at N_PROC = 12, in cycles.
+
+=======================================================  ==============  ======
+Step                                                     Rule            Cycles
+=======================================================  ==============  ======
+Last LLR to the closing word of aligned word 5 (AW at    section 5.1     1
+offset 0, where the next input word closes the window)
+Aligner, closing word to aligned word                                    6
+Window entry delay, three slots                          section 5.2     18
+Window, 3 N_PROC + 4 stages                              section 5.4     240
+Exit of the next position, which ends the block          section 5.4     6
+Verdict of that position, three more exit slots          section 5.4     18
+Syndrome and verdict pipeline of the deframer                            6
+Block assembly and output                                                2
+Total, against the target of 360                                         297
+=======================================================  ==============  ======
+
+The bound is 18 N_PROC + 81 cycles, 135 at N_PROC = 3. No step depends on
+the profile or the iteration count, so the bound holds for both memories,
+both rates and across a switch.
+
 6 Decoder Storage
 =================
 
@@ -463,8 +558,10 @@ section 5.3.
 6.1 Check processors
 --------------------
 
-A check processor keeps the check state of a row block in two parts. The row
-part holds min1, min2, idx and parity of the four rows, 64 bits per check. The
+In each phase a check processor reads four words, one through each matrix,
+and every one of its 16 lanes takes its circulant from the word that its
+matrix field selects. A check processor keeps the check state of a row block
+in two parts. The row part holds min1, min2, idx and parity of the four rows, 64 bits per check. The
 sign part holds the 96 sign bits of one check, one per place, and travels as
 16 bits per check and phase. Times below are in cycles from phase 0 of slot u,
 in which processor i reads row block r. It forms the old messages and Q of
@@ -551,55 +648,66 @@ position p enters in cycle 6p + k of the schedule, every read, write-back and
 exit of section 5.3 and 5.4 falls at a fixed cell.
 
 The fixed cells are listed below, for processor i (0 to N_PROC-1) and matrix m
-(0 to 2).
+(0 to 3).
 
 ==================  ===============  ==============================================
 Access              Cell             Schedule
 ==================  ===============  ==============================================
 Read of Bm          18i + 6m + 5     word leaving stage 3i+m at its phase
 Write-back of Bm    18i + 6m + 22    stage 3i+3+m, WB_LAG cycles after arrival
-Exit                18 N_PROC + 16   word k of stage 3 N_PROC + 2 at phase k-1
+Exit                18 N_PROC + 22   word k of stage 3 N_PROC + 3 at phase k-1
 ==================  ===============  ==============================================
+
+The read of B3 by processor i and the read of B0 by processor i+1 use the
+same cell, 18i + 23, and the write-back of B3 by processor i and of B0 by
+processor i+1 the same tap, 18i + 40.
 
 A write-back tap is a saturating adder in front of the cell named above, whose
 other input is the cell before it. The tap cell takes the sum of the word and
-the write-back, limited to -127 to 127, when the processor's write-back is
-valid, and the word unchanged when it is not. Only the 3 N_PROC write-back
-taps carry an adder, and every other cell is a plain register. The write-back
+every valid write-back that reaches it, limited once to -127 to 127 (section
+5.3), and the word unchanged when none is valid. There are 3 N_PROC + 1 taps,
+and N_PROC - 1 of them, in cells 18i + 40 for i up to N_PROC - 2, take two
+write-backs. A tap adds both write-backs in one sum of 10 bits before the
+limit. Each write-back lies within -120 to 120, so the sum fits. Every other cell is a
+plain register. The write-back
 phase that the processor sends selects nothing, because the tap cell already
 holds the right word. It must equal the timer phase less WB_LAG, modulo 6, and
 an assertion checks it.
 
 The processor's read ports are driven straight from the read cells. The last
-write-back of processor N_PROC-1 lands in cell 18 N_PROC + 16, the exit cell.
-The hard decision and zero flag of that cell are registered, so they are seen
-at the exit in the cycle in which the word leaves the window. The conveyor
-therefore ends at the exit cell and holds 18 N_PROC + 17 words.
+write-back of processor N_PROC-1, through B3, lands in cell 18 N_PROC + 22,
+the exit cell. The hard decision and zero flag of that cell are registered, so
+they are seen at the exit in the cycle in which the word leaves the window.
+The conveyor therefore ends at the exit cell and holds 18 N_PROC + 23 words.
 
 The window memory is split into N_PROC + 1 segments. Segment j holds cells 18j
-to 18j + 17, which make stages 3j to 3j+2. Within a segment the read cells are
-5, 11 and 17, and processor j-1 writes back between cells 3 and 4, 9 and 10,
-and 15 and 16. Segment 0 takes no write-back, and segment N_PROC has no reader
-and ends at cell 16. Cell 0 is the output register of the window control, not
+to 18j + 17, which make stages 3j to 3j+2, except that the last segment,
+N_PROC, also holds stage 3 N_PROC + 3 and ends at its cell 22. Within a
+segment the read cells are 5, 11 and 17, read by processor j, and cell 5 is
+also read by processor j-1 through B3. Processor j-1 writes back between
+cells 3 and 4, 9 and 10, and 15 and 16, and processor j-2 also writes back
+between cells 3 and 4 through B3. Segment 0 takes no write-back, segment 1
+takes one write-back in each tap, and segment N_PROC has no reader of its own
+and takes the B3 write-back of processor N_PROC-1 between cells 21 and 22. Cell 0 is the output register of the window control, not
 of segment 0, because the known-zero select of a termination word (section
 5.2) takes the AW result and the arm of the cycle in which the word enters.
 
 Tags, descriptors and histogram bins move once per slot, at phase 5, through
-three record stages per segment, and the histogram bin is set as a row block's
+three record stages per segment and four in the last segment, and the histogram bin is set as a row block's
 record enters a segment, as in section 5.3. In slot u record stage b holds the
 records of position u - b - 1, whose word k leaves stage b at phase k of that
 slot.
 
-Channel signs are kept apart from the posteriors, in a RAM of 6 (3 N_PROC + 3)
+Channel signs are kept apart from the posteriors, in a RAM of 6 (3 N_PROC + 4)
 words of 4Z bits. The sign bits of the entering word's descrambled channel
 LLRs are written every cycle, taken before the information bits of a
 termination position are replaced by +127, and the read address runs one word
 ahead of the write address. Each sign word is
-therefore read 6 (3 N_PROC + 3) - 1 cycles after it was written and comes out
+therefore read 6 (3 N_PROC + 4) - 1 cycles after it was written and comes out
 of the read register together with the exit word of the same position and
 phase. The RAM never reads and writes the same address in one cycle.
 
-The entry delay of section 5.2 is a shift of 12 registers, each holding the 4Z
+The entry delay of section 5.2 is a shift of 18 registers, each holding the 4Z
 channel LLRs of a word with its word index, AW result and lock-start flag. The
 valid flag of every entry is cleared by a flush.
 
@@ -609,22 +717,22 @@ The storage of the window is listed below with its size in the full build
 ====================  ==================  ===============  ===============
 Store                 Form                Full build       Reduced build
 ====================  ==================  ===============  ===============
-Posteriors            registers           233 x 5,120 bit  71 x 1,280 bit
-Records               registers           39 per kind      12 per kind
-Channel signs         RAM macros          234 x 640 bit    72 x 160 bit
-Entry delay           registers           12 x 3,840 bit   12 x 960 bit
+Posteriors            registers           239 x 5,120 bit  77 x 1,280 bit
+Records               registers           40 per kind      13 per kind
+Channel signs         RAM macros          240 x 640 bit    78 x 160 bit
+Entry delay           registers           18 x 3,840 bit   18 x 960 bit
 ====================  ==================  ===============  ===============
 
 A register file macro moves at most 46 or 64 bits a cycle through each port.
-Every segment reads three words of 32Z bits and writes back three every cycle,
-and each of those streams would need 80 macros of 64 words by 64 bits at
+Every processor reads four words of 32Z bits and writes back four every
+cycle, and each of those streams would need 80 macros of 64 words by 64 bits at
 Z = 160, each filled to 6 of its 64 words, or 112 macros of 32 words by 46
 bits, each filled to 6 of 32. The entry delay of 24Z bits a cycle would take 84 macros at
-Z = 160, each filled to 12 of 32 words. Both would spend more area on macro
+Z = 160, each filled to 18 of 32 words. Both would spend more area on macro
 periphery than registers take, and neither floorplan would hold such rows of
 nearly empty macros, so both stay in registers. The channel sign store reads
-and writes one word a cycle over a depth of 234. It is built of macros of 64
-words by 64 bits, four deep, filled to 234 of 256 words.
+and writes one word a cycle over a depth of 240. It is built of macros of 64
+words by 64 bits, four deep, filled to 240 of 256 words.
 
 The slot timer moves records but not words. A record and the words of its
 position agree as long as the timer steps by one every cycle from the
@@ -642,3 +750,26 @@ in the entry delay. The word that leaves the entry delay in the flush cycle
 enters invalid, and reset clears all of them before the first lock. No valid record is in the window at a resync, and every valid position
 is timed by one phase from entry to exit. Words that were on the conveyor at
 the flush keep moving under invalid records and their values are undefined.
+
+6.3 Encoder and deframer state
+------------------------------
+
+The encoder and the deframer both follow a row block over the positions that
+it covers, so each keeps row sums for row blocks t to t+3. The deframer also
+keeps the information bits of every position that has left the window and
+waits for its verdict. The state is listed below for the full build, at
+R = 4 for the sums and R = 3 for the held bits, which are the larger cases.
+
+===================================  ========  ====================================
+Store                                Unit      Size at Z = 160
+===================================  ========  ====================================
+Row sums of row blocks t to t+3      encoder   4 sets of 4 x 160 bits, 2,560 bits
+Syndromes of row blocks t to t+3     deframer  4 sets of 4 x 160 bits, 2,560 bits
+Positions waiting for their verdict  deframer  3 positions of 3,360 bits
+===================================  ========  ====================================
+
+Against a design for memory 2 alone, memory 3 adds one conveyor stage
+(30,720 bits), six entry words (23,040 bits), six channel-sign words, one
+accumulator set in the encoder and one in the deframer, one held position in
+the deframer, and the 96 B3 entries of each profile slot. The 240 channel-sign
+words still fit in four macros of 64 words.
