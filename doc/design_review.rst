@@ -13,7 +13,9 @@ added cases 10 to 14. The revised decoder storage (specification 6, with the
 place numbering of 2.2 and the entry and schedule rules of 5.2 and 5.3) was
 read the same way, by a reader who had no part in it and had only the
 requirements and the specification, and that reading added cases 15 to 19,
-whose fixes the specification now carries. Every finding below comes
+whose fixes the specification now carries. The plan for profiles of coupling
+memory 3 was read by one reader who had no part in it, with the requirements
+and the specifications as built, and that reading added cases 20 to 22. Every finding below comes
 with the case that shows it, its severity, the fix now in the specification
 or the reason for none, and the test or run that covers it. Where the
 covering test does not exist yet or does not pass yet, the table says so, and
@@ -74,9 +76,9 @@ top-level test list (``dv/tests/cases/testlist.txt``).
    * - 5
      - Termination read as satisfying row blocks N and N+1 too.
      - rejected
-     - Two termination positions give 2R unknown parity circulants against
-       4R circulant equations, so no general solution exists. Row blocks 0 to
-       N-1 are all satisfied and every data position keeps all its edges
+     - M termination positions give MR unknown parity circulants against
+       2MR circulant equations, so no general solution exists. Row blocks 0
+       to N-1 are all satisfied and every data position keeps all its edges
        (specification 2.3).
      - model run ``chain boundaries`` in ``make -C dv/model test``
    * - 6
@@ -100,8 +102,8 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - At a 7-frame switch spacing a rate 5/6 chain loses 7 slots per frame
        and a 200 Gb/s client falls behind within about nine switches.
      - target missed
-     - An arm is refused when the chain would end before its 20th frame
-       (Interface Specification 2.7).
+     - An arm is refused when the chain would end before its 20th frame,
+       or its 28th under memory 3 (Interface Specification 2.7).
      - ``switch_min``, ``regs`` unit bench (refusal)
    * - 9
      - At R = 3 the 16 input shifters are busy with the next position when the
@@ -123,8 +125,10 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        strongly wrong channel value cannot be corrected, row block N-1 fails
        and good blocks of position 9 leave marked at a switch.
      - false error marking at a switch
-     - A CRC-32 over positions 8 and 9 of a chain's last frame judges those
-       positions instead of row blocks 10 and 11 (specification 3.4 and 5.4).
+     - A CRC-32 over the M positions before the termination positions of a
+       chain's last frame (8 and 9 under memory 2) judges those positions
+       instead of the row blocks of the termination positions (specification
+       3.4 and 5.4).
      - ``switch``, ``switch_min`` at the reconfiguration noise level
    * - 12
      - The line carries slot 0 frames before firmware loads slot 0. The aligner
@@ -140,9 +144,9 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        unknown, and an arm made before the slip can force zeros onto live
        data.
      - data corruption
-     - Window entry is delayed by two slots, so the next frame's AW polarity
-       is known before positions 10 and 11 enter and sets the termination
-       positions. The vote and the arm are cleared on loss of lock
+     - Window entry is delayed, now by three slots, so the next frame's AW
+       polarity is known before the termination positions enter and sets
+       them. The vote and the arm are cleared on loss of lock
        (specification 5.2, rule 5, and 5.5).
      - ``switch_lost_lock``
    * - 14
@@ -236,3 +240,51 @@ top-level test list (``dv/tests/cases/testlist.txt``).
      - The figure now names both macros, 80 of 64 words by 64 bits or 112 of
        32 words by 46 bits (specification 6.2).
      - No test, the fault is in the text.
+   * - 20
+     - At N_PROC = 12 and lead 7, frames T-7 to T-1 carry countdowns 7 to 1,
+       and a zero-LLR burst over position 0 of T-6 leaves its overhead
+       untrusted. The third agreeing announcement then comes from T-4. Its
+       position 0 has its verdict as row block 12(T-4)+3 leaves, in slot
+       12T-5, and the arm is visible from slot 12T-1. Rule 5 for T-1 runs
+       earlier, in slot 12T-3 under memory 3 and 12T-2 under memory 2. When
+       the AW of T is also missed, the termination positions of T-1 enter as
+       data, the last row blocks of T-1 can fail at the reconfiguration
+       noise level, and blocks of the positions they cover (6 to 8 under
+       memory 3) leave marked. With the window and verdict of release 1.0 the
+       same arm was visible from slot 12T-3, in time.
+     - lost blocks, delivered marked
+     - The lead is 8 to 15 for every profile and an arm with a lead of 7 is
+       refused (Interface Specification 2.7). With one announcement lost the
+       third comes from countdown 5 and is visible before rule 5 of T-1
+       (specification 5.5).
+     - ``switch_r10_lead8_m2``, ``switch_r10_lead8_m3`` (lead 8, one
+       announcement erased by a zero-LLR burst and the AW of T erased, no
+       block marked), ``arm_lead7_refused``
+   * - 21
+     - The plan kept three accumulator sets in the encoder. A memory-3
+       position t adds to row blocks t to t+3, so four sets are live. The
+       deframer likewise needs a fourth syndrome set and one more held
+       position, and the channel-sign RAM grows to 240 words at N_PROC = 12.
+     - minor
+     - Four sets in the encoder and the deframer, the t+3 set clear under
+       memory 2, three held positions in the deframer and the sign RAM of
+       6 (3 N_PROC + 4) words (specification 4.1, 6.2 and 6.3).
+     - ``make synth-units``: every unit of the reduced build below 400,000
+       cells with no negative slack
+   * - 22
+     - The window entry delay, the longer window and the later verdict add 18
+       cycles of receive latency. After a TX reset the receiver misses four
+       AWs and drops lock 288 cycles after the closing word A of the last AW
+       received, so no block leaves after A + 295. At N_PROC = 12 the first
+       block that ends in position 0 of that frame is due at A + 295 and every
+       other block later, so the whole frame is lost but block 0 at Z = 160,
+       where release 1.0 lost only positions 3 to 11. The accepted residuals
+       of a cancelled switch force the termination zeros onto M data
+       positions, three under memory 3, and the last-frame CRC then also
+       marks the M positions before them.
+     - minor, specified
+     - The reset windows and the residuals are derived again from the new
+       timing and given as rules per memory (Interface Specification 4.2 to
+       4.5).
+     - ``tx_reset_mid_m3``, ``rx_reset_mid_m3``, ``tx_reset_last_frame_m2``,
+       ``tx_reset_last_frame_m3``

@@ -11,11 +11,12 @@ error correction subsystem for a long-haul coherent terminal. It carries
 demapper and a 200 Gb/s client mapper. Four lanes carry one 800G wavelength.
 
 The TX path frames 1,024-bit client blocks, encodes them on a coupled chain
-with circulant size 160 and coupling memory 2, and scrambles them onto a
+with circulant size 160 and coupling memory 2 or 3, and scrambles them onto a
 640-bit line word. The receive path aligns 640 soft LLRs a cycle, decodes them
 in a window decoder of twelve pipelined check processors and delivers the
-client blocks again. Two run-time code profiles (rate 5/6 and rate 7/8) and
-the iteration count can be changed under traffic without a flush.
+client blocks again. Two profile slots hold run-time code profiles of rate 5/6
+or 7/8 and of either memory, and the profile and the iteration count can be
+changed under traffic without a flush.
 
 The lane is shown below.
 
@@ -42,7 +43,7 @@ Document                       Contents
 =============================  ===============================================
 Functional Specification       Code, frame, decoder arithmetic and schedule
 Interface Specification        Ports, registers, collisions and resets
-Reference Profiles             The two reference profiles and the AW
+Reference Profiles             The four reference profiles and the AW
 Protocol Check                 Murphi models of the profile switch
 Formal Proofs                  Proved properties of window, slots and blocks
 Design Review                  Findings against the plan and their fixes

@@ -254,8 +254,9 @@ receive path never claims a slot that is not valid.
 
 The receive path keeps a slot in use until the last client block that it
 decoded under the slot has left the client port. Let cycle E be the last cycle
-of the slot in which the last valid position under the slot leaves the window.
-A block leaves once the verdict of its last position is known, which takes
+of the slot in which the last valid position under the slot leaves the window,
+which is 18 N_PROC + 48 cycles after the closing word of the position's
+aligned word 5 (section 2.6). A block leaves once the verdict of its last position is known, which takes
 the three following exit slots and the deframer pipeline, under either
 memory. The first block whose last bit lies in the position therefore leaves
 the client port in cycle E + 26, and every further such block one cycle later.
@@ -384,28 +385,134 @@ delivered.
 4 Resets
 ========
 
+4.1 Block reset
+---------------
+
 ``rst_n`` low resets every register and both paths. ``pready`` is low while
 ``rst_n`` is low.
-
-``CTRL.TX_SRST`` holds the TX path in reset. The client FIFO is emptied,
-``s_axis_tready`` is low, ``tx_valid`` is low, and any pending switch is
-cancelled. When the bit is cleared the TX path starts a new chain under
-``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same
-effect as a TX reset. The TX reset window covers the blocks in
-the FIFO and in frames not yet sent when the reset is asserted. They are lost.
-Blocks sent before the reset arrive unharmed, unless the receiving end loses
-lock on the gap that the reset leaves in the line. It then discards the frames
-still in its window (RX reset window below).
-
-``CTRL.RX_SRST`` holds the receive path in reset. ``rx_llr`` is ignored, the
-aligner returns to hunt, the window is flushed, the vote is cleared and
-``m_axis_tvalid`` is low. The RX reset window covers every block not yet
-delivered when the reset is asserted or lock is lost, and every block in frames that reach the
-aligner before the first priming frame after the reset ends. The registers and
-the other path keep running.
 
 A transfer whose setup cycle is the first cycle after ``rst_n`` rises is
 served normally. A transfer whose setup cycle falls while ``rst_n`` is low has
 no effect. Every transfer still in progress while ``rst_n`` is low ends in the
-first cycle after reset, with ``prdata`` zero and ``pslverr`` low. A block offered in the first cycle after a TX reset ends is
-taken if the FIFO has room.
+first cycle after reset, with ``prdata`` zero and ``pslverr`` low.
+
+4.2 Delivery cycle
+------------------
+
+The reset windows below are given by the cycle in which a block leaves the
+client port when nothing stops it. For block b of frame F, let p be the
+position that holds its last bit and c the closing word of aligned word 5 of
+p. The block leaves in cycle c + 18 N_PROC + 74 + n, where n counts the
+blocks of F before b whose last bit also lies in p. This is cycle E + 26 + n
+of section 2.5.
+
+4.3 TX reset
+------------
+
+``CTRL.TX_SRST`` holds the TX path in reset. The client FIFO is emptied,
+``s_axis_tready`` is low, ``tx_valid`` is low, and any pending switch is
+cancelled. When the bit is cleared the TX path starts a new chain under
+``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same effect as a
+TX reset. A block offered in the first cycle after a TX reset ends is taken
+if the FIFO has room.
+
+The first cycle of a TX reset is the cycle after the access cycle of the
+``CTRL`` write that sets ``TX_SRST``. Let L be the last frame of which every
+word left on ``tx_data`` with ``tx_valid`` high before that cycle, and H the
+last frame whose word 0 did, which is L or L+1. At a receiver that takes the
+line of this block (a loopback), the reset has the effects below. They hold
+for both memories, with M the memory of frame L's profile, and follow from
+the timing of sections 2.5 and 2.6 and the window entry delay.
+
+1. Every block taken at ``s_axis`` and not framed in frames up to L is in the
+   TX reset window. It is lost, or it leaves marked, or, when it lies in frame
+   L+1, it may leave correct.
+2. The line carries gap words from the first cycle of the reset until the
+   restarted path sends again, and the aligner misses the AW of every frame in
+   the gap. A frame of gap words that enters the window carries zero
+   posteriors, and every block that it delivers is marked.
+3. The row blocks 0 to M-1 of frame L+1 cover positions 12-M to 11 of L. When
+   positions 0 to M-1 of L+1 were not all sent, these row blocks fail, so the
+   blocks of L with a bit in positions 12-M to 11 may leave marked. These are
+   positions 10 and 11 under memory 2 and positions 9 to 11 under memory 3.
+4. Unless the restarted path puts the AW of a frame on the old frame grid by
+   the fourth AW check after frame H, the aligner drops lock at that check.
+   With A the closing word of the AW check of frame H, lock drops at the
+   closing word A + 288. A block of H or of an earlier frame leaves when its
+   delivery cycle is A + 295 or earlier, and is lost otherwise (section 4.4).
+5. After lock is lost the aligner relocks on the restarted frames. The
+   frames of the first and second hit and the priming frame of the third hit
+   deliver nothing (section 4.4), so their blocks are lost.
+
+Rule 4 gives the results below. With the delivery cycle of section 4.2, the
+first block that ends in position p of frame H leaves in cycle
+A + 6p + 18 N_PROC + 79, against the limit A + 295.
+
+=======  ======  ===========================================================
+N_PROC   Z       Blocks of frame H that still leave when lock is lost
+=======  ======  ===========================================================
+12       160     block 0 only, the first block that ends in position 0
+12       40      none, because no block ends in position 0
+3        160     every block
+3        40      every block
+=======  ======  ===========================================================
+
+At N_PROC = 12 the whole of frame H but block 0 is therefore lost, under
+either memory, and when H is L+1 frame L leaves whole, its last block at
+A + 292 at the latest. At N_PROC = 3 every frame up to H leaves, and rules 2
+and 3 decide which of their blocks are marked.
+
+4.4 RX reset
+------------
+
+``CTRL.RX_SRST`` holds the receive path in reset. ``rx_llr`` is ignored, the
+aligner returns to hunt, the window is flushed, the vote and any arm are
+cleared and ``m_axis_tvalid`` is low. The registers and the other path keep
+running. The first cycle of an RX reset is the cycle after the access cycle
+of the ``CTRL`` write that sets ``RX_SRST``, and the reset ends in the first
+cycle after the access cycle of the write that clears it. The reset has the
+effects below, for both memories.
+
+1. A block whose delivery cycle (section 4.2) is before the first cycle of the
+   reset leaves as usual. Every other block of a frame whose word 0 reached
+   the aligner before the reset ended is lost.
+2. After the reset the aligner hunts. The frame of the first hit and the next
+   frame are not delivered, and the frame of the third hit is the priming
+   frame, which skips its first M row blocks (M of its profile) and is not
+   delivered. Their blocks are lost.
+3. Every block of the frame after the priming frame and of later frames
+   leaves, in order, at its delivery cycle.
+
+The RX reset window is the set of blocks that rules 1 and 2 lose. A loss of
+lock has the same window, except that a block leaves when its delivery cycle
+is L + 7 or earlier, L being the closing word of the AW check that drops lock
+(section 2.6), and is lost otherwise.
+
+4.5 Cancelled switch
+--------------------
+
+A TX reset cancels a pending switch, but the announcements already on the
+line can still arm the receive path for the old target frame index. When the
+AW of the frame at that index is then missed, rule 1 of window entry
+(Functional Specification, section 5.2) gives that frame the armed slot, and
+rule 5 enters positions 12-M to 11 of the frame before it as termination
+positions although they carry data. That frame is then also judged as a
+last frame, so its positions 12-2M to 11-M fail the last-frame CRC. These
+two cases are accepted residuals, because the receive path cannot tell that
+the switch was cancelled. Their reset windows are listed below, with T the
+frame at the old target index and M the memory of the profile of T-1.
+
+==============================  ==================================================
+Case                            Blocks that may be lost or leave marked
+==============================  ==================================================
+AW of T missed after the TX     Blocks of T-1 with a bit in positions 12-2M to 11,
+path restarted                  every block of T, and every block of T+1, which
+                                starts a false chain or primes the window
+A second TX reset, so that a    Blocks of the one frame F sent between the two
+gap frame falls on T            resets with a bit in positions 12-2M to 11
+==============================  ==================================================
+
+The forced zeros cover positions 10 and 11 under memory 2 and positions 9
+to 11 under memory 3, and the CRC positions 8 and 9 or 6 to 8. Under memory 3
+a missed AW thus marks six positions of the frame before T, against four
+under memory 2.
