@@ -29,8 +29,7 @@ Check processors N_PROC         12, or 3 in the reduced build
 Window                          3 N_PROC + 4 position stages, for every profile
 Window entry delay              3 slots (18 cycles) after the aligner
 Switch lead                     8 to 15 frames
-Shortest chain ended by a       20 frames under memory 2, 28 under memory 3
-switch
+Minimum chain length            20 frames under memory 2, 28 under memory 3, for an arm
 Throughput                      one position per slot, for every profile and iteration
                                 count
 Receive latency                 at most 297 cycles (target 360), section 5.8
@@ -101,8 +100,8 @@ Column group k (k = 0 to 5) holds columns 4k to 4k+3 and is read in phase k.
 Lane l = 4a + e of group k carries the e-th edge, in edge order, of column
 4k + a, and the place of that edge is 16k + l. A column has at most four
 edges over B0 to B3, so a group carries at most 16 edges, one per lane. A lane
-holds a valid bit, the matrix (0 to 3), the row and the shift. The lane tables of both slots are derived when
-a slot is loaded. The check processors use the valid bit, the matrix, the row
+holds a valid bit, the matrix (0 to 3), the row and the shift. The lane
+tables of both slots are derived when a slot is loaded. The check processors use the valid bit, the matrix, the row
 and the low ceil(log2 Z) bits of the shift, which hold every legal shift.
 
 Places run from 0 to 95. They follow edge order, and the places of empty
@@ -168,18 +167,18 @@ when it ends at or before (12-M)KZ - 32, that is when 512 + 1024(b+1) is at
 most (12-M)KZ - 32, so that no block reaches the CRC. Every other slot of a
 last frame is idle. The usable slots are listed below.
 
-======  ======  =======  ===================  ===================
-Rate    Memory  Z        Slots in a frame     Usable in a last frame
-======  ======  =======  ===================  ===================
-5/6     2       160      37                   30
-7/8     2       160      38                   32
-5/6     3       160      37                   27
-7/8     3       160      38                   29
-5/6     2       40       8                    7
-7/8     2       40       9                    7
-5/6     3       40       8                    6
-7/8     3       40       9                    6
-======  ======  =======  ===================  ===================
+======  ======  =======  ================  ======================
+Rate    Memory  Z        Slots in a frame  Usable in a last frame
+======  ======  =======  ================  ======================
+5/6     2       160      37                30
+7/8     2       160      38                32
+5/6     3       160      37                27
+7/8     3       160      38                29
+5/6     2       40       8                 7
+7/8     2       40       9                 7
+5/6     3       40       8                 6
+7/8     3       40       9                 6
+======  ======  =======  ================  ======================
 
 3.2 Overhead
 ------------
@@ -360,10 +359,11 @@ iterations      ``DEC.ITERS`` of the position's tag cycle
 offset          ``DEC.OFFSET`` of the position's tag cycle
 ==============  ==============================================================
 
-Row block t of a chain therefore masks every Bm with m > t (section 2.3). The tag cycle is one slot before word 0 of the position enters, and the
-Interface Specification (section 2.2) times it from the ports. Termination
-positions enter their information bits as +127.
-All other bits enter as their descrambled LLR, sign extended to 8 bits.
+The masks give the masked edges of section 2.3, and a memory-2 profile has no
+B3 edge to mask. The tag cycle is one slot before word 0 of the position
+enters, and the Interface Specification (section 2.2) times it from the
+ports. Termination positions enter their information bits as +127. All other
+bits enter as their descrambled LLR, sign extended to 8 bits.
 
 5.3 Decoder schedule and arithmetic
 -----------------------------------
@@ -404,9 +404,9 @@ and the XOR of the sign bits of each row.
 
 The message of a state S to edge e of row j at check z is
 
-  msg(S, e) = (-1)^(parity_j xor sign_e) x max(M - f, 0)
+  msg(S, e) = (-1)^(parity_j xor sign_e) x max(mag - f, 0)
 
-where M is min2 when idx equals the place of e and min1 otherwise. Messages are 5-bit,
+where mag is min2 when idx equals the place of e and min1 otherwise. Messages are 5-bit,
 between -15 and 15.
 
 The write-back to bit b of column c of position r - m is the sum over the
@@ -445,8 +445,8 @@ positions 8 and 9 under memory 2 and positions 6 to 8 under memory 3.
 Every slot of the window exit carries a row block, valid or not, so the
 verdict of position p is made in the slot in which row block p+3 leaves,
 for every profile and whatever that row block holds. The deframer's timing
-is therefore the same under both memories and across a switch between them. A position never waits for a later valid
-position. A block leaves as soon as every position that holds one of its bits
+is therefore the same under both memories and across a switch between them.
+A position never waits for a later valid position. A block leaves as soon as every position that holds one of its bits
 has its verdict, in order and once.
 
 The overhead of a frame is trusted when its position 0 is not uncorrectable.
@@ -529,24 +529,25 @@ position whose last payload bit lies in a block that ends in the next
 position, so that the block waits for that position's verdict. The steps are
 listed below, at N_PROC = 12, in cycles.
 
-=======================================================  ==============  ======
-Step                                                     Rule            Cycles
-=======================================================  ==============  ======
-Last LLR to the closing word of aligned word 5 (AW at    section 5.1     1
-offset 0, where the next input word closes the window)
-Aligner, closing word to aligned word                                    6
-Window entry delay, three slots                          section 5.2     18
-Window, 3 N_PROC + 4 stages                              section 5.4     240
-Exit of the next position, which ends the block          section 5.4     6
-Verdict of that position, three more exit slots          section 5.4     18
-Syndrome and verdict pipeline of the deframer                            6
-Block assembly and output                                                2
-Total, against the target of 360                                         297
-=======================================================  ==============  ======
+=================================================  =======  ======
+Step                                               Section  Cycles
+=================================================  =======  ======
+Last LLR to the closing word of aligned word 5     5.1      1
+Aligner, closing word to aligned word              5.1      6
+Window entry delay, three slots                    5.2      18
+Window, 3 N_PROC + 4 stages                        5.4      240
+Exit of the next position, which ends the block    5.4      6
+Verdict of that position, three more exit slots    5.4      18
+Syndrome and verdict pipeline of the deframer      5.4      6
+Block assembly and output                          5.4      2
+Total, against the target of 360                            297
+=================================================  =======  ======
 
-The bound is 18 N_PROC + 81 cycles, 135 at N_PROC = 3. No step depends on
-the profile or the iteration count, so the bound holds for both memories,
-both rates and across a switch.
+The first step is one cycle when the AW lies at offset 0, where the input word
+after the one that holds the last LLR closes the aligner window, and zero
+otherwise. The bound is 18 N_PROC + 81 cycles, 135 at N_PROC = 3. No step
+depends on the profile or the iteration count, so the bound holds for both
+memories, both rates and across a switch.
 
 6 Decoder Storage
 =================
@@ -668,8 +669,8 @@ every valid write-back that reaches it, limited once to -127 to 127 (section
 5.3), and the word unchanged when none is valid. There are 3 N_PROC + 1 taps,
 and N_PROC - 1 of them, in cells 18i + 40 for i up to N_PROC - 2, take two
 write-backs. A tap adds both write-backs in one sum of 10 bits before the
-limit. Each write-back lies within -120 to 120, so the sum fits. Every other cell is a
-plain register. The write-back
+limit. Each write-back lies within -120 to 120, so the sum fits. Every other
+cell is a plain register. The write-back
 phase that the processor sends selects nothing, because the tap cell already
 holds the right word. It must equal the timer phase less WB_LAG, modulo 6, and
 an assertion checks it.
