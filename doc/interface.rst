@@ -137,9 +137,9 @@ position in its tag cycle, which is 18 cycles after the closing word of the
 position's word 0 (section 2.6) and one slot before that word enters the
 window. Word k of a position enters the window 24 cycles after the closing
 word of its aligned word k, which is the aligner's 6 cycles and the window
-entry delay of three slots. A position takes the values held at the start of its tag cycle, so a
-write whose access cycle is the tag cycle or later reaches only later
-positions. ``OFFSET`` and ``ITERS`` follow the same rule.
+entry delay of three slots. A position takes the values held at the start of
+its tag cycle, so a write whose access cycle is the tag cycle or later
+reaches only later positions. ``OFFSET`` and ``ITERS`` follow the same rule.
 
 2.3 Status
 ----------
@@ -256,9 +256,9 @@ The receive path keeps a slot in use until the last client block that it
 decoded under the slot has left the client port. Let cycle E be the last cycle
 of the slot in which the last valid position under the slot leaves the window,
 which is 18 N_PROC + 48 cycles after the closing word of the position's
-aligned word 5 (section 2.6). A block leaves once the verdict of its last position is known, which takes
-the three following exit slots and the deframer pipeline, under either
-memory. The first block whose last bit lies in the position therefore leaves
+aligned word 5 (section 2.6). A block leaves once the verdict of its last
+position is known, which takes the three following exit slots and the
+deframer pipeline, under either memory. The first block whose last bit lies in the position therefore leaves
 the client port in cycle E + 26, and every further such block one cycle later.
 A position holds at most 21 Z information bits, so at most four blocks end in
 it at Z = 160 and the last of them leaves in cycle E + 29 at the latest. The
@@ -412,9 +412,9 @@ of section 2.5.
 ``CTRL.TX_SRST`` holds the TX path in reset. The client FIFO is emptied,
 ``s_axis_tready`` is low, ``tx_valid`` is low, and any pending switch is
 cancelled. When the bit is cleared the TX path starts a new chain under
-``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same effect as a
-TX reset. A block offered in the first cycle after a TX reset ends is taken
-if the FIFO has room.
+``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same
+effect as a TX reset. A block offered in the first cycle after a TX reset
+ends is taken if the FIFO has room.
 
 The first cycle of a TX reset is the cycle after the access cycle of the
 ``CTRL`` write that sets ``TX_SRST``. Let L be the last frame of which every
@@ -440,9 +440,9 @@ the timing of sections 2.5 and 2.6 and the window entry delay.
    With A the closing word of the AW check of frame H, lock drops at the
    closing word A + 288. A block of H or of an earlier frame leaves when its
    delivery cycle is A + 295 or earlier, and is lost otherwise (section 4.4).
-5. After lock is lost the aligner relocks on the restarted frames. The
-   frames of the first and second hit and the priming frame of the third hit
-   deliver nothing (section 4.4), so their blocks are lost.
+5. After lock is lost the aligner relocks on the restarted frames, and
+   every frame up to the priming frame of the next lock delivers nothing
+   (section 4.4, rule 2).
 
 Rule 4 gives the results below. With the delivery cycle of section 4.2, the
 first block that ends in position p of frame H leaves in cycle
@@ -476,10 +476,11 @@ effects below, for both memories.
 1. A block whose delivery cycle (section 4.2) is before the first cycle of the
    reset leaves as usual. Every other block of a frame whose word 0 reached
    the aligner before the reset ended is lost.
-2. After the reset the aligner hunts. The frame of the first hit and the next
-   frame are not delivered, and the frame of the third hit is the priming
-   frame, which skips its first M row blocks (M of its profile) and is not
-   delivered. Their blocks are lost.
+2. After the reset the aligner hunts. Every frame that reaches the aligner
+   before the priming frame of the first lock, and the priming frame itself,
+   delivers nothing, so their blocks are lost. On a clean line these are the
+   frames of the first and second hit and the frame of the third hit, which
+   primes the window and skips its first M row blocks (M of its profile).
 3. Every block of the frame after the priming frame and of later frames
    leaves, in order, at its delivery cycle.
 
@@ -502,15 +503,19 @@ two cases are accepted residuals, because the receive path cannot tell that
 the switch was cancelled. Their reset windows are listed below, with T the
 frame at the old target index and M the memory of the profile of T-1.
 
-==============================  ==================================================
-Case                            Blocks that may be lost or leave marked
-==============================  ==================================================
-AW of T missed after the TX     Blocks of T-1 with a bit in positions 12-2M to 11,
-path restarted                  every block of T, and every block of T+1, which
-                                starts a false chain or primes the window
-A second TX reset, so that a    Blocks of the one frame F sent between the two
-gap frame falls on T            resets with a bit in positions 12-2M to 11
-==============================  ==================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Blocks that may be lost or leave marked
+   * - The AW of T is missed after the TX path restarted
+     - Blocks of T-1 with a bit in positions 12-2M to 11, every block of T,
+       and every block of T+1, which starts a false chain or primes the
+       window
+   * - A second TX reset puts a gap frame on T
+     - Blocks of the one frame sent between the two resets with a bit in
+       positions 12-2M to 11
 
 The forced zeros cover positions 10 and 11 under memory 2 and positions 9
 to 11 under memory 3, and the CRC positions 8 and 9 or 6 to 8. Under memory 3

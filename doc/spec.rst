@@ -415,8 +415,10 @@ It is added to the posterior and the result is limited to -127 to 127. When
 two write-backs reach one word in one cycle (stage 3i+6), both are added to
 the posterior in full precision and the sum is limited once. A posterior of
 120 with write-backs of +20 and -15 thus becomes 125, and not 112. The
-fixed-point model applies exactly this rule. Under a memory-2 profile B3 has
-no entry and its write-back is zero.
+fixed-point model applies exactly this rule. Under a memory-2 profile the B3
+lanes are empty and the B3 write-back is zero, so every decoded value and
+counter equals that of release 1.0, whose window had one stage less. Only
+the times of sections 5.2 to 5.5 differ.
 
 The row block is satisfied when the XOR of the posterior sign bits read over
 every unmasked edge of each check is 0. The histogram bin of a row block is
