@@ -696,8 +696,9 @@ of segment 0, because the known-zero select of a termination word (section
 5.2) takes the AW result and the arm of the cycle in which the word enters.
 
 Tags, descriptors and histogram bins move once per slot, at phase 5, through
-three record stages per segment and four in the last segment, and the histogram bin is set as a row block's
-record enters a segment, as in section 5.3. In slot u record stage b holds the
+three record stages per segment and four in the last segment, and the
+histogram bin is set as a row block's record enters a segment, as in section
+5.3. In slot u record stage b holds the
 records of position u - b - 1, whose word k leaves stage b at phase k of that
 slot.
 
