@@ -334,7 +334,9 @@ chain-start flag, in this order of rules:
    targets F with that slot, it is also counted and flagged as unannounced.
 5. Positions 12-M to 11 of F enter as termination positions, M being the
    memory of F's profile, when frame F+1 will start a chain by rule 1 (the
-   slot that rule 1 gives F+1 in this slot differs from F's).
+   slot that rule 1 gives F+1 in this slot differs from F's). The decision is
+   taken once, as word 0 of position 12-M enters, and holds for all M
+   termination positions.
 
 The frame index counts entered frames modulo 16 from the frame of lock start,
 which has index 0. Rules 1 to 4 read the slot valid bits in the cycle in which
