@@ -97,12 +97,13 @@ matrix m = 0 to 3, then row j = 0 to R-1. The edge index runs from 0 to at most
 79.
 
 Column group k (k = 0 to 5) holds columns 4k to 4k+3 and is read in phase k.
-Lane l = 4a + e of group k carries the e-th edge, in edge order, of column
-4k + a, and the place of that edge is 16k + l. A column has at most four
-edges over B0 to B3, so a group carries at most 16 edges, one per lane. A lane
-holds a valid bit, the matrix (0 to 3), the row and the shift. The lane
-tables of both slots are derived when a slot is loaded. The check processors use the valid bit, the matrix, the row
-and the low ceil(log2 Z) bits of the shift, which hold every legal shift.
+Lane l = 4a + e of group k carries the e-th edge, in edge order, of column 4k
++ a, and the place of that edge is 16k + l. A column has at most four edges
+over B0 to B3, so a group carries at most 16 edges, one per lane. A lane holds
+a valid bit, the matrix (0 to 3), the row and the shift. The lane tables of
+both slots are derived when a slot is loaded. The check processors use the
+valid bit, the matrix, the row and the low ceil(log2 Z) bits of the shift,
+which hold every legal shift.
 
 Places run from 0 to 95. They follow edge order, and the places of empty
 lanes hold no edge, so the lowest place among a set of edges belongs to the
@@ -450,8 +451,8 @@ Every slot of the window exit carries a row block, valid or not, so the
 verdict of position p is made in the slot in which row block p+3 leaves,
 for every profile and whatever that row block holds. The deframer's timing
 is therefore the same under both memories and across a switch between them.
-A position never waits for a later valid position. A block leaves as soon as every position that holds one of its bits
-has its verdict, in order and once.
+A position never waits for a later valid position. A block leaves as soon as
+every position that holds one of its bits has its verdict, in order and once.
 
 The overhead of a frame is trusted when its position 0 is not uncorrectable.
 With a trusted overhead, block slot b is selected when its valid-map bit is 1.
@@ -563,18 +564,18 @@ section 5.3.
 6.1 Check processors
 --------------------
 
-In each phase a check processor reads four words, one through each matrix,
-and every one of its 16 lanes takes its circulant from the word that its
-matrix field selects. A check processor keeps the check state of a row block
-in two parts. The row part holds min1, min2, idx and parity of the four rows, 64 bits per check. The
-sign part holds the 96 sign bits of one check, one per place, and travels as
-16 bits per check and phase. Times below are in cycles from phase 0 of slot u,
-in which processor i reads row block r. It forms the old messages and Q of
-word k in cycle k + 1, ends the update in cycle 8 and forms the messages of
-its write-back of word k in cycle k + 13, so that the write-back leaves in
-cycle k + 16. Processor i+1 reads the same row block in slot u+3 (cycles 18 to
-23), forms its old messages in cycles k + 19 and the messages of its
-write-back in cycles k + 31.
+In each phase a check processor reads four words, one through each matrix, and
+every one of its 16 lanes takes its circulant from the word that its matrix
+field selects. A check processor keeps the check state of a row block in two
+parts. The row part holds min1, min2, idx and parity of the four rows, 64 bits
+per check. The sign part holds the 96 sign bits of one check, one per place,
+and travels as 16 bits per check and phase. Times below are in cycles from
+phase 0 of slot u, in which processor i reads row block r. It forms the old
+messages and Q of word k in cycle k + 1, ends the update in cycle 8 and forms
+the messages of its write-back of word k in cycle k + 13, so that the write-
+back leaves in cycle k + 16. Processor i+1 reads the same row block in slot
+u+3 (cycles 18 to 23), forms its old messages in cycles k + 19 and the
+messages of its write-back in cycles k + 31.
 
 The row part is formed phase by phase in the accumulator and copied along the
 registers below. Each copy is loaded once per slot and holds one row block for
@@ -689,12 +690,13 @@ The window memory is split into N_PROC + 1 segments. Segment j holds cells 18j
 to 18j + 17, which make stages 3j to 3j+2, except that the last segment,
 N_PROC, also holds stage 3 N_PROC + 3 and ends at its cell 22. Within a
 segment the read cells are 5, 11 and 17, read by processor j, and cell 5 is
-also read by processor j-1 through B3. Processor j-1 writes back between
-cells 3 and 4, 9 and 10, and 15 and 16, and processor j-2 also writes back
-between cells 3 and 4 through B3. Segment 0 takes no write-back, segment 1
-takes one write-back in each tap, and segment N_PROC has no reader of its own
-and takes the B3 write-back of processor N_PROC-1 between cells 21 and 22. Cell 0 is the output register of the window control, not
-of segment 0, because the known-zero select of a termination word (section
+also read by processor j-1 through B3. Processor j-1 writes back between cells
+3 and 4, 9 and 10, and 15 and 16, and processor j-2 also writes back between
+cells 3 and 4 through B3. Segment 0 takes no write-back, and segment 1 takes
+one write-back in each tap. Segment N_PROC is read only by processor N_PROC-1
+through B3, at its cell 5, and takes the B3 write-back of that processor
+between cells 21 and 22. Cell 0 is the output register of the window control,
+not of segment 0, because the known-zero select of a termination word (section
 5.2) takes the AW result and the arm of the cycle in which the word enters.
 
 Tags, descriptors and histogram bins move once per slot, at phase 5, through
