@@ -97,8 +97,8 @@ matrix m = 0 to 3, then row j = 0 to R-1. The edge index runs from 0 to at most
 79.
 
 Column group k (k = 0 to 5) holds columns 4k to 4k+3 and is read in phase k.
-Lane l = 4a + e of group k carries the e-th edge, in edge order, of column 4k
-+ a, and the place of that edge is 16k + l. A column has at most four edges
+Lane l = 4a + e of group k carries the e-th edge, in edge order, of column
+4k + a, and the place of that edge is 16k + l. A column has at most four edges
 over B0 to B3, so a group carries at most 16 edges, one per lane. A lane holds
 a valid bit, the matrix (0 to 3), the row and the shift. The lane tables of
 both slots are derived when a slot is loaded. The check processors use the
