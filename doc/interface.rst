@@ -257,13 +257,13 @@ decoded under the slot has left the client port. Let cycle E be the last cycle
 of the slot in which the last valid position under the slot leaves the window,
 which is 18 N_PROC + 48 cycles after the closing word of the position's
 aligned word 5 (section 2.6). A block leaves once the verdict of its last
-position is known, which takes the three following exit slots and the
-deframer pipeline, under either memory. The first block whose last bit lies in the position therefore leaves
-the client port in cycle E + 26, and every further such block one cycle later.
-A position holds at most 21 Z information bits, so at most four blocks end in
-it at Z = 160 and the last of them leaves in cycle E + 29 at the latest. The
-slot stays in ``RX_IN_USE`` up to cycle E + 30 and, unless a later claim,
-position or arm holds it, leaves it in cycle E + 31.
+position is known, which takes the three following exit slots and the deframer
+pipeline, under either memory. The first block whose last bit lies in the
+position therefore leaves the client port in cycle E + 26, and every further
+such block one cycle later. A position holds at most 21 Z information bits, so
+at most four blocks end in it at Z = 160 and the last of them leaves in cycle
+E + 29 at the latest. The slot stays in ``RX_IN_USE`` up to cycle E + 30 and,
+unless a later claim, position or arm holds it, leaves it in cycle E + 31.
 
 2.6 Counters and histogram
 --------------------------
@@ -356,8 +356,7 @@ It is refused with ``ERR.ARM_REFUSED`` when any of the following holds:
   holds a memory-3 profile.
 
 The chain limit is taken from the memory of the chain that the switch ends,
-whatever the memory of ``SLOT``. A switch may change the memory, and the new
-chain starts under the memory of ``SLOT``.
+whatever the memory of ``SLOT``.
 
 An accepted arm is taken by the next frame start. That frame and the following
 frames carry the countdown ``LEAD``, ``LEAD`` - 1, down to 1, and the frame with
