@@ -120,7 +120,8 @@ Address     Name             Access  Fields
 0x2000      ``SLOT1``        RW      profile slot 1
 ==========  ===============  ======  ===========================================================
 
-The reset values are zero except ``DEC.ITERS`` (N_PROC) and ``DEC.OFFSET`` (1).
+The reset values are zero except ``DEC.ITERS`` (N_PROC), ``DEC.OFFSET`` (1)
+and the ``MEMORY`` word of each slot (2).
 
 2.2 Control
 -----------
@@ -132,11 +133,13 @@ their path in reset for as long as they are 1 (section 4).
 ``DEC.ITERS`` is the iteration count, 1 to N_PROC, and ``DEC.OFFSET`` the
 min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
 refused and sets ``ERR.ITER_RANGE``. Both values are tagged onto each
-position in its tag cycle, which is 12 cycles after the closing word of the
+position in its tag cycle, which is 18 cycles after the closing word of the
 position's word 0 (section 2.6) and one slot before that word enters the
-window. A position takes the values held at the start of its tag cycle, so a
-write whose access cycle is the tag cycle or later reaches only later
-positions. ``OFFSET`` and ``ITERS`` follow the same rule.
+window. Word k of a position enters the window 24 cycles after the closing
+word of its aligned word k, which is the aligner's 6 cycles and the window
+entry delay of three slots. A position takes the values held at the start of
+its tag cycle, so a write whose access cycle is the tag cycle or later
+reaches only later positions. ``OFFSET`` and ``ITERS`` follow the same rule.
 
 2.3 Status
 ----------
@@ -185,10 +188,21 @@ Bit    Name             Set when
 2.5 Profile slots
 -----------------
 
-Each slot window holds the row count at offset 0x000 (``ROWS``, bits [2:0])
-and one entry word per matrix m, row j and column c at offset
-0x400 + 4 x ((4m + j) x 24 + c). An entry holds the shift in bits [7:0] and the
-nonzero flag in bit 16.
+Each slot window holds the words listed below. An entry holds the shift in
+bits [7:0] and the nonzero flag in bit 16. Every field reads back as written,
+and the other bits of a word read as zero.
+
+==================  =====================  ==================================================
+Offset              Name                   Fields
+==================  =====================  ==================================================
+0x000               ``ROWS``               [2:0] row count R
+0x004               ``MEMORY``             [1:0] coupling memory M, 2 after reset
+0x400 + 4 x n       ``ENTRY[n]``           [7:0] shift, [16] nonzero, for
+                                           n = (4m + j) x 24 + c (matrix m, row j, column c)
+==================  =====================  ==================================================
+
+The entries of B0 lie at 0x400 to 0x57C, of B1 at 0x580 to 0x6FC, of B2 at
+0x700 to 0x87C and of B3 at 0x880 to 0x9FC.
 
 A slot is in use while the TX path encodes under it or has a switch armed to
 it, or while the receive path carries it anywhere from window entry to the
@@ -200,22 +214,26 @@ valid bit at the end of its setup cycle.
 A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT`` and clears
 its valid bit at the end of its setup cycle. The load is refused like a slot
 write when the slot is in use or a load is running. ``BUSY`` is high for the
-30 cycles after the setup cycle, and the valid bit or the error bit is set at
-the end of the last of them. The load checks the
-rules of section 2.1 of the functional specification and sets the slot's valid
-bit, or sets ``ERR.PROF_ILLEGAL`` and leaves it clear. ``CAUSE`` reports the
-first rule that failed, in the order below.
+30 cycles after the setup cycle, for every profile, and the valid bit or the
+error bit is set at the end of the last of them. The load checks the rules of
+section 2.1 of the Functional Specification over B0 to B3 and sets the slot's
+valid bit, or sets ``ERR.PROF_ILLEGAL`` and leaves it clear. ``CAUSE`` reports
+the first rule that failed. The rules are checked in the order of the table
+below, which is not the order of the codes.
 
-=====  ==============================================================
-Code   Cause
-=====  ==============================================================
-0      legal
-1      ``ROWS`` is not 3 or 4
-2      a column has fewer than 3 or more than 4 nonzero entries
-3      more than 80 nonzero entries
-4      the parity part of B0 is not lower bidiagonal
-5      a nonzero entry has a shift of Z or more
-=====  ==============================================================
+=====  =====  ==========================================================================
+Order  Code   Cause
+=====  =====  ==========================================================================
+1      1      ``ROWS`` is not 3 or 4
+2      6      ``MEMORY`` is not 2 or 3, or it is 2 and an entry of B3 in rows 0 to R-1
+              is nonzero
+3      2      a column has fewer than 3 or more than 4 nonzero entries
+4      3      more than 80 nonzero entries
+5      4      the parity part of B0 is not lower bidiagonal
+6      5      a nonzero entry has a shift of Z or more
+=====  =====  ==========================================================================
+
+A legal profile reports code 0.
 
 The block protects a slot only while it uses the slot itself. A frame on the
 line between two blocks is protected by neither, so firmware must not rewrite
@@ -236,15 +254,16 @@ receive path never claims a slot that is not valid.
 
 The receive path keeps a slot in use until the last client block that it
 decoded under the slot has left the client port. Let cycle E be the last cycle
-of the slot in which the last valid position under the slot leaves the window.
-The slot stays in ``RX_IN_USE`` up to cycle E + 24 and, unless a later claim,
-position or arm holds it, leaves it in cycle E + 25. A block leaves once the
-verdict of its last position is known, which takes the two following exit
-slots and the deframer pipeline. The first block whose last bit lies in the
-position therefore leaves the client port in cycle E + 20, and every further
+of the slot in which the last valid position under the slot leaves the window,
+which is 18 N_PROC + 48 cycles after the closing word of the position's
+aligned word 5 (section 2.6). A block leaves once the verdict of its last
+position is known, which takes the three following exit slots and the deframer
+pipeline, under either memory. The first block whose last bit lies in the
+position therefore leaves the client port in cycle E + 26, and every further
 such block one cycle later. A position holds at most 21 Z information bits, so
 at most four blocks end in it at Z = 160 and the last of them leaves in cycle
-E + 23 at the latest.
+E + 29 at the latest. The slot stays in ``RX_IN_USE`` up to cycle E + 30 and,
+unless a later claim, position or arm holds it, leaves it in cycle E + 31.
 
 2.6 Counters and histogram
 --------------------------
@@ -294,11 +313,11 @@ cycle.
 ===================================  ========================================  ===================  =========  =========
 Counter                              Reference cycle                           Delay                N_PROC 12  N_PROC 3
 ===================================  ========================================  ===================  =========  =========
-CORR, DEC, histogram bin             closing word of word 5 of position p      18 N_PROC + 39       255        93
-UNCORR_POS                           closing word of word 5 of position p      18 N_PROC + 54       270        108
+CORR, DEC, histogram bin             closing word of word 5 of position p      18 N_PROC + 51       267        105
+UNCORR_POS                           closing word of word 5 of position p      18 N_PROC + 72       288        126
 LOCK_GAIN, LOCK_LOSS, AW_MISS        closing word of the AW check              6                    6          6
 GAP_WORDS                            the gap word at ``rx_llr``                1                    1          1
-RX_SWITCHES, UNANNOUNCED             closing word of word 0 of the chain's     19                   19         19
+RX_SWITCHES, UNANNOUNCED             closing word of word 0 of the chain's     25                   25         25
                                      first frame
 RX_BLOCKS, RX_MARKED                 transfer at ``m_axis``                    0                    0          0
 TX_BLOCKS                            transfer at ``s_axis``                    0                    0          0
@@ -306,7 +325,7 @@ TX_BLOCKS                            transfer at ``s_axis``                    0
 
 Error bits follow the same timing. ``ERR.UNCORR`` is set at the end of the
 cycle in which UNCORR_POS counts, ``ERR.LOCK_LOSS`` with LOCK_LOSS,
-``ERR.UNANNOUNCED`` with UNANNOUNCED, and ``ERR.RX_SLOT_INV`` 19 cycles after
+``ERR.UNANNOUNCED`` with UNANNOUNCED, and ``ERR.RX_SLOT_INV`` 25 cycles after
 the closing word of word 0 of the frame that would enter under an invalid
 slot.
 
@@ -331,8 +350,13 @@ It is refused with ``ERR.ARM_REFUSED`` when any of the following holds:
 * the TX path is not running, or the build has no TX path;
 * ``SLOT`` is not valid, or is the active TX slot;
 * a switch is already pending;
-* ``LEAD`` is outside 7 to 15;
-* the chain would end before its 20th frame, that is ``CHAIN_FRAMES`` + ``LEAD`` is below 20.
+* ``LEAD`` is outside 8 to 15;
+* the chain would end too early, that is ``CHAIN_FRAMES`` + ``LEAD`` is below
+  20 when the active TX slot holds a memory-2 profile, or below 28 when it
+  holds a memory-3 profile.
+
+The chain limit is taken from the memory of the chain that the switch ends,
+whatever the memory of ``SLOT``.
 
 An accepted arm is taken by the next frame start. That frame and the following
 frames carry the countdown ``LEAD``, ``LEAD`` - 1, down to 1, and the frame with
@@ -360,28 +384,140 @@ delivered.
 4 Resets
 ========
 
+4.1 Block reset
+---------------
+
 ``rst_n`` low resets every register and both paths. ``pready`` is low while
 ``rst_n`` is low.
+
+A transfer whose setup cycle is the first cycle after ``rst_n`` rises is
+served normally. A transfer whose setup cycle falls while ``rst_n`` is low has
+no effect. Every transfer still in progress while ``rst_n`` is low ends in the
+first cycle after reset, with ``prdata`` zero and ``pslverr`` low.
+
+4.2 Delivery cycle
+------------------
+
+The reset windows below are given by the cycle in which a block leaves the
+client port when nothing stops it. For block b of frame F, let p be the
+position that holds its last bit and c the closing word of aligned word 5 of
+p. The block leaves in cycle c + 18 N_PROC + 74 + n, where n counts the
+blocks of F before b whose last bit also lies in p. This is cycle E + 26 + n
+of section 2.5.
+
+4.3 TX reset
+------------
 
 ``CTRL.TX_SRST`` holds the TX path in reset. The client FIFO is emptied,
 ``s_axis_tready`` is low, ``tx_valid`` is low, and any pending switch is
 cancelled. When the bit is cleared the TX path starts a new chain under
 ``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same
-effect as a TX reset. The TX reset window covers the blocks in
-the FIFO and in frames not yet sent when the reset is asserted. They are lost.
-Blocks sent before the reset arrive unharmed, unless the receiving end loses
-lock on the gap that the reset leaves in the line. It then discards the frames
-still in its window (RX reset window below).
+effect as a TX reset. A block offered in the first cycle after a TX reset
+ends is taken if the FIFO has room.
+
+The first cycle of a TX reset is the cycle after the access cycle of the
+``CTRL`` write that sets ``TX_SRST``. Let L be the last frame of which every
+word left on ``tx_data`` with ``tx_valid`` high before that cycle, and H the
+last frame whose word 0 did, which is L or L+1. At a receiver that takes the
+line of this block (a loopback), the reset has the effects below. They hold
+for both memories, with M the memory of frame L's profile, and follow from
+the timing of sections 2.5 and 2.6 and the window entry delay.
+
+1. Every block taken at ``s_axis`` and not framed in frames up to L is in the
+   TX reset window. It is lost, or it leaves marked, or, when it lies in frame
+   L+1, it may leave correct.
+2. The line carries gap words from the first cycle of the reset until the
+   restarted path sends again, and the aligner misses the AW of every frame in
+   the gap. A frame of gap words enters as zero LLRs and keeps zero bits, so
+   its positions are uncorrectable and every block that it delivers is
+   marked.
+3. The row blocks 0 to M-1 of frame L+1 cover positions 12-M to 11 of L. When
+   positions 0 to M-1 of L+1 were not all sent, these row blocks can fail, so
+   the blocks of L with a bit in positions 12-M to 11 may leave marked. These are
+   positions 10 and 11 under memory 2 and positions 9 to 11 under memory 3.
+4. Unless the restarted path puts the AW of a frame on the old frame grid by
+   the fourth AW check after frame H, the aligner drops lock at that check.
+   With A the closing word of the AW check of frame H, lock drops at the
+   closing word A + 288. A block of H or of an earlier frame leaves when its
+   delivery cycle is A + 295 or earlier, and is lost otherwise (section 4.4).
+5. After lock is lost the aligner relocks on the restarted frames, and
+   every frame up to the priming frame of the next lock delivers nothing
+   (section 4.4, rule 2).
+
+Rule 4 gives the results below. With the delivery cycle of section 4.2, the
+first block that ends in position p of frame H leaves in cycle
+A + 6p + 18 N_PROC + 79, against the limit A + 295.
+
+=======  ======  ===========================================================
+N_PROC   Z       Blocks of frame H that still leave when lock is lost
+=======  ======  ===========================================================
+12       160     block 0 only, the first block that ends in position 0
+12       40      none, because no block ends in position 0
+3        160     every block
+3        40      every block
+=======  ======  ===========================================================
+
+At N_PROC = 12 the whole of frame H but block 0 is therefore lost, under
+either memory, and when H is L+1 frame L leaves whole, its last block at
+A + 292 at the latest. At N_PROC = 3 every frame up to H leaves, and rules 2
+and 3 decide which of their blocks are marked.
+
+4.4 RX reset
+------------
 
 ``CTRL.RX_SRST`` holds the receive path in reset. ``rx_llr`` is ignored, the
-aligner returns to hunt, the window is flushed, the vote is cleared and
-``m_axis_tvalid`` is low. The RX reset window covers every block not yet
-delivered when the reset is asserted or lock is lost, and every block in frames that reach the
-aligner before the first priming frame after the reset ends. The registers and
-the other path keep running.
+aligner returns to hunt, the window is flushed, the vote and any arm are
+cleared and ``m_axis_tvalid`` is low. The registers and the other path keep
+running. The first cycle of an RX reset is the cycle after the access cycle
+of the ``CTRL`` write that sets ``RX_SRST``, and the reset ends in the first
+cycle after the access cycle of the write that clears it. The reset has the
+effects below, for both memories.
 
-A transfer whose setup cycle is the first cycle after ``rst_n`` rises is
-served normally. A transfer whose setup cycle falls while ``rst_n`` is low has
-no effect. Every transfer still in progress while ``rst_n`` is low ends in the
-first cycle after reset, with ``prdata`` zero and ``pslverr`` low. A block offered in the first cycle after a TX reset ends is
-taken if the FIFO has room.
+1. A block whose delivery cycle (section 4.2) is before the first cycle of the
+   reset leaves as usual. Every other block of a frame whose word 0 reached
+   the aligner before the reset ended is lost.
+2. After the reset the aligner hunts. Every frame that reaches the aligner
+   before the priming frame of the first lock, and the priming frame itself,
+   delivers nothing, so their blocks are lost. On a clean line these are the
+   frames of the first and second hit and the frame of the third hit, which
+   primes the window and skips its first M row blocks (M of its profile).
+3. Every block of the frame after the priming frame and of later frames
+   leaves, in order, at its delivery cycle.
+
+The RX reset window is the set of blocks that rules 1 and 2 lose. A loss of
+lock has the same window, except that a block leaves when its delivery cycle
+is L + 7 or earlier, L being the closing word of the AW check that drops lock
+(section 2.6), and is lost otherwise.
+
+4.5 Cancelled switch
+--------------------
+
+A TX reset cancels a pending switch, but the announcements already on the
+line can still arm the receive path for the old target frame index. When the
+AW of the frame at that index is then missed, rule 1 of window entry
+(Functional Specification, section 5.2) gives that frame the armed slot, and
+rule 5 enters positions 12-M to 11 of the frame before it as termination
+positions although they carry data. That frame is then also judged as a
+last frame, so its positions 12-2M to 11-M fail the last-frame CRC. These
+two cases are accepted residuals, because the receive path cannot tell that
+the switch was cancelled. Their reset windows are listed below, with T the
+frame at the old target index and M the memory of the profile of T-1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Blocks that may be lost or leave marked
+   * - The AW of T is missed after the TX path restarted
+     - Blocks of T-1 with a bit in positions 12-2M to 11, every block of T,
+       and every block of T+1, which starts a false chain or primes the
+       window
+   * - A second TX reset puts a gap frame on T
+     - Blocks of the one frame sent between the two resets with a bit in
+       positions 12-2M to 11
+
+The forced zeros cover positions 10 and 11 under memory 2 and positions 9
+to 11 under memory 3, and the CRC positions 8 and 9 or 6 to 8. Under memory 3
+a missed AW thus marks six positions of the frame before T, against four
+under memory 2.
