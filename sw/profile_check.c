@@ -53,7 +53,7 @@ static int edge_present(const scw_profile_t *p, const layout_t *l, int m,
 {
     int u = t - m;
 
-    if (!p->mask[m][j][c])
+    if (m > p->memory || !p->mask[m][j][c])
         return 0;
     if (u < l->position_low || u > l->position_high)
         return 0;
@@ -245,6 +245,10 @@ static int check_legal(const char *name, const scw_profile_t *p)
         printf("%s: FAIL rows = %d\n", name, rows);
         return 1;
     }
+    if (p->memory != 2 && p->memory != 3) {
+        printf("%s: FAIL memory = %d\n", name, p->memory);
+        return 1;
+    }
 
     /* Flags, shifts and unused rows */
     for (m = 0; m < SCW_MATRICES; m++)
@@ -252,7 +256,7 @@ static int check_legal(const char *name, const scw_profile_t *p)
             for (c = 0; c < SCW_COLUMNS; c++) {
                 int flag = p->mask[m][j][c];
                 int shift = p->shift[m][j][c];
-                if (flag > 1 || (j >= rows && flag)) {
+                if (flag > 1 || (j >= rows && flag) || (m > p->memory && flag)) {
                     printf("%s: FAIL flag B%d(%d,%d) = %d\n", name, m, j, c, flag);
                     errors++;
                 }
@@ -290,8 +294,20 @@ static int check_legal(const char *name, const scw_profile_t *p)
             }
         }
 
-    printf("%s: %d rows, %d edges, legality %s\n", name, rows, edges,
-           errors ? "FAIL" : "pass");
+    /* Every matrix up to the memory carries edges */
+    for (m = 0; m <= p->memory; m++) {
+        int used = 0;
+        for (j = 0; j < rows; j++)
+            for (c = 0; c < SCW_COLUMNS; c++)
+                used += p->mask[m][j][c] != 0;
+        if (!used) {
+            printf("%s: FAIL B%d is empty under memory %d\n", name, m, p->memory);
+            errors++;
+        }
+    }
+
+    printf("%s: memory %d, %d rows, %d edges, legality %s\n", name, p->memory,
+           rows, edges, errors ? "FAIL" : "pass");
     return errors;
 }
 
@@ -321,7 +337,7 @@ static int check_girth(const char *name, const scw_profile_t *p, int z,
     coupled.z = z;
     coupled.block_low = -WINDOW;
     coupled.block_high = WINDOW;
-    coupled.position_low = -WINDOW - 2;
+    coupled.position_low = -WINDOW - p->memory;
     coupled.position_high = WINDOW;
     coupled.chain = 0;
 
@@ -440,8 +456,10 @@ int main(void)
         const char          *name;
         const scw_profile_t *profile;
     } profiles[] = {
-        {"rate 5/6", &scw_profile_rate_5_6},
-        {"rate 7/8", &scw_profile_rate_7_8},
+        {"rate 5/6 memory 2", &scw_profile_rate_5_6},
+        {"rate 7/8 memory 2", &scw_profile_rate_7_8},
+        {"rate 5/6 memory 3", &scw_profile_m3_rate_5_6},
+        {"rate 7/8 memory 3", &scw_profile_m3_rate_7_8},
     };
     int errors = 0;
     size_t n;

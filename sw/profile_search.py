@@ -12,17 +12,23 @@ import sys
 Z_FULL          = 160
 Z_REDUCED       = 40
 COLUMNS         = 24
-MATRICES        = 3
+MATRICES        = 4
 MAX_ROWS        = 4
 SEED            = 0x5C1D9C
+SEED_MEMORY_3   = 0x5C1D93
 
 AW_BITS         = 64
 AW_HIT_DISTANCE = 8
 AW_MAX_RUN      = 4
 
+# Name, memory, rows, degree 4 columns
 RATES = (
-    ("rate_5_6", 4, 8),
-    ("rate_7_8", 3, 6),
+    ("rate_5_6", 2, 4, 8),
+    ("rate_7_8", 2, 3, 6),
+)
+RATES_MEMORY_3 = (
+    ("m3_rate_5_6", 3, 4, 8),
+    ("m3_rate_7_8", 3, 3, 6),
 )
 
 
@@ -40,8 +46,14 @@ def parity_entries(rows):
     return entries
 
 
-def matrix_plan(rows, heavy_columns, rng):
+def matrix_plan(memory, rows, heavy_columns, rng):
     """Return, per column, the list of matrices that hold its entries."""
+    if memory == 2:
+        return matrix_plan_memory_2(rows, heavy_columns, rng)
+    return matrix_plan_memory_3(rows, heavy_columns, rng)
+
+
+def matrix_plan_memory_2(rows, heavy_columns, rng):
     information = COLUMNS - rows
     plan = [[] for _ in range(COLUMNS)]
 
@@ -66,10 +78,47 @@ def matrix_plan(rows, heavy_columns, rng):
     return plan
 
 
-def pattern_cost(rows, placement):
+def matrix_plan_memory_3(rows, heavy_columns, rng):
+    """Degree 4 columns touch every matrix, the others skip the fullest."""
+    information = COLUMNS - rows
+    plan = [[] for _ in range(COLUMNS)]
+    count = [0] * 4
+
+    for j in range(rows):
+        plan[information + j].append(0)
+        count[0] += 1
+        if j < rows - 1:
+            plan[information + j].append(0)
+            count[0] += 1
+
+    # Parity columns reach degree 3 through B1 to B3
+    extras = [1 + (n % 3) for n in range(rows + 1)]
+    rng.shuffle(extras)
+    for n in range(rows - 1):
+        plan[information + n].append(extras.pop())
+    plan[COLUMNS - 1] += sorted(extras)
+    for m in extras + [plan[information + n][-1] for n in range(rows - 1)]:
+        count[m] += 1
+
+    heavy = set(rng.sample(range(information), heavy_columns))
+    for c in sorted(heavy):
+        plan[c] += [0, 1, 2, 3]
+        for m in range(4):
+            count[m] += 1
+    light = [c for c in range(information) if c not in heavy]
+    rng.shuffle(light)
+    for c in light:
+        skipped = max(range(4), key=lambda m: (count[m], rng.random()))
+        plan[c] += [m for m in range(4) if m != skipped]
+        for m in range(4):
+            count[m] += m != skipped
+    return plan
+
+
+def pattern_cost(matrices, rows, placement):
     edges = sum(len(p) for p in placement)
     per_row = [0] * rows
-    per_matrix_row = [[0] * rows for _ in range(MATRICES)]
+    per_matrix_row = [[0] * rows for _ in range(matrices)]
     repeats = 0
     for entries in placement:
         seen = set()
@@ -81,13 +130,13 @@ def pattern_cost(rows, placement):
             seen.add(j)
     row_target = edges / rows
     cost = sum((n - row_target) ** 2 for n in per_row) * 4
-    for m in range(MATRICES):
+    for m in range(matrices):
         target = sum(per_matrix_row[m]) / rows
         cost += sum((n - target) ** 2 for n in per_matrix_row[m])
     return cost + repeats
 
 
-def place_rows(rows, plan, rng):
+def place_rows(matrices, rows, plan, rng):
     """Give each planned entry a row, keeping rows and matrices balanced."""
     information = COLUMNS - rows
     fixed = set(parity_entries(rows))
@@ -95,7 +144,7 @@ def place_rows(rows, plan, rng):
     movable = []
     for c in range(COLUMNS):
         entries = []
-        taken = {m: set() for m in range(MATRICES)}
+        taken = {m: set() for m in range(matrices)}
         for m, j, col in fixed:
             if col == c:
                 entries.append((m, j))
@@ -109,7 +158,7 @@ def place_rows(rows, plan, rng):
         placement.append(entries)
 
     # Anneal the row choices
-    cost = pattern_cost(rows, placement)
+    cost = pattern_cost(matrices, rows, placement)
     best, best_cost = [list(p) for p in placement], cost
     steps = 30000
     for step in range(steps):
@@ -128,7 +177,7 @@ def place_rows(rows, plan, rng):
         for (c, n), j in moves:
             placement[c][n] = (placement[c][n][0], j)
         legal = all(len(set(p)) == len(p) for p in placement)
-        trial = pattern_cost(rows, placement) if legal else None
+        trial = pattern_cost(matrices, rows, placement) if legal else None
         if trial is not None and (trial <= cost or rng.random()
                                   < math.exp((cost - trial) / temperature)):
             cost = trial
@@ -144,7 +193,7 @@ def place_rows(rows, plan, rng):
 # Four-cycle enumeration on the coupled protograph
 # ------------------------------------------------------------------------------
 
-def four_cycles(rows, entries):
+def four_cycles(memory, rows, entries):
     """List every 4-cycle class of the infinite coupled protograph.
 
     A class is reported once, translated so that its first check row block
@@ -152,14 +201,14 @@ def four_cycles(rows, entries):
     the weighted sum of shifts is 0 modulo Z.
     """
     index = {(m, j, c): n for n, (m, j, c) in enumerate(entries)}
-    checks = [(t, j) for t in range(3) for j in range(rows)]
+    checks = [(t, j) for t in range(memory + 1) for j in range(rows)]
     cycles = []
     for j1 in range(rows):
         for t2, j2 in checks:
             if t2 == 0 and j2 <= j1:
                 continue
             shared = []
-            for u in range(t2 - 2, 1):
+            for u in range(t2 - memory, 1):
                 for c in range(COLUMNS):
                     a = index.get((-u, j1, c))
                     b = index.get((t2 - u, j2, c))
@@ -285,12 +334,12 @@ def lift_shifts(shifts, cycles, rng):
     return lifted
 
 
-def build_profile(rows, heavy_columns, rng):
-    plan = matrix_plan(rows, heavy_columns, rng)
-    placement = place_rows(rows, plan, rng)
+def build_profile(memory, rows, heavy_columns, rng):
+    plan = matrix_plan(memory, rows, heavy_columns, rng)
+    placement = place_rows(memory + 1, rows, plan, rng)
     entries = sorted((m, j, c) for c in range(COLUMNS)
                      for m, j in placement[c])
-    cycles = four_cycles(rows, entries)
+    cycles = four_cycles(memory, rows, entries)
     hexagons = six_cycles(rows, entries)
     shifts = search_shifts(entries, cycles, rng)
 
@@ -448,17 +497,20 @@ def write_header(path, aw, profiles):
     out.append("")
     out.append("/* The reduced build takes every shift modulo SCW_Z_REDUCED. */")
     out.append("typedef struct {")
+    out.append("    uint8_t memory;")
     out.append("    uint8_t rows;")
     out.append("    uint8_t mask[SCW_MATRICES][SCW_MAX_ROWS][SCW_COLUMNS];")
     out.append("    uint8_t shift[SCW_MATRICES][SCW_MAX_ROWS][SCW_COLUMNS];")
     out.append("} scw_profile_t;")
-    for name, rows, table in profiles:
+    for name, memory, rows, table in profiles:
+        rate = name[name.index("rate_") + 5:].replace("_", "/")
         out.append("")
         out.append("/* " + "-" * 74 + " */")
-        out.append("/* %-74s */" % ("Rate %s, R = %d" % (name[5:].replace("_", "/"), rows)))
+        out.append("/* %-74s */" % ("Rate %s, memory %d, R = %d" % (rate, memory, rows)))
         out.append("/* " + "-" * 74 + " */")
         out.append("")
         out.append("static const scw_profile_t scw_profile_%s = {" % name)
+        out.append("    %d," % memory)
         out.append("    %d," % rows)
         for field in ("mask", "shift"):
             out.append("    {")
@@ -476,14 +528,14 @@ def write_summary(aw, aw_result, profiles, censuses):
     print("AW 0x%016X  ones %d  longest run %d  guard shift %d  "
           "expected false hits per frame boundary %.3g"
           % (aw, bin(aw).count("1"), longest_run(aw), guard, -false_hits))
-    for name, rows, table in profiles:
+    for name, memory, rows, table in profiles:
         census = censuses[name]
         print("%s: %d edges, protograph cycle classes: %d of length 4, "
               "%d of length 6; 6-cycle classes closed at Z = 40: %d, "
               "at Z = 160: %d"
               % (name, len(table), census["four"], census["six"],
                  census["six_reduced"], census["six_full"]))
-        for m in range(MATRICES):
+        for m in range(memory + 1):
             for j in range(rows):
                 row = []
                 for c in range(COLUMNS):
@@ -496,11 +548,19 @@ def main():
     rng = random.Random(SEED)
     profiles = []
     censuses = {}
-    for name, rows, heavy in RATES:
-        table, classes = build_profile(rows, heavy, rng)
-        profiles.append((name, rows, table))
+    for name, memory, rows, heavy in RATES:
+        table, classes = build_profile(memory, rows, heavy, rng)
+        profiles.append((name, memory, rows, table))
         censuses[name] = classes
     aw, aw_result = search_aw(rng)
+
+    # Memory 3 runs from its own seed, so the memory-2 profiles and the AW
+    # keep the values they had before memory 3 was added.
+    rng = random.Random(SEED_MEMORY_3)
+    for name, memory, rows, heavy in RATES_MEMORY_3:
+        table, classes = build_profile(memory, rows, heavy, rng)
+        profiles.append((name, memory, rows, table))
+        censuses[name] = classes
 
     here = os.path.dirname(os.path.abspath(__file__))
     write_header(os.path.join(here, "scw_profiles.h"), aw, profiles)
