@@ -1,26 +1,41 @@
 1 Reference Profiles
 ====================
 
-The block ships with one reference profile for each rate. Both obey the profile rules, and their shifts give a Tanner graph of girth 8 at Z = 160 and girth 6 in the reduced build at Z = 40. The tables and the alignment word (AW) are generated into the software header ``sw/scw_profiles.h`` by ``sw/profile_search.py``, and ``make -C sw check`` runs a separate checker on them. The checker fails on a broken profile rule, an AW weight other than 32 or a girth below 6 at Z = 160.
+The block ships with four reference profiles, one for each rate at coupling memory 2 and at coupling memory 3. All four obey the profile rules, and their shifts give a Tanner graph of girth 8 at Z = 160 and girth 6 in the reduced build at Z = 40. The tables and the alignment word (AW) are generated into the software header ``sw/scw_profiles.h`` by ``sw/profile_search.py``, and ``make -C sw check`` runs a separate checker on them. The checker fails on a broken profile rule, an empty matrix up to the profile's memory, an AW weight other than 32 or a girth below 6 at Z = 160.
 
-A nonzero entry of Bm in row j and column c with shift p connects check z of row j in row block t to bit (z + p) mod Z of column c in position t - m. The reduced build takes every shift modulo 40.
+A nonzero entry of Bm in row j and column c with shift p connects check z of row j in row block t to bit (z + p) mod Z of column c in position t - m. The reduced build takes every shift modulo 40. The header lists B0 to B3 for every profile, and B3 is all zero in the two memory-2 profiles. The reference model numbers the four profiles as listed below.
+
+=====  =====  ======  ==============================
+Index  Rate   Memory  Header table
+=====  =====  ======  ==============================
+0      5/6    2       ``scw_profile_rate_5_6``
+1      7/8    2       ``scw_profile_rate_7_8``
+2      5/6    3       ``scw_profile_m3_rate_5_6``
+3      7/8    3       ``scw_profile_m3_rate_7_8``
+=====  =====  ======  ==============================
 
 1.1 Degree Structure
 --------------------
 
-Every information column has exactly one entry in each of B0, B1 and B2, and some of them carry a fourth entry in B1 or B2. The parity columns hold the bidiagonal part of B0 and add B1 or B2 entries up to degree 3. No extra entry goes to B0, because its parity part already makes it the heaviest matrix. Within each column the entries use different rows, except that a degree 4 column at R = 3 must use one row twice. The edge counts are listed below.
+In a memory-2 profile every information column has exactly one entry in each of B0, B1 and B2, and some of them carry a fourth entry in B1 or B2. The parity columns hold the bidiagonal part of B0 and add B1 or B2 entries up to degree 3. No extra entry goes to B0, because its parity part already makes it the heaviest matrix.
 
-=======  =====  =====  ================  ==========  ==========  ==========  ==========
-Profile  R      Edges  Degree 4 columns  Row weight  B0 entries  B1 entries  B2 entries
-=======  =====  =====  ================  ==========  ==========  ==========  ==========
-5/6      4      80     8                 20          27          27          26
-7/8      3      78     6                 26          26          26          26
-=======  =====  =====  ================  ==========  ==========  ==========  ==========
+Four matrices do not fit one entry each into every column within 80 edges, so a memory-3 profile gives its degree 4 information columns one entry in each of B0 to B3 and leaves one matrix out of every other information column. The matrix left out is the one with the most entries so far, which brings the four matrices to within one entry of each other. The parity columns add one entry of B1, B2 or B3 to each bidiagonal pair, and two to the last parity column. Some information columns therefore have no B0 entry and are first checked one row block after their position.
 
-1.2 Rate 5/6 Profile
---------------------
+Within each column the entries use different rows, except that a degree 4 column at R = 3 must use one row twice. The edge counts are listed below.
 
-The rate 5/6 profile is listed below. Each cell holds the shift at Z = 160, and a dash marks a zero entry. Columns 0 to 19 carry information and columns 20 to 23 carry parity.
+=======  ======  =====  =====  ================  ==========  ==========  ==========  ==========  ==========
+Profile  Memory  R      Edges  Degree 4 columns  Row weight  B0 entries  B1 entries  B2 entries  B3 entries
+=======  ======  =====  =====  ================  ==========  ==========  ==========  ==========  ==========
+5/6      2       4      80     8                 20          27          27          26          0
+7/8      2       3      78     6                 26          26          26          26          0
+5/6      3       4      80     8                 20          20          20          20          20
+7/8      3       3      78     6                 26          20          19          20          19
+=======  ======  =====  =====  ================  ==========  ==========  ==========  ==========  ==========
+
+1.2 Rate 5/6 Memory-2 Profile
+-----------------------------
+
+The rate 5/6 profile of memory 2 is listed below. Each cell holds the shift at Z = 160, and a dash marks a zero entry. Columns 0 to 19 carry information and columns 20 to 23 carry parity.
 
 ========  === === === === === === === === === === === === === === === === === === === === === === === ===
 Row         0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15  16  17  18  19  20  21  22  23
@@ -39,10 +54,10 @@ B2 row 2    -  28  18   -   -  76   -   -   -   -   -   -   -   -   -   -  93  4
 B2 row 3   49  23   -   -  51   -   -  33   -   -   4  70   -   -   -   -   -   -   -   -   -   -   -   -
 ========  === === === === === === === === === === === === === === === === === === === === === === === ===
 
-1.3 Rate 7/8 Profile
---------------------
+1.3 Rate 7/8 Memory-2 Profile
+-----------------------------
 
-The rate 7/8 profile is listed below in the same form. Columns 0 to 20 carry information and columns 21 to 23 carry parity.
+The rate 7/8 profile of memory 2 is listed below in the same form. Columns 0 to 20 carry information and columns 21 to 23 carry parity.
 
 ========  === === === === === === === === === === === === === === === === === === === === === === === ===
 Row         0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15  16  17  18  19  20  21  22  23
@@ -58,30 +73,82 @@ B2 row 1    -   -   -   4   -  35   -   -  26   -   8   -  18   -   -  13   - 12
 B2 row 2    -  96   -   -   -   8  33   -   -  84   -  62   -  35 152   -  42   -   -   - 120   -   -   -
 ========  === === === === === === === === === === === === === === === === === === === === === === === ===
 
-1.4 Selection
+1.4 Rate 5/6 Memory-3 Profile
+-----------------------------
+
+The rate 5/6 profile of memory 3 is listed below in the same form. Columns 0 to 19 carry information and columns 20 to 23 carry parity.
+
+========  === === === === === === === === === === === === === === === === === === === === === === === ===
+Row         0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15  16  17  18  19  20  21  22  23
+========  === === === === === === === === === === === === === === === === === === === === === === === ===
+B0 row 0   70   -   -   -   -   -   -   -   -   -  74  51   -   -   -   -   -   -  24   -  59   -   -   -
+B0 row 1    -   -   -   -   -   -   0   -  50   -   -   -   -   -   -   -   -   -   -   -  50  90   -   -
+B0 row 2    -   -   -   -   -   -   -   -   - 144   -   -   -   -   -   -  44  19   -   -   -  93 127   -
+B0 row 3    -   -   -   -  71   -   -  34   -   -   -   -   -  18   -  61   -   -   -   -   -   - 111  92
+B1 row 0    -   -   -   -   -   -  72   -  10   -   -   -   -   -  30   -   -   -   -   -   -   -   -  17
+B1 row 1    -  66   -   -  15   -   -   -   -   -  35   -  35   -   -   -   -   -  59   -   -   - 109   -
+B1 row 2    -   -  65   -   -  39   -   2   -   -   -   -   -  85   -  14   -   -   -   -   -   -   -   -
+B1 row 3   11   -   -  65   -   -   -   -   -  78   -   -   -   -   -   -  65   -   -  12   -   -   -   -
+B2 row 0    -  50  24   -  89   -   -   -   -  19   -   -   -   -   -  57   -  28   -   -   -   -   -   -
+B2 row 1    -   -   -  18   -   -   -   4   -   -   -   -   -   -  38   -  19   -   -  37   -   -   -   -
+B2 row 2   11   -   -   -   -   -   -   -  79   -   -   - 109   -   -   -   -   -   6   -   -   -   - 113
+B2 row 3    -   -   -   -   -  73   -   -   -   -  21  96   -   -   -   -   -   -   -   -  79   -   -   -
+B3 row 0    -   -   -   -   -   -   -  70   -   -   -   -   -  64   -   -  34   -   -  10   -  32   -   -
+B3 row 1   77   -   -   -   -   1   -   -   -  47   -  60   -   -   -  43   -   -   -   -   -   -   -   -
+B3 row 2    -   -   -  30  13   -  24   -   -   -  53   -   -   -  15   -   -   -   -   -   -   -   -   -
+B3 row 3    -  53  29   -   -   -   -   -   -   -   -   -  98   -   -   -   -  24 137   -   -   -   -   -
+========  === === === === === === === === === === === === === === === === === === === === === === === ===
+
+1.5 Rate 7/8 Memory-3 Profile
+-----------------------------
+
+The rate 7/8 profile of memory 3 is listed below in the same form. Columns 0 to 20 carry information and columns 21 to 23 carry parity.
+
+========  === === === === === === === === === === === === === === === === === === === === === === === ===
+Row         0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15  16  17  18  19  20  21  22  23
+========  === === === === === === === === === === === === === === === === === === === === === === === ===
+B0 row 0    - 119  26   -   -   -   -   -   -  79   -   -   -   -  16   -  19   -  27   -   -  33   -   -
+B0 row 1    -   -   -   -   - 107   -   -   -   -   -   -   -  96   -   -   -   -   -  24  45  77  75   -
+B0 row 2    -   -   -   - 120   -  17   -   -   -  28   - 124   -   -  50   -   -   -   -   -   -  37  51
+B1 row 0    -   -   - 101   -   -  79   -  13   -   -  13   -   -   -  95   - 113   -   -   -   -   -   -
+B1 row 1    -   6  10   -   -   -   -   -   -   -   -   - 149   -   -   -  31   -  15  24   -   -   -  60
+B1 row 2  107   -   -   -   -  52   -  66   -  18   -   -   -   -   -   -   -   -   -   -  53   2   -   -
+B2 row 0    -  66  19   -   - 102   -   -   -   -   -   -   -  43   -   -   -   -   -  89   -   -   -  73
+B2 row 1   94   -   -   - 109   - 154   9   -   -  16   - 118   -   - 150   -   -   -   -   -   -   -   -
+B2 row 2    -   -   -  86   -   -   -   -  35  74   -  18   -   -  76   -   -  31  67   -   -   -   -   -
+B3 row 0   68   -   -   -  86   -   -  92   -   -   2   - 120   -   -   -   -   -   -   -   7   -  14   -
+B3 row 1    -   -   -   9   -   -   -   -  94   2   - 104   -   -  98   -   -  42   -   -   -   -   -   -
+B3 row 2    -  36  58   -   -  43   -   -   -   -   -   -   -  11   -   -  73   -   - 105   -   -   -   -
+========  === === === === === === === === === === === === === === === === === === === === === === === ===
+
+1.6 Selection
 -------------
 
-The generator is deterministic and runs from a fixed seed in well under a minute. It first places the nonzero entries, annealing on the spread of row weights across rows and matrices.
+The generator is deterministic and runs in under a minute. The memory-2 profiles and the AW come from one fixed seed, and the memory-3 profiles from a second one, so that adding memory 3 left the earlier tables and the AW unchanged. It first places the nonzero entries, annealing on the spread of row weights across rows and matrices.
 
-It then lists every 4-cycle of the coupled protograph. Such a cycle passes through two checks in row blocks at most two apart and two bits of the positions that both reach, and it closes in the lifted graph when its alternating shift sum is 0 modulo Z. The shifts are first searched modulo 40 by a min-conflicts search until no 4-cycle closes. A sum that is 0 modulo 160 is also 0 modulo 40, so these shifts stay free of 4-cycles at Z = 160. Each Z = 160 shift is then the Z = 40 shift plus 40 times a digit from 0 to 3. The digits are chosen by coordinate descent over the 6-cycles of the protograph until none closes at Z = 160.
+It then lists every 4-cycle of the coupled protograph. Such a cycle passes through two checks in row blocks at most M apart and two bits of the positions that both reach, and it closes in the lifted graph when its alternating shift sum is 0 modulo Z. The shifts are first searched modulo 40 by a min-conflicts search until no 4-cycle closes. A sum that is 0 modulo 160 is also 0 modulo 40, so these shifts stay free of 4-cycles at Z = 160. Each Z = 160 shift is then the Z = 40 shift plus 40 times a digit from 0 to 3. The digits are chosen by coordinate descent over the 6-cycles of the protograph until none closes at Z = 160.
 
-1.5 Girth
+1.7 Girth
 ---------
 
-The checker builds the lifted Tanner graph from the header tables and measures its girth by breadth-first search. It searches from every check of one row block in a chain that extends six row blocks either side, and from every check of an eight-position chain whose first two row blocks have their B1 and B2 edges (row block 0) or B2 edges (row block 1) masked. It also counts 4-cycles from the bits that each pair of checks shares. The search goes five edges deep, so a girth above 10 would be reported only as such. The results are listed below.
+The checker builds the lifted Tanner graph from the header tables and measures its girth by breadth-first search. It searches from every check of one row block in a chain that extends six row blocks either side, and from every check of an eight-position chain whose first M row blocks have every Bm with m > t masked in row block t. It also counts 4-cycles from the bits that each pair of checks shares. The search goes five edges deep, so a girth above 10 would be reported only as such. The results are listed below.
 
-=======  ====  =================  =======================  ===================
-Profile  Z     Girth              4-cycles per row block   Girth at chain start
-=======  ====  =================  =======================  ===================
-5/6      160   8                  0                        8
-5/6      40    6                  0                        6
-7/8      160   8                  0                        8
-7/8      40    6                  0                        6
-=======  ====  =================  =======================  ===================
+=======  ======  ====  =================  =======================  ===================
+Profile  Memory  Z     Girth              4-cycles per row block   Girth at chain start
+=======  ======  ====  =================  =======================  ===================
+5/6      2       160   8                  0                        8
+5/6      2       40    6                  0                        6
+7/8      2       160   8                  0                        8
+7/8      2       40    6                  0                        6
+5/6      3       160   8                  0                        8
+5/6      3       40    6                  0                        6
+7/8      3       160   8                  0                        8
+7/8      3       40    6                  0                        6
+=======  ======  ====  =================  =======================  ===================
 
-Masking at the start of a chain only removes edges, so it cannot create a cycle, and the chain start needs no separate search. The checker measures it anyway as a cross-check. At Z = 40 the generator finds 57 protograph 6-cycles of the rate 5/6 profile and 89 of the rate 7/8 profile that close, each of which gives 40 lifted 6-cycles per row block.
+Masking at the start of a chain only removes edges, so it cannot create a cycle, and the chain start needs no separate search. The checker measures it anyway as a cross-check. At Z = 40 the generator finds protograph 6-cycles that close, each of which gives 40 lifted 6-cycles per row block: 57 of the rate 5/6 and 89 of the rate 7/8 profile at memory 2, and 40 of the rate 5/6 and 91 of the rate 7/8 profile at memory 3.
 
-1.6 Alignment Word
+1.8 Alignment Word
 ------------------
 
 The AW is 0xC273092F25BD6AAA. Bit i of this value is line bit i of the frame, so the word is sent from its least significant bit. Frames under slot 1 carry its complement.
