@@ -155,6 +155,7 @@
 #define SCW_CAUSE_EDGES         3u
 #define SCW_CAUSE_PARITY        4u
 #define SCW_CAUSE_SHIFT         5u
+#define SCW_CAUSE_MEMORY        6u
 
 /* -------------------------------------------------------------------------- */
 /* ARM                                                                        */
@@ -164,9 +165,12 @@
 #define SCW_ARM_SLOT_MASK       0x00000001u
 #define SCW_ARM_LEAD_SHIFT      8
 #define SCW_ARM_LEAD_MASK       0x00000F00u
-#define SCW_ARM_LEAD_MIN        7u
+#define SCW_ARM_LEAD_MIN        8u
 #define SCW_ARM_LEAD_MAX        15u
-#define SCW_ARM_CHAIN_MIN       20u
+
+/* Shortest chain, by the memory of the active TX slot */
+#define SCW_ARM_CHAIN_MIN_M2    20u
+#define SCW_ARM_CHAIN_MIN_M3    28u
 
 /* -------------------------------------------------------------------------- */
 /* SNAP                                                                       */
@@ -203,13 +207,18 @@
 /* -------------------------------------------------------------------------- */
 
 #define SCW_SLOTS               2u
-#define SCW_SLOT_MATRICES       3u
+#define SCW_SLOT_MATRICES       4u
 #define SCW_SLOT_ROWS_MAX       4u
 #define SCW_SLOT_COLUMNS        24u
 
 #define SCW_SLOT_ROWS_OFFSET    0x000u
+#define SCW_SLOT_MEMORY_OFFSET  0x004u
 #define SCW_SLOT_ENTRY_OFFSET   0x400u
 #define SCW_SLOT_ROWS_MASK      0x00000007u
+#define SCW_SLOT_MEMORY_MASK    0x00000003u
+#define SCW_MEMORY_MIN          2u
+#define SCW_MEMORY_MAX          3u
+#define SCW_MEMORY_RESET        2u
 
 #define SCW_ENTRY_SHIFT_SHIFT   0
 #define SCW_ENTRY_SHIFT_MASK    0x000000FFu
@@ -220,6 +229,8 @@
     (SCW_REG_SLOT_BASE + SCW_REG_SLOT_STRIDE * (unsigned)(slot))
 #define SCW_SLOT_ROWS(slot) \
     (SCW_SLOT_BASE(slot) + SCW_SLOT_ROWS_OFFSET)
+#define SCW_SLOT_MEMORY(slot) \
+    (SCW_SLOT_BASE(slot) + SCW_SLOT_MEMORY_OFFSET)
 
 /* Entry of matrix m, row j and column c */
 #define SCW_SLOT_ENTRY(slot, m, j, c) \
