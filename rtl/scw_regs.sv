@@ -35,7 +35,10 @@ module scw_regs
   localparam logic [9:0] ENTRY_END = 10'(ENTRY_FIRST_WORD + NUM_ENTRIES);
   localparam logic [ITER_W-1:0] ITERS_MAX = ITER_W'(N_PROC);
   localparam logic [OH_COUNT_W-1:0] LEAD_MIN = OH_COUNT_W'(MIN_LEAD);
-  localparam logic [8:0] CHAIN_MIN = 9'(MIN_CHAIN_FRAMES);
+  localparam logic [8:0] CHAIN_MIN_M2 = 9'(MIN_CHAIN_FRAMES_M2);
+  localparam logic [8:0] CHAIN_MIN_M3 = 9'(MIN_CHAIN_FRAMES_M3);
+  localparam logic [MEM_W-1:0] MEMORY_RESET = MEM_W'(MIN_MEMORY);
+  localparam logic [MEM_W-1:0] MEMORY_LONG = MEM_W'(MAX_MEMORY);
 
   localparam logic [DATA_W-1:0] CTRL_BITS = 32'h0000_0037;
   localparam logic [DATA_W-1:0] DEC_BITS = 32'h0000_030F;
@@ -103,6 +106,7 @@ module scw_regs
   logic is_cnt;
   logic is_hist;
   logic is_rows;
+  logic is_memory;
   logic is_entry;
 
   assign is_id          = in_low && low_word == 5'(REG_ID >> 2);
@@ -119,6 +123,7 @@ module scw_regs
   assign is_cnt         = in_low && low_word >= CNT_FIRST && low_word < CNT_END;
   assign is_hist        = in_hist;
   assign is_rows        = in_slot && slot_word == 10'(SLOT_ROWS >> 2);
+  assign is_memory      = in_slot && slot_word == 10'(SLOT_MEMORY >> 2);
   assign is_entry       = in_slot && slot_word >= ENTRY_FIRST && slot_word < ENTRY_END;
 
   // ==========================================================================
@@ -131,6 +136,7 @@ module scw_regs
   logic   [        1:0]                  slot_valid_q;
   logic   [        1:0][            3:0] cause_q;
   logic   [        1:0][            2:0] slot_rows_q;
+  logic   [        1:0][      MEM_W-1:0] slot_memory_q;
   entry_t [        1:0][NUM_ENTRIES-1:0] slot_entry_q;
 
   logic                                  load_busy;
@@ -211,6 +217,8 @@ module scw_regs
     slot_word_data = '0;
     if (is_rows) begin
       slot_word_data[2:0] = slot_rows_q[addr_slot];
+    end else if (is_memory) begin
+      slot_word_data[MEM_W-1:0] = slot_memory_q[addr_slot];
     end else begin
       slot_word_data[SHIFT_W-1:0] = entry_read.shift;
       slot_word_data[ENTRY_NZ]    = entry_read.nz;
@@ -243,7 +251,7 @@ module scw_regs
     end else if (setup) begin
       if (is_cnt) region_q <= REGION_CNT;
       else if (is_hist) region_q <= REGION_HIST;
-      else if (is_rows || is_entry) region_q <= REGION_SLOT;
+      else if (is_rows || is_memory || is_entry) region_q <= REGION_SLOT;
       else if (in_low) region_q <= REGION_CTRL;
       else region_q <= REGION_NONE;
     end
@@ -269,7 +277,7 @@ module scw_regs
 
   assign unlisted = !(is_id || is_build || is_ctrl || is_dec || is_status || is_err || is_irq_en
                       || is_prof_cmd || is_prof_status || is_arm || is_snap || is_cnt || is_hist
-                      || is_rows || is_entry);
+                      || is_rows || is_memory || is_entry);
   assign read_only = is_id || is_build || is_status || is_prof_status || is_cnt || is_hist;
 
   // A claim in this cycle counts as in use, so the claim wins a collision.
@@ -299,7 +307,7 @@ module scw_regs
   assign irq_en_next = (irq_en_q & ~err_mask) | (apb.pwdata[NUM_ERR-1:0] & err_mask);
   assign iters_next = dec_next[DEC_ITERS_LSB+:ITER_W];
 
-  assign slot_write = write && (is_rows || is_entry);
+  assign slot_write = write && (is_rows || is_memory || is_entry);
   assign slot_refused = slot_write && slot_busy[addr_slot];
 
   assign load_request = write && is_prof_cmd && command_ok && apb.pwdata[PCMD_LOAD];
@@ -314,6 +322,12 @@ module scw_regs
   assign arm_slot = apb.pwdata[ARM_SLOT];
   assign arm_lead = apb.pwdata[ARM_LEAD_LSB+:OH_COUNT_W];
 
+  // The chain limit follows the memory of the chain being ended.
+  profile_t [1:0] prof;
+  logic     [8:0] chain_min;
+
+  assign chain_min = (prof[txctl.active_slot].memory == MEMORY_LONG) ? CHAIN_MIN_M3 : CHAIN_MIN_M2;
+
   // The TX state seen here already includes any frame start of this cycle.
   always_comb begin
     arm_refused = 1'b0;
@@ -321,7 +335,7 @@ module scw_regs
     if (!slot_valid_q[arm_slot] || arm_slot == txctl.active_slot) arm_refused = 1'b1;
     if (txctl.pending) arm_refused = 1'b1;
     if (arm_lead < LEAD_MIN) arm_refused = 1'b1;
-    if ({1'b0, txctl.chain_frames} + 9'(arm_lead) < CHAIN_MIN) arm_refused = 1'b1;
+    if ({1'b0, txctl.chain_frames} + 9'(arm_lead) < chain_min) arm_refused = 1'b1;
     arm_refused = arm_refused && arm_request;
   end
 
@@ -339,7 +353,7 @@ module scw_regs
   logic                   err_write_q;
   logic                   arm_q;
   logic                   arm_slot_q;
-  logic [OH_COUNT_W-1:0]  arm_lead_q;
+  logic [ OH_COUNT_W-1:0] arm_lead_q;
   logic                   snap_take_q;
   logic                   snap_clear_q;
   logic                   slot_refused_q;
@@ -348,6 +362,7 @@ module scw_regs
   logic                   address_error_q;
   logic                   slot_write_q;
   logic                   rows_write_q;
+  logic                   memory_write_q;
   logic                   entry_write_q;
   logic                   write_slot_q;
   logic [ENTRY_IDX_W-1:0] write_entry_q;
@@ -370,30 +385,31 @@ module scw_regs
       address_error_q <= 1'b0;
       slot_write_q    <= 1'b0;
     end else begin
-      pslverr_q       <= address_error || slot_refused || load_refused || dec_refused || arm_refused;
-      ctrl_write_q    <= write && is_ctrl;
-      dec_write_q     <= dec_write && !dec_refused;
-      irq_en_write_q  <= write && is_irq_en;
-      err_write_q     <= write && is_err;
-      arm_q           <= arm_request && !arm_refused;
-      arm_slot_q      <= arm_request && !arm_refused && arm_slot;
-      arm_lead_q      <= (arm_request && !arm_refused) ? arm_lead : '0;
-      snap_take_q     <= snap_take;
-      snap_clear_q    <= snap_take && apb.pwdata[SNAP_CLEAR];
-      slot_refused_q  <= slot_refused || load_refused;
-      arm_refused_q   <= arm_refused;
-      dec_refused_q   <= dec_refused;
+      pslverr_q <= address_error || slot_refused || load_refused || dec_refused || arm_refused;
+      ctrl_write_q <= write && is_ctrl;
+      dec_write_q <= dec_write && !dec_refused;
+      irq_en_write_q <= write && is_irq_en;
+      err_write_q <= write && is_err;
+      arm_q <= arm_request && !arm_refused;
+      arm_slot_q <= arm_request && !arm_refused && arm_slot;
+      arm_lead_q <= (arm_request && !arm_refused) ? arm_lead : '0;
+      snap_take_q <= snap_take;
+      snap_clear_q <= snap_take && apb.pwdata[SNAP_CLEAR];
+      slot_refused_q <= slot_refused || load_refused;
+      arm_refused_q <= arm_refused;
+      dec_refused_q <= dec_refused;
       address_error_q <= address_error;
-      slot_write_q    <= slot_write && !slot_refused;
+      slot_write_q <= slot_write && !slot_refused;
     end
   end
 
   always_ff @(posedge clk) begin
     if (setup) begin
-      rows_write_q  <= is_rows;
-      entry_write_q <= is_entry;
-      write_slot_q  <= addr_slot;
-      write_entry_q <= entry_idx;
+      rows_write_q   <= is_rows;
+      memory_write_q <= is_memory;
+      entry_write_q  <= is_entry;
+      write_slot_q   <= addr_slot;
+      write_entry_q  <= entry_idx;
     end
   end
 
@@ -468,10 +484,14 @@ module scw_regs
   // ==========================================================================
   always_ff @(posedge clk) begin
     if (rst) begin
-      slot_rows_q  <= '0;
-      slot_entry_q <= '0;
+      slot_rows_q   <= '0;
+      slot_memory_q <= '{default: MEMORY_RESET};
+      slot_entry_q  <= '0;
     end else if (slot_write_q) begin
       if (rows_write_q && apb.pstrb[0]) slot_rows_q[write_slot_q] <= apb.pwdata[2:0];
+      if (memory_write_q && apb.pstrb[0]) begin
+        slot_memory_q[write_slot_q] <= apb.pwdata[MEM_W-1:0];
+      end
       if (entry_write_q && apb.pstrb[0]) begin
         slot_entry_q[write_slot_q][write_entry_q].shift <= apb.pwdata[SHIFT_W-1:0];
       end
@@ -498,22 +518,24 @@ module scw_regs
   scw_regs_load #(
       .NUM_ENTRIES(NUM_ENTRIES)
   ) u_load (
-      .clk       (clk),
-      .rst       (rst),
-      .start     (load_start),
-      .start_slot(load_slot),
-      .slot_rows (slot_rows_q),
-      .slot_entry(slot_entry_q),
-      .busy      (load_busy),
-      .done      (load_done),
-      .done_slot (load_done_slot),
-      .done_cause(load_cause),
-      .prof      (cfg.prof)
+      .clk        (clk),
+      .rst        (rst),
+      .start      (load_start),
+      .start_slot (load_slot),
+      .slot_rows  (slot_rows_q),
+      .slot_memory(slot_memory_q),
+      .slot_entry (slot_entry_q),
+      .busy       (load_busy),
+      .done       (load_done),
+      .done_slot  (load_done_slot),
+      .done_cause (load_cause),
+      .prof       (prof)
   );
 
   // ==========================================================================
   // Outputs to the units
   // ==========================================================================
+  assign cfg.prof          = prof;
   assign cfg.slot_valid    = slot_valid_q;
   assign cfg.iters         = dec_q[DEC_ITERS_LSB+:ITER_W];
   assign cfg.offset        = dec_q[DEC_OFFSET_LSB+:OFFSET_W];

@@ -12,6 +12,7 @@ module scw_regs_load
     input  logic                            start,
     input  logic                            start_slot,
     input  logic     [1:0][            2:0] slot_rows,
+    input  logic     [1:0][      MEM_W-1:0] slot_memory,
     input  entry_t   [1:0][NUM_ENTRIES-1:0] slot_entry,
     output logic                            busy,
     output logic                            done,
@@ -36,28 +37,33 @@ module scw_regs_load
   localparam logic [DEGREE_W-1:0] DEGREE_MAX = DEGREE_W'(MAX_COL_EDGES);
   localparam logic [TOTAL_W-1:0] EDGES_MAX = TOTAL_W'(MAX_EDGES);
   localparam logic [TOTAL_W-1:0] EDGES_SAT = TOTAL_W'(EDGE_NONE);
+  localparam logic [MEM_W-1:0] MEMORY_MIN = MEM_W'(MIN_MEMORY);
+  localparam logic [MEM_W-1:0] MEMORY_MAX = MEM_W'(MAX_MEMORY);
 
   typedef entry_t [COL_ENTRIES-1:0][NUM_COLS-1:0] slot_grid_t;
 
   // --------------------------------------------------------------------------
   // Sequence counter
   // --------------------------------------------------------------------------
-  logic       busy_q;
-  logic       slot_q;
-  logic [4:0] count_q;
-  logic [2:0] rows_q;
+  logic             busy_q;
+  logic             slot_q;
+  logic [      4:0] count_q;
+  logic [      2:0] rows_q;
+  logic [MEM_W-1:0] memory_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      busy_q  <= 1'b0;
-      slot_q  <= 1'b0;
-      count_q <= '0;
-      rows_q  <= '0;
+      busy_q   <= 1'b0;
+      slot_q   <= 1'b0;
+      count_q  <= '0;
+      rows_q   <= '0;
+      memory_q <= MEMORY_MIN;
     end else if (start) begin
-      busy_q  <= 1'b1;
-      slot_q  <= start_slot;
-      count_q <= '0;
-      rows_q  <= slot_rows[start_slot];
+      busy_q   <= 1'b1;
+      slot_q   <= start_slot;
+      count_q  <= '0;
+      rows_q   <= slot_rows[start_slot];
+      memory_q <= slot_memory[start_slot];
     end else if (busy_q) begin
       busy_q  <= count_q != LAST_COUNT;
       count_q <= count_q + 1'b1;
@@ -106,10 +112,11 @@ module scw_regs_load
   logic                   in_parity;
   logic [COL_ENTRIES-1:0] active;
   logic [   DEGREE_W-1:0] degree;
-  logic [   DEGREE_W-1:0] rank         [COL_ENTRIES];
+  logic [   DEGREE_W-1:0] rank            [COL_ENTRIES];
   logic                   degree_bad;
   logic                   parity_bad;
   logic                   shift_bad;
+  logic                   top_matrix_used;
 
   assign rows_used    = (rows_q > ROWS_MAX) ? ROWS_MAX : rows_q;
   assign parity_first = COLUMNS - {2'b00, rows_used};
@@ -134,6 +141,8 @@ module scw_regs_load
     end
     degree_bad = degree < DEGREE_MIN || degree > DEGREE_MAX;
   end
+
+  assign top_matrix_used = |active[COL_ENTRIES-1:COL_ENTRIES-MAX_ROWS];
 
   // --------------------------------------------------------------------------
   // Lane selection
@@ -161,6 +170,7 @@ module scw_regs_load
   logic degree_fail_q;
   logic parity_fail_q;
   logic shift_fail_q;
+  logic top_matrix_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -168,24 +178,34 @@ module scw_regs_load
       degree_fail_q <= 1'b0;
       parity_fail_q <= 1'b0;
       shift_fail_q  <= 1'b0;
+      top_matrix_q  <= 1'b0;
     end else if (start) begin
       edge_base_q   <= '0;
       degree_fail_q <= 1'b0;
       parity_fail_q <= 1'b0;
       shift_fail_q  <= 1'b0;
+      top_matrix_q  <= 1'b0;
     end else if (column_valid_q) begin
       edge_base_q   <= edge_base_q + TOTAL_W'(degree);
       degree_fail_q <= degree_fail_q | degree_bad;
       parity_fail_q <= parity_fail_q | parity_bad;
       shift_fail_q  <= shift_fail_q | shift_bad;
+      top_matrix_q  <= top_matrix_q | top_matrix_used;
     end
   end
+
+  // Memory field and B3 entries
+  logic memory_bad;
+
+  assign memory_bad = (memory_q != MEMORY_MIN && memory_q != MEMORY_MAX)
+                      || (memory_q == MEMORY_MIN && top_matrix_q);
 
   // --------------------------------------------------------------------------
   // Cause in rule order
   // --------------------------------------------------------------------------
   always_comb begin
     if (rows_q != ROWS_MIN && rows_q != ROWS_MAX) done_cause = CAUSE_ROWS;
+    else if (memory_bad) done_cause = CAUSE_MEMORY;
     else if (degree_fail_q) done_cause = CAUSE_DEGREE;
     else if (edge_base_q > EDGES_MAX) done_cause = CAUSE_EDGES;
     else if (parity_fail_q) done_cause = CAUSE_PARITY;
@@ -200,7 +220,10 @@ module scw_regs_load
     if (rst) begin
       prof <= '0;
     end else begin
-      if (start) prof[start_slot].rows <= slot_rows[start_slot];
+      if (start) begin
+        prof[start_slot].rows   <= slot_rows[start_slot];
+        prof[start_slot].memory <= slot_memory[start_slot];
+      end
       if (done) begin
         prof[slot_q].num_edges <= (edge_base_q > EDGES_SAT) ? EDGE_NONE : EDGE_W'(edge_base_q);
       end

@@ -2,7 +2,10 @@
 // scw_regs_sva.sv : register block protocol and slot checks
 // ============================================================================
 
-module scw_regs_sva (
+module scw_regs_sva
+  import scw_pkg::*;
+  import scw_regmap_pkg::*;
+(
     input logic        clk,
     input logic        rst,
     input logic        psel,
@@ -16,9 +19,13 @@ module scw_regs_sva (
     input logic        sel_slot,
     input logic        load_start,
     input logic        load_busy,
+    input logic        load_done,
+    input logic [ 3:0] load_cause,
+    input logic [ 1:0] load_memory,
     input logic [ 1:0] slot_valid,
     input logic [ 1:0] claim,
     input logic        arm,
+    input logic [ 3:0] arm_lead,
     input logic        pending,
     input logic        take
 );
@@ -99,8 +106,17 @@ module scw_regs_sva (
     @(posedge clk) disable iff (rst) load_start |-> !load_busy;
   endproperty
 
+  // A legal profile has memory 2 or 3
+  property p_legal_memory;
+    @(posedge clk) disable iff (rst) load_done && load_cause == CAUSE_NONE |-> load_memory == 2'(
+        MIN_MEMORY
+    ) || load_memory == 2'(MAX_MEMORY);
+  endproperty
+
   as_write_clears_valid :
   assert property (p_write_clears_valid);
+  as_legal_memory :
+  assert property (p_legal_memory);
   as_load_length :
   assert property (p_load_length);
   as_load_single :
@@ -111,6 +127,10 @@ module scw_regs_sva (
   // ==========================================================================
   property p_arm_not_pending;
     @(posedge clk) disable iff (rst) arm |-> !pending;
+  endproperty
+
+  property p_arm_lead;
+    @(posedge clk) disable iff (rst) arm |-> arm_lead >= 4'(MIN_LEAD);
   endproperty
 
   property p_arm_pulse;
@@ -125,6 +145,8 @@ module scw_regs_sva (
   assert property (p_arm_not_pending);
   as_arm_pulse :
   assert property (p_arm_pulse);
+  as_arm_lead :
+  assert property (p_arm_lead);
   as_take_in_access :
   assert property (p_take_in_access);
 
@@ -144,9 +166,13 @@ bind scw_regs scw_regs_sva u_scw_regs_sva (
     .sel_slot    (addr_slot),
     .load_start  (load_start),
     .load_busy   (load_busy),
+    .load_done   (load_done),
+    .load_cause  (load_cause),
+    .load_memory (prof[load_done_slot].memory),
     .slot_valid  (slot_valid_q),
     .claim       (rxctl.claim),
     .arm         (txctl.arm),
+    .arm_lead    (txctl.arm_lead),
     .pending     (txctl.pending),
     .take        (snap.take)
 );

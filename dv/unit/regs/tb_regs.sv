@@ -20,6 +20,7 @@ module tb_regs #(
     input int z
   );
   import "DPI-C" function void tb_prof_set_rows(input int rows);
+  import "DPI-C" function void tb_prof_set_memory(input int memory);
   import "DPI-C" function void tb_prof_set(
     input int m,
     input int j,
@@ -28,6 +29,7 @@ module tb_regs #(
     input int shift
   );
   import "DPI-C" function int tb_prof_rows();
+  import "DPI-C" function int tb_prof_memory();
   import "DPI-C" function int tb_prof_nz(
     input int m,
     input int j,
@@ -39,6 +41,8 @@ module tb_regs #(
     input int c
   );
   import "DPI-C" function int tb_prof_load(input int z);
+  import "DPI-C" function int tb_prof_model_cause();
+  import "DPI-C" function int tb_prof_model_lanes_agree();
   import "DPI-C" function int tb_header_count();
   import "DPI-C" function int tb_header_value(input int index);
   import "DPI-C" function int tb_header_entry(
@@ -346,6 +350,10 @@ module tb_regs #(
     return 16'(32'h1000 * (slot + 1));
   endfunction
 
+  function automatic logic [15:0] memory_addr(input int slot);
+    return 16'(32'h1000 * (slot + 1) + 32'h4);
+  endfunction
+
   // ==========================================================================
   // Bench-side input defaults
   // ==========================================================================
@@ -391,11 +399,13 @@ module tb_regs #(
   // Profile buffer, bench side
   // ==========================================================================
   int p_rows;
+  int p_memory;
   int p_nz   [NUM_MATS][MAX_ROWS][NUM_COLS];
   int p_shift[NUM_MATS][MAX_ROWS][NUM_COLS];
 
   task automatic prof_from_model();
-    p_rows = tb_prof_rows();
+    p_rows   = tb_prof_rows();
+    p_memory = tb_prof_memory();
     for (int m = 0; m < NUM_MATS; m++)
       for (int j = 0; j < MAX_ROWS; j++)
         for (int c = 0; c < NUM_COLS; c++) begin
@@ -407,21 +417,28 @@ module tb_regs #(
   task automatic prof_to_model();
     tb_prof_clear();
     tb_prof_set_rows(p_rows);
+    tb_prof_set_memory(p_memory);
     for (int m = 0; m < NUM_MATS; m++)
       for (int j = 0; j < MAX_ROWS; j++)
         for (int c = 0; c < NUM_COLS; c++) tb_prof_set(m, j, c, p_nz[m][j][c], p_shift[m][j][c]);
   endtask
 
-  task automatic prof_reference(input int rate);
+  // Index 0 and 1 are the memory-2 profiles, 2 and 3 the memory-3 ones.
+  task automatic prof_reference(input int index);
     int status;
     tb_prof_clear();
-    status = tb_prof_reference(rate, Z);
-    check(status == 0, "model has no reference profile");
+    status = tb_prof_reference(index, Z);
+    check(status == 0, $sformatf("no reference profile %0d", index));
     prof_from_model();
   endtask
 
   function automatic int rows_used();
     return (p_rows > MAX_ROWS) ? MAX_ROWS : (p_rows < 0 ? 0 : p_rows);
+  endfunction
+
+  // Matrices that a legal profile of the buffer's memory may use
+  function automatic int mats_used();
+    return (p_memory == MAX_MEMORY) ? NUM_MATS : NUM_MATS - 1;
   endfunction
 
   function automatic int column_degree(input int c);
@@ -440,6 +457,7 @@ module tb_regs #(
   // Writes every word of the slot; the shift field holds 8 bits.
   task automatic prof_write(input int slot);
     wr(rows_addr(slot), 32'(p_rows) & 32'h7);
+    wr(memory_addr(slot), 32'(p_memory) & 32'h3);
     for (int m = 0; m < NUM_MATS; m++)
       for (int j = 0; j < MAX_ROWS; j++)
         for (int c = 0; c < NUM_COLS; c++) begin
@@ -480,6 +498,7 @@ module tb_regs #(
 
   task automatic load_service(input int slot, input int expected_cause, input string what);
     int                 model_cause;
+    int                 other_cause;
     int unsigned        start;
     logic        [31:0] status;
     bit                 lanes_ok;
@@ -487,8 +506,17 @@ module tb_regs #(
     for (int m = 0; m < NUM_MATS; m++)
       for (int j = 0; j < MAX_ROWS; j++) for (int c = 0; c < NUM_COLS; c++) p_shift[m][j][c] &= 255;
     p_rows &= 7;
+    p_memory &= 3;
     prof_to_model();
     model_cause = tb_prof_load(Z);
+    other_cause = tb_prof_model_cause();
+    if (other_cause >= 0) begin
+      check(other_cause == model_cause, $sformatf(
+            "%s: bench rules give cause %0d but the model gives %0d", what, model_cause, other_cause
+            ));
+      check(tb_prof_model_lanes_agree() != 0, $sformatf(
+            "%s: bench lane table differs from the model's", what));
+    end
     if (expected_cause >= 0) begin
       check(model_cause == expected_cause, $sformatf(
             "%s: bench built cause %0d but the model gives %0d", what, expected_cause, model_cause
@@ -528,6 +556,8 @@ module tb_regs #(
       err_expect(10'h002, {what, ": ERR after an illegal load"});
     end
     check(cfg.prof[slot].rows == 3'(p_rows), $sformatf("%s: rows %0d", what, cfg.prof[slot].rows));
+    check(cfg.prof[slot].memory == MEM_W'(p_memory), $sformatf(
+          "%s: memory %0d, expected %0d", what, cfg.prof[slot].memory, p_memory));
 
     lanes_ok = 1'b1;
     for (int g = 0; g < NUM_PHASES; g++) begin
@@ -588,8 +618,11 @@ module tb_regs #(
     rd_check(REG_SNAP, 32'h0, "SNAP");
     for (int s = 0; s < 2; s++) begin
       rd_check(rows_addr(s), 32'h0, $sformatf("SLOT%0d ROWS", s));
+      rd_check(memory_addr(s), 32'(MIN_MEMORY), $sformatf("SLOT%0d MEMORY", s));
       rd_check(entry_addr(s, 0, 0, 0), 32'h0, "first entry");
-      rd_check(entry_addr(s, 2, 3, 23), 32'h0, "last entry");
+      rd_check(entry_addr(s, 2, 3, 23), 32'h0, "last B2 entry");
+      rd_check(entry_addr(s, 3, 0, 0), 32'h0, "first B3 entry");
+      rd_check(entry_addr(s, 3, 3, 23), 32'h0, "last entry");
     end
     check(cfg.iters == ITER_W'(N_PROC) && cfg.offset == 2'd1, "cfg decoder settings after reset");
     check(cfg.slot_valid == 2'b00 && !cfg.tx_en && !cfg.rx_en && !cfg.tx_rst && !cfg.rx_rst,
@@ -614,8 +647,7 @@ module tb_regs #(
     apb_begin(REG_ID, 1'b0, 32'h0, 4'h0);
     rst = 1'b0;
     apb_finish(data, err);
-    check(!err && data == 32'h0, $sformatf(
-          "read set up in reset gave 0x%08h err %0d", data, err));
+    check(!err && data == 32'h0, $sformatf("read set up in reset gave 0x%08h err %0d", data, err));
 
     // A transfer set up in reset and held by pready low has no effect
     rst = 1'b1;
@@ -698,6 +730,14 @@ module tb_regs #(
     rd_check(rows_addr(0), 32'h0, "ROWS after a write without byte 0");
     wr(rows_addr(0), 32'hFFFF_FFFC, 0, 4'b0001);
     rd_check(rows_addr(0), 32'h4, "ROWS");
+    wr(memory_addr(1), 32'hFFFF_FFFF, 0, 4'b1110);
+    rd_check(memory_addr(1), 32'(MIN_MEMORY), "MEMORY after a write without byte 0");
+    for (int v = 0; v < 4; v++) begin
+      wr(memory_addr(1), 32'hFFFF_FFFC | 32'(v), 0, 4'b0001);
+      rd_check(memory_addr(1), 32'(v), $sformatf("MEMORY written with %0d", v));
+    end
+    rd_check(memory_addr(0), 32'(MIN_MEMORY), "MEMORY of the other slot");
+    wr(memory_addr(1), 32'(MIN_MEMORY));
     wr(entry_addr(1, 1, 2, 7), 32'hFFFF_FFA5, 0, 4'b0001);
     rd_check(entry_addr(1, 1, 2, 7), 32'h0000_00A5, "entry shift only");
     wr(entry_addr(1, 1, 2, 7), 32'hFFFF_FF00, 0, 4'b0100);
@@ -708,7 +748,7 @@ module tb_regs #(
     rd_check(entry_addr(1, 1, 2, 7), 32'h0000_0033, "entry full word");
     for (int i = 0; i < 40; i++) begin
       int s = $urandom() % 2;
-      int m = $urandom() % 3;
+      int m = $urandom() % NUM_MATS;
       int j = $urandom() % 4;
       int c = $urandom() % 24;
       data = $urandom();
@@ -744,12 +784,12 @@ module tb_regs #(
         16'(32'h100 + 4 * (N_PROC + 1)),
         16'h0200,
         16'h0FFC,
-        16'h1004,
+        16'h1008,
         16'h13FC,
-        16'h1880,
+        16'h1A00,
         16'h1FFC,
-        16'h2004,
-        16'h2880,
+        16'h2008,
+        16'h2A00,
         16'h3000,
         16'h8000,
         16'hFFFC,
@@ -933,10 +973,12 @@ module tb_regs #(
 
   task automatic test_reference_profiles();
     begin_test("reference_profiles");
-    for (int rate = 0; rate < 2; rate++) begin
+    for (int index = 0; index < 4; index++) begin
       for (int s = 0; s < 2; s++) begin
-        prof_reference(rate);
-        prof_load_check(s, 0, $sformatf("rate %0d slot %0d", rate, s));
+        prof_reference(index);
+        check(p_memory == (index < 2 ? MIN_MEMORY : MAX_MEMORY), $sformatf(
+              "reference profile %0d has memory %0d", index, p_memory));
+        prof_load_check(s, 0, $sformatf("reference profile %0d slot %0d", index, s));
       end
     end
     end_test();
@@ -971,7 +1013,7 @@ module tb_regs #(
 
     // Column 5 of degree 5
     prof_reference(0);
-    for (int m = 1; m < NUM_MATS && column_degree(5) < 5; m++)
+    for (int m = 1; m < mats_used() && column_degree(5) < 5; m++)
       for (int j = 0; j < 4 && column_degree(5) < 5; j++) p_nz[m][j][5] = 1;
     prof_load_check(1, 2, "degree 5");
 
@@ -980,7 +1022,7 @@ module tb_regs #(
       prof_reference(rate);
       for (int c = 0; c < NUM_COLS && edge_count() < MAX_EDGES + 1; c++) begin
         if (column_degree(c) == 3) begin
-          for (int m = 1; m < NUM_MATS && column_degree(c) == 3; m++)
+          for (int m = 1; m < mats_used() && column_degree(c) == 3; m++)
           for (int j = 0; j < rows_used() && column_degree(c) == 3; j++) begin
             p_nz[m][j][c]    = 1;
             p_shift[m][j][c] = 1;
@@ -1039,15 +1081,105 @@ module tb_regs #(
     end_test();
   endtask
 
+  task automatic test_memory_profiles();
+    int k;
+    int c3;
+    begin_test("memory_profiles");
+
+    // Memory field outside 2 and 3, and its place after ROWS
+    for (int v = 0; v < 2; v++) begin
+      prof_reference(v);
+      p_memory = v;
+      prof_load_check(v, 6, $sformatf("memory field %0d", v));
+    end
+    prof_reference(0);
+    p_memory = 0;
+    p_rows   = 5;
+    prof_load_check(1, 1, "memory field 0 and rows 5");
+
+    // A B3 entry under memory 2, alone and ahead of a degree fault
+    prof_reference(0);
+    c3 = -1;
+    for (int c = 0; c < NUM_COLS && c3 < 0; c++) if (column_degree(c) == 3) c3 = c;
+    p_nz[3][1][c3]    = 1;
+    p_shift[3][1][c3] = 5;
+    prof_load_check(0, 6, "one B3 entry under memory 2");
+    prof_reference(1);
+    k = -1;
+    for (int c = 0; c < NUM_COLS && k < 0; c++) if (column_degree(c) == 4) k = c;
+    p_nz[3][0][k] = 1;
+    check(column_degree(k) == 5, "bench did not reach degree 5");
+    prof_load_check(1, 6, "B3 entry in a degree 5 column under memory 2");
+
+    // B3 entries of an unused row are ignored
+    prof_reference(1);
+    for (int c = 0; c < NUM_COLS; c++) begin
+      p_nz[3][3][c]    = 1;
+      p_shift[3][3][c] = 255;
+    end
+    prof_load_check(0, 0, "memory 2 at R = 3 with B3 row 3 filled");
+
+    // Memory field changed on the reference profiles
+    for (int index = 2; index < 4; index++) begin
+      prof_reference(index);
+      p_memory = MIN_MEMORY;
+      prof_load_check(index % 2, 6, $sformatf("profile %0d loaded as memory 2", index));
+    end
+    prof_reference(0);
+    p_memory = MAX_MEMORY;
+    prof_load_check(1, 0, "memory-2 profile loaded as memory 3");
+
+    // Later causes under memory 3, each with B3 in use
+    for (int index = 2; index < 4; index++) begin
+      prof_reference(index);
+      for (int m = 0; m < NUM_MATS && column_degree(0) > 2; m++)
+      for (int j = 0; j < MAX_ROWS && column_degree(0) > 2; j++) p_nz[m][j][0] = 0;
+      prof_load_check(0, 2, $sformatf("profile %0d with a degree 2 column", index));
+
+      prof_reference(index);
+      for (int c = 0; c < NUM_COLS && edge_count() < MAX_EDGES + 1; c++) begin
+        if (column_degree(c) == 3) begin
+          for (int m = 1; m < NUM_MATS && column_degree(c) == 3; m++)
+          for (int j = 0; j < rows_used() && column_degree(c) == 3; j++) begin
+            if (p_nz[m][j][c] == 0) begin
+              p_nz[m][j][c]    = 1;
+              p_shift[m][j][c] = 1;
+            end
+          end
+        end
+      end
+      check(edge_count() == MAX_EDGES + 1, $sformatf(
+            "profile %0d: bench reached %0d edges", index, edge_count()));
+      prof_load_check(1, 3, $sformatf("profile %0d with 81 edges", index));
+
+      prof_reference(index);
+      k = NUM_COLS - p_rows;
+      p_nz[0][0][k] = 0;
+      p_nz[0][2][k] = 1;
+      prof_load_check(0, 4, $sformatf("profile %0d with B0 parity broken", index));
+
+      prof_reference(index);
+      for (int c = 0; c < NUM_COLS; c++) begin
+        if (p_nz[3][p_rows-1][c] != 0) begin
+          p_shift[3][p_rows-1][c] = Z;
+          break;
+        end
+      end
+      prof_load_check(1, 5, $sformatf("profile %0d with a B3 shift of Z", index));
+    end
+    end_test();
+  endtask
+
   task automatic test_random_profiles();
     begin_test("random_profiles");
-    for (int n = 0; n < 24; n++) begin
+    for (int n = 0; n < 36; n++) begin
       int kind = n % 3;
-      prof_reference(n % 2);
+      prof_reference(n % 4);
+      if ($urandom() % 8 == 0) p_memory = $urandom() % 4;
       if (kind == 0) begin
         // Mutate a few entries of a reference profile
         for (int i = 0; i < 1 + $urandom() % 3; i++) begin
-          int m = $urandom() % 3;
+          int m = $urandom() % NUM_MATS;
           int j = $urandom() % 4;
           int c = $urandom() % 24;
           p_nz[m][j][c]    = $urandom() % 2;
@@ -1055,15 +1187,15 @@ module tb_regs #(
         end
       end else if (kind == 1) begin
         // New shifts only
-        for (int m = 0; m < 3; m++)
+        for (int m = 0; m < NUM_MATS; m++)
         for (int j = 0; j < 4; j++) for (int c = 0; c < 24; c++) p_shift[m][j][c] = $urandom() % Z;
       end else begin
         // Random masks
         p_rows = ($urandom() % 8 == 0) ? $urandom() % 8 : 3 + $urandom() % 2;
-        for (int m = 0; m < 3; m++)
+        for (int m = 0; m < NUM_MATS; m++)
         for (int j = 0; j < 4; j++)
         for (int c = 0; c < 24; c++) begin
-          p_nz[m][j][c]    = (($urandom() % 100) < 28) ? 1 : 0;
+          p_nz[m][j][c]    = (m < mats_used() && ($urandom() % 100) < 24) ? 1 : 0;
           p_shift[m][j][c] = $urandom() % 256;
         end
       end
@@ -1189,6 +1321,8 @@ module tb_regs #(
     step();
   endtask
 
+  // Slot 0 holds a memory-2 profile and slot 1 a memory-3 profile, so the
+  // chain limit is 20 frames with slot 0 active and 28 with slot 1 active.
   task automatic test_arm();
     logic [31:0] data;
     bit          err;
@@ -1196,9 +1330,10 @@ module tb_regs #(
     begin_test("arm_rules");
     prof_reference(0);
     prof_load_check(0, 0, "slot 0 for arm");
-    prof_reference(1);
+    prof_reference(3);
     prof_load_check(1, 0, "slot 1 for arm");
 
+    // Memory 2 active
     tx_state(1, 0, 0, 20);
     arm_try(1, 8, TX_PATH, "legal arm");
     tx_state(0, 0, 0, 20);
@@ -1208,34 +1343,51 @@ module tb_regs #(
     tx_state(1, 0, 1, 20);
     arm_try(1, 8, 0, "switch pending");
     tx_state(1, 0, 0, 20);
+    arm_try(1, 7, 0, "lead 7");
     arm_try(1, 6, 0, "lead 6");
     arm_try(1, 0, 0, "lead 0");
-    arm_try(1, 7, TX_PATH, "lead 7");
     arm_try(1, 15, TX_PATH, "lead 15");
-    tx_state(1, 0, 0, 13);
-    arm_try(1, 7, TX_PATH, "13 frames and lead 7");
     tx_state(1, 0, 0, 12);
-    arm_try(1, 7, 0, "12 frames and lead 7");
-    arm_try(1, 8, TX_PATH, "12 frames and lead 8");
+    arm_try(1, 8, TX_PATH, "memory 2, 12 frames and lead 8");
+    tx_state(1, 0, 0, 11);
+    arm_try(1, 8, 0, "memory 2, 11 frames and lead 8");
+    arm_try(1, 9, TX_PATH, "memory 2, 11 frames and lead 9");
+    tx_state(1, 0, 0, 5);
+    arm_try(1, 15, TX_PATH, "memory 2, 5 frames and lead 15");
     tx_state(1, 0, 0, 0);
-    arm_try(1, 15, 0, "chain start and lead 15");
+    arm_try(1, 15, 0, "memory 2, chain start and lead 15");
     tx_state(1, 0, 0, 255);
-    arm_try(1, 7, TX_PATH, "saturated frame count");
+    arm_try(1, 8, TX_PATH, "memory 2, saturated frame count");
+    arm_try(1, 7, 0, "memory 2, saturated frame count and lead 7");
+
+    // Memory 3 active
+    tx_state(1, 1, 0, 20);
+    arm_try(0, 8, TX_PATH, "memory 3, 20 frames and lead 8");
+    tx_state(1, 1, 0, 19);
+    arm_try(0, 8, 0, "memory 3, 19 frames and lead 8");
+    arm_try(0, 9, TX_PATH, "memory 3, 19 frames and lead 9");
+    tx_state(1, 1, 0, 13);
+    arm_try(0, 15, TX_PATH, "memory 3, 13 frames and lead 15");
+    tx_state(1, 1, 0, 12);
+    arm_try(0, 15, 0, "memory 3, 12 frames and lead 15");
+    tx_state(1, 1, 0, 255);
+    arm_try(0, 8, TX_PATH, "memory 3, saturated frame count");
+    arm_try(0, 7, 0, "memory 3, saturated frame count and lead 7");
 
     // Slot not valid
     wr(entry_addr(1, 0, 0, 0), 32'h0);
     tx_state(1, 0, 0, 20);
     arm_try(1, 8, 0, "arm of an invalid slot");
-    prof_reference(1);
+    prof_reference(3);
     prof_load_check(1, 0, "slot 1 reload");
 
-    // A frame start in the setup cycle lifts the frame count to 13
-    tx_state(1, 0, 0, 12);
+    // A frame start in the setup cycle lifts the frame count to 12
+    tx_state(1, 0, 0, 11);
     clear_err();
     pulses_before = arm_pulses;
-    txctl.frame_start  = 1'b1;
-    txctl.chain_frames = 8'd13;
-    apb_begin(REG_ARM, 1'b1, 32'h0000_0701, 4'hF);
+    txctl.frame_start = 1'b1;
+    txctl.chain_frames = 8'd12;
+    apb_begin(REG_ARM, 1'b1, 32'h0000_0801, 4'hF);
     txctl.frame_start = 1'b0;
     apb_finish(data, err);
     check(err == !TX_PATH && (arm_pulses - pulses_before) == int'(TX_PATH),
@@ -1244,26 +1396,28 @@ module tb_regs #(
     // One in the access cycle comes too late for the arm
     quiet_inputs();
     idle(2);
-    tx_state(1, 0, 0, 12);
+    tx_state(1, 0, 0, 11);
     clear_err();
     pulses_before = arm_pulses;
-    apb_begin(REG_ARM, 1'b1, 32'h0000_0701, 4'hF);
+    apb_begin(REG_ARM, 1'b1, 32'h0000_0801, 4'hF);
     txctl.frame_start  = 1'b1;
-    txctl.chain_frames = 8'd13;
+    txctl.chain_frames = 8'd12;
     apb_finish(data, err);
     txctl.frame_start = 1'b0;
-    check(err && arm_pulses == pulses_before,
-          "arm saw a frame start in its access cycle");
-    err_expect(10'h004, "ERR after an arm refused at 12 frames");
+    check(err && arm_pulses == pulses_before, "arm saw a frame start in its access cycle");
+    err_expect(10'h004, "ERR after an arm refused at 11 frames");
 
-    // A commit in the setup cycle makes the target slot active
+    // A commit in the setup cycle makes the memory-3 slot active, whose
+    // limit of 28 frames then applies
+    quiet_inputs();
+    idle(2);
     tx_state(1, 0, 1, 19);
-    pulses_before = arm_pulses;
+    pulses_before      = arm_pulses;
     txctl.frame_start  = 1'b1;
     txctl.commit       = 1'b1;
     txctl.pending      = 1'b0;
     txctl.active_slot  = 1'b1;
-    txctl.chain_frames = 8'd10;
+    txctl.chain_frames = 8'd12;
     apb_begin(REG_ARM, 1'b1, 32'h0000_0F01, 4'hF);
     txctl.frame_start = 1'b0;
     txctl.commit      = 1'b0;
@@ -1272,8 +1426,30 @@ module tb_regs #(
           "arm of the new active slot in the commit cycle accepted");
     apb_begin(REG_ARM, 1'b1, 32'h0000_0F00, 4'hF);
     apb_finish(data, err);
+    check(err && arm_pulses == pulses_before,
+          "arm at 12 frames and lead 15 accepted under the new memory-3 chain");
+    tx_state(1, 1, 0, 13);
+    apb_begin(REG_ARM, 1'b1, 32'h0000_0F00, 4'hF);
+    apb_finish(data, err);
     check(err == !TX_PATH && (arm_pulses - pulses_before) == int'(TX_PATH),
-          "arm of the old slot after a commit at 10 frames and lead 15");
+          "arm at 13 frames and lead 15 under the memory-3 chain");
+
+    // The reverse commit brings back the limit of 20 frames
+    quiet_inputs();
+    idle(2);
+    tx_state(1, 1, 1, 27);
+    pulses_before      = arm_pulses;
+    txctl.frame_start  = 1'b1;
+    txctl.commit       = 1'b1;
+    txctl.pending      = 1'b0;
+    txctl.active_slot  = 1'b0;
+    txctl.chain_frames = 8'd12;
+    apb_begin(REG_ARM, 1'b1, 32'h0000_0801, 4'hF);
+    txctl.frame_start = 1'b0;
+    txctl.commit      = 1'b0;
+    apb_finish(data, err);
+    check(err == !TX_PATH && (arm_pulses - pulses_before) == int'(TX_PATH),
+          "arm at 12 frames and lead 8 in the commit cycle of a memory-2 chain");
     quiet_inputs();
     idle(2);
     clear_err();
@@ -1352,7 +1528,19 @@ module tb_regs #(
         32'hFF0F_3F7F,
         32'h0000_FF07,
         32'h5,
-        32'(CAUSE_SHIFT)
+        32'(CAUSE_SHIFT),
+        32'(CAUSE_MEMORY),
+        32'(REG_SLOT_BASE) + 32'(SLOT_MEMORY),
+        32'(REG_SLOT_BASE) + 32'(REG_SLOT_STRIDE) + 32'(SLOT_MEMORY),
+        32'h3,
+        32'(MIN_MEMORY),
+        32'(MAX_MEMORY),
+        32'(MIN_MEMORY),
+        32'(NUM_MATS),
+        32'(MIN_LEAD),
+        32'(MAX_LEAD),
+        32'(MIN_CHAIN_FRAMES_M2),
+        32'(MIN_CHAIN_FRAMES_M3)
     };
     check(tb_header_count() == expected.size(), $sformatf(
           "header list has %0d values", tb_header_count()));
@@ -1373,7 +1561,7 @@ module tb_regs #(
 
   task automatic test_reset_mid_load();
     begin_test("reset_during_load");
-    prof_reference(0);
+    prof_reference(2);
     prof_write(0);
     wr(REG_PROF_CMD, 32'h100);
     idle(10);
@@ -1381,6 +1569,7 @@ module tb_regs #(
     check(!u_dut.load_busy, "load still busy after reset");
     rd_check(REG_PROF_STATUS, 32'h0, "PROF_STATUS after a reset during a load");
     rd_check(entry_addr(0, 0, 0, 0), 32'h0, "entry after reset");
+    rd_check(memory_addr(0), 32'(MIN_MEMORY), "MEMORY after reset");
     idle(LOAD_CYCLES);
     check(cfg.slot_valid == 2'b00, "slot became valid after a reset during its load");
     end_test();
@@ -1391,7 +1580,7 @@ module tb_regs #(
   // ==========================================================================
   // Each test runs in a process of its own, which keeps every generated
   // function small enough to compile quickly.
-  localparam int NUM_TESTS = 17;
+  localparam int NUM_TESTS = 18;
   int test_turn = 0;
 
   initial begin
@@ -1493,6 +1682,12 @@ module tb_regs #(
   initial begin
     wait (test_turn == 17);
     test_reload();
+    test_turn++;
+  end
+
+  initial begin
+    wait (test_turn == 18);
+    test_memory_profiles();
     test_turn++;
   end
 
