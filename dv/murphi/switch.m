@@ -5,18 +5,30 @@
 -- ----------------------------------------------------------------------------
 -- Sizes and rule choices
 -- ----------------------------------------------------------------------------
--- Frame counts are scaled down from the design. Lead 7 to 15 becomes 5 to 7,
--- the frame index modulo 16 becomes modulo 8, the minimum chain of 20 frames
--- becomes 12 and the arm lag of four frames becomes two. The arm lag stays
--- below the lead, the lead below the index modulus and the index modulus
--- below the minimum chain, as in the design.
+-- Frame counts are scaled down from the design. Lead 8 to 15 becomes 5 to 7,
+-- the frame index modulo 16 becomes modulo 8, the minimum chains of 20 and
+-- 28 frames become 12 and 14, and the arm lag of four frames becomes two,
+-- so countdown 2 stands for countdown 5, the smallest that arms in time.
+-- The arm lag stays below the lead, the lead below the index modulus and
+-- the index modulus below both minimum chains, as in the design.
 
 const
   LEAD_MIN      : 5;
   LEAD_MAX      : 7;
   INDEX_MOD     : 8;
-  CHAIN_MIN     : 12;
+  CHAIN_MIN_M2  : 12;
+  CHAIN_MIN_M3  : 14;
   SEQ_MOD       : 8;
+
+  -- Slot 0 holds a memory-2 profile and slot 1 a memory-3 profile, so every
+  -- switch changes the memory. A reload keeps the memory of its slot.
+  MEMORY_SLOT0  : 2;
+  MEMORY_SLOT1  : 3;
+
+  -- Announcements of one switch that the line may erase while the design
+  -- still promises no loss. More erasures excuse the frame before the
+  -- target when its termination positions enter as data.
+  SPARE         : 1;
 
   -- 0: an arm for a frame that has already entered is an unexpected message
   -- 1: it stays visible until its index comes round, as the text reads
@@ -54,7 +66,9 @@ type
   index_t  : 0..INDEX_MOD-1;
   lead_t   : LEAD_MIN..LEAD_MAX;
   count_t  : 0..LEAD_MAX;
-  chain_t  : 0..CHAIN_MIN;
+  memory_t : 2..3;
+  chain_t  : 0..CHAIN_MIN_M3 - LEAD_MIN;
+  missed_t : 0..SPARE + 1;
   seq_t    : 0..SEQ_MOD-1;
   vote_t   : 0..3;
   lockev_t : enum { STAY, LOSE, GAIN };
@@ -125,6 +139,7 @@ var
   prev_valid  : boolean;
   prev_slot   : slot_t;
   prev_gap    : boolean;
+  missed      : missed_t;
 
   -- checker
   owner_tx    : boolean;
@@ -152,6 +167,19 @@ procedure clear_entry(var e : entry_t);
 begin
   undefine e;
   e.present := false;
+end;
+
+function memory_of(s : slot_t) : memory_t;
+begin
+  if s = 0 then return MEMORY_SLOT0; endif;
+  return MEMORY_SLOT1;
+end;
+
+-- The chain limit is that of the chain being ended.
+function chain_min(s : slot_t) : 0..CHAIN_MIN_M3;
+begin
+  if memory_of(s) = 3 then return CHAIN_MIN_M3; endif;
+  return CHAIN_MIN_M2;
 end;
 
 function tx_pending() : boolean;
@@ -245,6 +273,19 @@ begin
   endif;
 end;
 
+-- Announcements erased since the last frame without one
+procedure count_vote(f : frame_t; counted : boolean);
+begin
+  if !f.present then return; endif;
+  if f.gap then
+    missed := 0;
+  elsif f.countdown = 0 then
+    missed := 0;
+  elsif !counted & missed <= SPARE then
+    missed := missed + 1;
+  endif;
+end;
+
 -- ----------------------------------------------------------------------------
 -- TX frame start
 -- ----------------------------------------------------------------------------
@@ -306,7 +347,8 @@ begin
   tx_new.dirty := false;
   seq_next := (seq_next + 1) % SEQ_MOD;
 
-  if tx_frames < CHAIN_MIN then
+  -- The count stops where every lead passes the arm rule.
+  if tx_frames < CHAIN_MIN_M3 - LEAD_MIN then
     tx_frames := tx_frames + 1;
   endif;
 end;
@@ -338,6 +380,7 @@ var
 begin
   alias e : window[1] do
     if !e.present then return; endif;
+    count_vote(e.frame, e.valid & !e.prime & e.good & trust);
 
     -- vote on a trusted announcement
     if e.valid & !e.prime & !e.frame.gap & e.good & trust then
@@ -483,6 +526,21 @@ begin
     endif;
   endif;
 
+  -- Termination positions of a last frame that enter as data lose its
+  -- last-frame CRC and block map, which is excused only when more
+  -- announcements were erased than the spare.
+  if window[1].present then
+    if !window[1].term & window[1].valid & !window[1].frame.gap then
+      if window[1].frame.last then
+        window[1].good      := false;
+        window[1].tail_good := false;
+        if missed > SPARE then
+          window[1].excused := true;
+        endif;
+      endif;
+    endif;
+  endif;
+
   -- an invalid entry is a loss, allowed only with an excuse
   if !e.valid & !f.gap then
     assert e.excused | e.prime "frame of a valid slot entered invalid";
@@ -503,6 +561,8 @@ end;
 
 procedure rx_flush();
 begin
+  if window[1].present then count_vote(window[1].frame, false); endif;
+  if window[0].present then count_vote(window[0].frame, false); endif;
   lose_entry(window[1]);
   lose_entry(window[0]);
   clear_entry(window[0]);
@@ -557,6 +617,7 @@ begin
   prev_valid := false;
   undefine prev_slot;
   prev_gap := false;
+  missed   := 0;
 
   owner_tx    := false;
   owner_line  := false;
@@ -604,11 +665,13 @@ ruleset s : slot_t do
       true
     ==>
     begin
-      if tx_run & slot_valid[s] & s != tx_slot & !tx_pending()
-         & tx_frames + lead >= CHAIN_MIN then
-        arm_req  := true;
-        arm_slot := s;
-        arm_lead := lead;
+      if tx_run then
+        if slot_valid[s] & s != tx_slot & !tx_pending()
+           & tx_frames + lead >= chain_min(tx_slot) then
+          arm_req  := true;
+          arm_slot := s;
+          arm_lead := lead;
+        endif;
       endif;
     end;
   endruleset;
@@ -692,6 +755,7 @@ ruleset event : lockev_t do
       rx_lock  := true;
       rx_enter(line, hit);
     else
+      count_vote(line, false);
       lose(line);
     endif;
     clear_frame(line);
@@ -723,15 +787,25 @@ invariant "receiver claims only valid slots"
 cover "announced switch entered"
   window[0].present & window[0].start & window[0].good & !window[0].hit;
 
-cover "termination entered before a switch"
-  window[1].present & window[1].term & window[1].good;
+cover "memory-2 termination entered before a switch"
+  window[1].present & window[1].term & window[1].good & memory_of(window[1].slot) = 2;
+
+cover "memory-3 termination entered before a switch"
+  window[1].present & window[1].term & window[1].good & memory_of(window[1].slot) = 3;
 
 cover "arm visible to entry"
   rx_arm;
 
+function arm_possible() : boolean;
+begin
+  if !tx_run then return false; endif;
+  if tx_pending() then return false; endif;
+  if tx_frames + LEAD_MAX < chain_min(tx_slot) then return false; endif;
+  return exists s : slot_t do slot_valid[s] & s != tx_slot endexists;
+end;
+
 liveness "firmware can arm again"
-  tx_run & !tx_pending() & tx_frames + LEAD_MAX >= CHAIN_MIN
-  & exists s : slot_t do slot_valid[s] & s != tx_slot endexists;
+  arm_possible();
 
 liveness "receiver delivers"
   delivered;

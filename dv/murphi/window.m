@@ -5,29 +5,47 @@
 -- ----------------------------------------------------------------------------
 -- Sizes and rule choices
 -- ----------------------------------------------------------------------------
--- One step is one slot of six cycles. A frame is four positions, of which
--- the last two stand for positions 10 and 11 and position 1 stands for
--- position 2, after whose exit the overhead is voted. The window holds three
--- position stages and the deframer one, and the arm becomes visible two
--- slots after the vote. The entry delay of two slots is kept as specified.
+-- One step is one slot of six cycles. A frame is four positions, and a
+-- memory-M frame ends with positions 4-M to 3 as termination positions. The
+-- entry delay of three slots is kept as specified, so the AW result of the
+-- next frame is known as position 4-M enters. A position is judged when the
+-- row block three positions later leaves the window, one slot after it
+-- entered, so the overhead in position 0 is voted as position 3 leaves. The
+-- arm becomes visible three slots after the vote, seven slots after word 0
+-- of the voting frame entered. As in the design at 47 of 48 slots, an arm
+-- from countdown 2 then comes in time for the target's entry but one or two
+-- slots late for rule 5 on the frame before, and countdown 3 is the smallest
+-- that serves both.
 
 const
   POSITIONS     : 4;
-  ENTRY_DELAY   : 2;
-  STAGES        : 3;
+  ENTRY_DELAY   : 3;
+  WINDOW        : 1;
+  VERDICT_LAG   : 3;
   DEFRAMER      : 1;
-  ARM_DELAY     : 2;
-  LEAD_MIN      : 4;
-  LEAD_MAX      : 5;
-  INDEX_MOD     : 8;
-  CHAIN_MIN     : 9;
+  ARM_DELAY     : 3;
+  LEAD_MIN      : 6;
+  LEAD_MAX      : 7;
+  INDEX_MOD     : 9;
+  CHAIN_MIN_M2  : 11;
+  CHAIN_MIN_M3  : 12;
+
+  -- Slot 0 holds a memory-2 profile and slot 1 a memory-3 profile, so every
+  -- switch changes the memory. A reload keeps the memory of its slot.
+  MEMORY_SLOT0  : 2;
+  MEMORY_SLOT1  : 3;
   SEQ_MOD       : 4;
   FRAMES        : 3;
 
+  -- Announcements of one switch that the line may erase while the design
+  -- still promises no loss. More erasures excuse the frame before the
+  -- target when its termination positions enter as data.
+  SPARE         : 1;
+
   -- Age of a position, in slots since the aligner delivered it.
   AGE_ENTRY     : ENTRY_DELAY;
-  AGE_OUT       : ENTRY_DELAY + STAGES + DEFRAMER;
-  AGE_LAST      : AGE_OUT + POSITIONS - 1;
+  AGE_VOTE      : ENTRY_DELAY + VERDICT_LAG + WINDOW;
+  AGE_LAST      : ENTRY_DELAY + POSITIONS - 1 + VERDICT_LAG + WINDOW + DEFRAMER;
 
   -- An arm waiting out its delay is cleared on loss of lock with the
   -- visible arm when true.
@@ -47,10 +65,12 @@ const
 
 type
   slot_t    : 0..1;
+  memory_t  : 2..3;
   index_t   : 0..INDEX_MOD-1;
   lead_t    : LEAD_MIN..LEAD_MAX;
   count_t   : 0..LEAD_MAX;
-  chain_t   : 0..CHAIN_MIN;
+  chain_t   : 0..CHAIN_MIN_M3 - LEAD_MIN;
+  missed_t  : 0..SPARE + 1;
   seq_t     : 0..SEQ_MOD-1;
   vote_t    : 0..3;
   phase_t   : 0..POSITIONS-1;
@@ -118,6 +138,7 @@ var
   rx_arm      : boolean;
   rx_arm_slot : slot_t;
   rx_arm_index: index_t;
+  missed      : missed_t;
 
   -- checker
   owner_fault : boolean;
@@ -140,6 +161,18 @@ begin
   return frames[i].valid & age0(i) >= AGE_ENTRY & age0(i) <= AGE_LAST;
 end;
 
+function memory_of(s : slot_t) : memory_t;
+begin
+  if s = 0 then return MEMORY_SLOT0; endif;
+  return MEMORY_SLOT1;
+end;
+
+function chain_min(s : slot_t) : 0..CHAIN_MIN_M3;
+begin
+  if memory_of(s) = 3 then return CHAIN_MIN_M3; endif;
+  return CHAIN_MIN_M2;
+end;
+
 function tx_in_use(s : slot_t) : boolean;
 begin
   return tx_slot = s | (arm_req & arm_slot = s) | (tx_count > 0 & tx_target = s);
@@ -155,6 +188,18 @@ begin
   if rx_arm & rx_arm_slot = s then return true; endif;
   if pipe > 0 & pipe_slot = s then return true; endif;
   return false;
+end;
+
+-- ----------------------------------------------------------------------------
+-- Announcements erased since the last frame without one
+-- ----------------------------------------------------------------------------
+procedure count_vote(f : frame_t; counted : boolean);
+begin
+  if f.countdown = 0 then
+    missed := 0;
+  elsif !counted & missed <= SPARE then
+    missed := missed + 1;
+  endif;
 end;
 
 -- ----------------------------------------------------------------------------
@@ -230,7 +275,8 @@ begin
   f.seq       := seq_next;
   f.entered   := false;
   seq_next    := (seq_next + 1) % SEQ_MOD;
-  if tx_frames < CHAIN_MIN then tx_frames := tx_frames + 1; endif;
+  -- The count stops where every lead passes the arm rule.
+  if tx_frames < CHAIN_MIN_M3 - LEAD_MIN then tx_frames := tx_frames + 1; endif;
   tx_ahead := f;
 end;
 
@@ -315,8 +361,11 @@ begin
 end;
 
 -- ----------------------------------------------------------------------------
--- Rule 5 as position 10 enters, from the AW result of the next frame
+-- Rule 5 as position 4-M enters, from the AW result of the next frame
 -- ----------------------------------------------------------------------------
+-- Termination positions that enter as data lose the frame's last-frame CRC
+-- and block map, so the frame is decoded in a wrong context. That is
+-- excused only when more announcements were erased than the spare.
 procedure terminate(i : frame_i);
 var
   next_slot : slot_t;
@@ -340,15 +389,24 @@ begin
       f.good      := false;
       f.tail_good := false;
     endif;
+    if f.last & f.valid & !f.term then
+      f.good      := false;
+      f.tail_good := false;
+      if missed > SPARE then
+        f.excused := true;
+      endif;
+    endif;
+
   endalias;
 end;
 
 -- ----------------------------------------------------------------------------
--- Vote on position 1 leaving the deframer, and delivery
+-- Vote on position 0 as its verdict is made, and delivery
 -- ----------------------------------------------------------------------------
 procedure vote(i : frame_i; trust : boolean);
 begin
   alias f : frames[i] do
+    count_vote(f, f.valid & !f.prime & f.good & trust);
     if f.valid & !f.prime & f.good & trust & f.countdown > 0 then
       if vote_count > 0 & vote_slot = f.target & vote_index = f.vote_at then
         if vote_count < 3 then vote_count := vote_count + 1; endif;
@@ -402,6 +460,9 @@ end;
 
 procedure drop_oldest();
 begin
+  if !frames[0].entered | age0(0) < AGE_VOTE then
+    count_vote(frames[0], false);
+  endif;
   advance((frames[0].seq + 1) % SEQ_MOD);
   for i : frame_i do
     if i + 1 < used then
@@ -444,7 +505,7 @@ begin
   undefine load_slot;
 
   tx_slot   := 0;
-  tx_frames := CHAIN_MIN;
+  tx_frames := CHAIN_MIN_M3 - LEAD_MIN;
   arm_req   := false;
   undefine arm_slot;
   undefine arm_lead;
@@ -469,6 +530,7 @@ begin
   rx_arm := false;
   undefine rx_arm_slot;
   undefine rx_arm_index;
+  missed := 0;
 
   owner_fault := false;
   claim_fault := false;
@@ -502,7 +564,7 @@ ruleset s : slot_t do
   ruleset lead : lead_t do
     rule "arm"
       !arm_req & tx_count = 0 & slot_valid[s] & s != tx_slot
-      & tx_frames + lead >= CHAIN_MIN
+      & tx_frames + lead >= chain_min(tx_slot)
     ==>
     begin
       arm_req  := true;
@@ -566,10 +628,12 @@ ruleset lose : boolean do
       if i < used then
         if rx_lock then
           if age0(i) = AGE_ENTRY then enter(i); endif;
-          if age0(i) = AGE_ENTRY + POSITIONS - 2 & frames[i].entered then
-            terminate(i);
+          if frames[i].entered then
+            if age0(i) = AGE_ENTRY + POSITIONS - memory_of(frames[i].rx_slot) then
+              terminate(i);
+            endif;
           endif;
-          if age0(i) = AGE_OUT + 1 & frames[i].entered then
+          if age0(i) = AGE_VOTE & frames[i].entered then
             vote(i, trust);
           endif;
         endif;
@@ -616,10 +680,18 @@ cover "announced switch entered from the arm"
     i < used & frames[i].entered & frames[i].start & !frames[i].hit & frames[i].good
   endexists;
 
-cover "termination entered before a switch"
+cover "memory-2 termination entered before a switch"
   exists i : frame_i do
-    i < used & frames[i].entered & frames[i].term & frames[i].good
+    i < used & frames[i].entered & frames[i].term & frames[i].good & memory_of(frames[i].rx_slot) = 2
   endexists;
+
+cover "memory-3 termination entered before a switch"
+  exists i : frame_i do
+    i < used & frames[i].entered & frames[i].term & frames[i].good & memory_of(frames[i].rx_slot) = 3
+  endexists;
+
+cover "switch armed with one announcement erased"
+  rx_arm & missed = SPARE;
 
 liveness "receiver delivers"
   delivered;
