@@ -37,7 +37,9 @@ Specification, section 5.2) and the vote and arm of section 5.5. A frame is
 voted when it leaves the window, two frame times after it entered, so its
 arm can serve frames from the second one after it onwards. An announcement
 therefore arms in time only when its countdown is 2 or more, which stands for
-4 or more in the design.
+5 or more in the design. Slot 0 holds a memory-2 profile and slot 1 a
+memory-3 profile, so every switch changes the memory, and the arm rule takes
+its minimum chain from the memory of the active TX slot.
 
 1.2 Pipeline model
 ------------------
@@ -45,11 +47,18 @@ therefore arms in time only when its countdown is 2 or more, which stands for
 The pipeline model (``window.m``) advances one slot of six cycles per step. A
 frame is four positions, sent one frame ahead of the aligner so that the TX
 commit to a new slot comes before the last frame of the old slot enters. Word
-0 of a frame enters two slots after the aligner delivers it, as specified.
-Rule 5 is applied when the third position (standing for position 10) enters,
-from the AW result of the next frame, which is known at that slot. The
-overhead is voted when position 1 (standing for position 2) leaves the
-deframer, and the arm becomes visible two slots later. Receive in-use is
+0 of a frame enters three slots after the aligner delivers it, as specified.
+A frame under a memory-M slot ends with positions 4 - M to 3 as termination
+positions, and rule 5 is applied when position 4 - M enters, from the AW
+result of the next frame, which is known at that slot because the entry delay
+is at least M. A position is judged when the row block three positions later
+leaves the window, so the overhead in position 0 is voted as position 3
+leaves, and the arm becomes visible three slots later. The arm of a voting
+frame is then visible seven slots after its word 0 entered, one slot short of
+a frame later than that. This keeps the relation of the design, in which the
+arm is visible 47 slots after entry, one slot short of four frames, so that
+the arm from the smallest late countdown still serves the target's entry but
+comes one or two slots after rule 5 on the frame before it. Receive in-use is
 derived from every frame between window entry and the client port, from the
 visible arm and from an arm that is still waiting out its delay. A slot write
 is served either before or after the slot step, so a write in the cycle of a
@@ -68,22 +77,34 @@ design.
 Quantity                           Design          Message model   Pipeline model
 =================================  ==============  ==============  ==============
 Profile slots                      2               2               2
+Memory of slot 0 and slot 1        2 or 3 each     2 and 3         2 and 3
 Positions per frame                12              frame token     4
-Lead                               7 to 15         5 to 7          4 to 5
-Frame index modulus                16              8               8
-Minimum chain                      20              12              9
-Smallest countdown armed in time   4               2               3
-Window                             39 stages       2 frames        3 stages
+Termination positions              M               frame token     M
+Lead                               8 to 15         5 to 7          6 to 7
+Frame index modulus                16              8               9
+Minimum chain, memory 2            20              12              11
+Minimum chain, memory 3            28              14              12
+Smallest countdown armed in time   5               2               3
+Window                             40 stages       2 frames        1 stage
+Verdict after the position         3 row blocks    in the window   3 row blocks
 Deframer to client port            about 4 slots   in the window   1 slot
-Arm delay after the vote           4 slots         in the lag      2 slots
-Entry delay after the aligner      2 slots         none            2 slots
+Arm delay after the vote           4 slots         in the lag      3 slots
+Entry delay after the aligner      3 slots         none            3 slots
+Announcements erased, no loss      1               1               1
 Line                               any             1 frame         none
 Frames in the TX path              2               2               1 ahead
 =================================  ==============  ==============  ==============
 
 Each scaled figure keeps the order of the design, so that the arm lag is
 shorter than the lead, the lead is shorter than the index modulus and the
-index modulus is shorter than the minimum chain.
+index modulus is shorter than both minimum chains. In both models the
+smallest lead leaves exactly one announcement with a countdown that arms in
+time to spare, as the minimum lead of 8 does in the design. The chain count
+of the TX path stops at the minimum chain of memory 3 less the smallest lead,
+where every lead passes the arm rule, which leaves the arm decisions as they
+are and removes states. The pipeline model's index modulus is one more than
+in proportion, so that an arm from countdown 1, whose target has already
+entered, is told apart from an arm for the longest lead.
 
 3 Properties
 ============
@@ -100,11 +121,13 @@ Ownership    A slot write is never accepted while a frame that uses
              is not valid, and no slot is invalid while a position carries it.
 Data         A delivered frame was entered under the slot that encoded it,
              with a chain start exactly where the TX started a chain, with
-             known zeros only where the TX terminated and with its
+             known zeros exactly where the TX terminated and with its
              predecessor decoded in its own context. The only exceptions
              are a frame whose AW was missed at a chain start that the
-             receive path held no arm for, and the frames that inherit its
-             wrong slot or follow it with wrong masks.
+             receive path held no arm for, the frames that inherit its
+             wrong slot or follow it with wrong masks, and a last frame
+             whose termination positions entered as data after more than
+             one announcement of its switch was erased.
 Order        Frames leave in the order in which the TX sent them, none twice.
              Frames are lost only while lock is lost, as priming frames, in
              a TX reset, or through the exception above.
@@ -115,14 +138,22 @@ Progress     From every state, firmware can reach a state in which an arm
              reach a delivery.
              The checker also reports a state with no way out.
 Coverage     An announced switch enters with its AW missed, a frame enters
-             with termination positions and an arm becomes visible.
+             with termination positions under each memory and an arm becomes
+             visible (also with one announcement erased, pipeline model).
 ===========  ================================================================
 
 The data property rests on one assumption. A frame decoded in a wrong context
-(wrong profile, wrong masks or known zeros on live data) is taken to fail the
-syndrome of its position 0, so that all of its blocks leave marked. The models
-therefore check where a wrong context can arise, and not how the decoder
-behaves in it.
+(wrong profile, wrong masks, known zeros on live data, or termination
+positions taken as data) is taken to fail the syndrome of its position 0 or
+its last-frame CRC, so that blocks leave marked. The models therefore check
+where a wrong context can arise, and not how the decoder behaves in it.
+
+An announcement counts as erased when its frame is not counted by the vote,
+whether its overhead was not trusted, the frame primed the window, entered
+invalid or in a wrong context, or was lost with lock. The count restarts at
+every frame without an announcement. The line may erase any number of
+announcements, and the models excuse the loss that follows only when more
+than one of one switch was erased.
 
 4 Results
 =========
@@ -140,10 +171,13 @@ explored before an error depends on the thread schedule.
 ==================================  ==============  ==========  ============================
 Run                                 States          Time        Result
 ==================================  ==============  ==========  ============================
-Message model, ``check``            1,505,912       46 s        passes, all covers hit
-Pipeline model, ``check``           546,190         29 s        passes, all covers hit
-Each counterexample replay          below 120,000   below 3 s   stops on its own error
+Message model, ``check``            1,688,840       83 s        passes, all covers hit
+Pipeline model, ``check``           378,432         24 s        passes, all covers hit
+Each counterexample replay          below 130,000   below 4 s   stops on its own error
 ==================================  ==============  ==========  ============================
+
+The same message model run took 159 s on a busier machine, which is the
+longest seen and within the five-minute limit of ``make model``.
 
 5 Decisions
 ===========
@@ -173,9 +207,16 @@ decision given, and the specification should state it.
   the TX path. Blocks of those frames are in the TX reset window. The restart
   keeps the frame grid, and a restart that slips it appears as a loss of
   lock.
-* Positions 10 and 11 that are not terminated although the TX terminated
-  them only lose the known-zero hint, and the frame counts as correctly
-  decoded.
+* Termination positions that are not terminated although the TX terminated
+  them enter as data, and the frame counts as decoded in a wrong context,
+  because its last-frame CRC and block map are then not applied. Earlier
+  versions of the models took this as a loss of the known-zero hint alone,
+  which hid counterexample R10.
+* The receive path takes the termination count from the memory of the slot
+  under which the frame entered, as the position tag carries it. Each slot
+  keeps one memory in the models, so a termination count that differs from
+  the TX path's arises only through a slot rewrite, which the ownership
+  properties catch first.
 * An arm that forms while an arm for another frame is visible is treated as
   an unexpected message. No run with the amendments reaches it.
 * Lock is gained on one frame whose AW hit, in place of three.
@@ -202,6 +243,8 @@ C6     Pending arm survives loss of lock   decision taken                  ``ARM
 C7     Entry decision read ahead of claim  RTL rule                        ``DECIDE_AHEAD``
 O1     Last frame before a TX reset lost   specification flaw, found       none
        with lock                           outside the models
+R10    Lead 7 with one announcement        specification flaw, fixed by    ``LEAD_MIN``
+       erased arms after rule 5            the minimum lead of 8
 =====  ==================================  ==============================  ==========================
 
 6.1 C1, slot rewritten under a line frame
@@ -229,11 +272,12 @@ leaves marked.
 6.2 C2, arm for a frame that has already entered
 -------------------------------------------------
 
-On a clean line, a switch with lead 7 carries countdowns 7 to 1. At N_PROC =
-12 the arm from a voting frame becomes visible 45 slots after its word 0
-enters, which is in time only for countdowns of 4 or more. The announcements
-with countdowns 7, 6 and 5 arm the switch and the target frame consumes the
-arm. The announcements with countdowns 3, 2 and 1 still agree with the vote
+On a clean line, a switch with lead 8 carries countdowns 8 to 1. At N_PROC =
+12 the arm from a voting frame becomes visible 47 slots after its word 0
+enters, which is in time for the target's entry only for countdowns of 4 or
+more. The announcements with countdowns 8, 7 and 6 arm the switch and the
+target frame consumes the arm. The announcements with countdowns 3, 2 and 1
+still agree with the vote
 and arm the same target frame index after that frame has entered. The arm
 stays visible until the index comes round 16 frames later. Meanwhile
 ``STATUS.RX_ARMED`` is high and the target slot stays in receive use. If a TX
@@ -244,7 +288,7 @@ that would become visible after its target frame has entered is dropped. At
 N_PROC = 12 that is an arm whose target index, less the index of the next
 frame to enter, is 13 to 15 modulo 16.
 
-Test ``switch_late_arm``. Switch on a clean line at lead 7 and at lead 15.
+Test ``switch_late_arm``. Switch on a clean line at lead 8 and at lead 15.
 Check that ``STATUS.RX_ARMED`` falls when the target frame enters and stays
 low until the next arm.
 
@@ -258,8 +302,8 @@ restarts under slot 1. The announcements already sent complete the vote and
 arm the receive path for slot 0 at the old target index. The AW of the frame
 at that index is missed, so rule 1 gives it slot 0. With slot 0 invalid the
 frame enters invalid and is lost. With slot 0 valid it is decoded under the
-wrong profile, positions 10 and 11 of the frame before it are forced to zero
-although they carry data, and the frame after it starts a false chain. One
+wrong profile, the termination positions of the frame before it are forced
+to zero although they carry data, and the frame after it starts a false chain. One
 missed AW then costs up to three frames. The receive path cannot tell that
 the switch was cancelled, so the models accept this residual. The
 specification should state it. The harm shrinks if the vote ignores an
@@ -276,8 +320,8 @@ correctly or leaves marked, and that the loss is bounded by three frames.
 As in C3, a TX reset cancels an announced switch and the receive path arms
 for the old target index. The TX path restarts, sends one frame F and is
 reset again. The gap frame after F falls on the armed index. Its AW is
-missing, so rule 1 gives it the armed slot, and rule 5 enters positions 10
-and 11 of F as termination positions although F is not a last frame. F was
+missing, so rule 1 gives it the armed slot, and rule 5 enters positions 12-M
+to 11 of F as termination positions although F is not a last frame. F was
 sent before the second reset, so the Interface Specification (section 4)
 promises that its blocks arrive unharmed. The models accept this residual,
 and the specification should exclude it from that promise.
@@ -316,7 +360,7 @@ targets an unrelated frame, and a missed AW there gives that frame the wrong
 slot and forces zeros on the frame before it. The models clear the pending
 arm as well, and the specification should say so.
 
-Test ``relock_arm_pending``. Drop lock within four slots after position 2 of
+Test ``relock_arm_pending``. Drop lock within four slots after position 3 of
 the third voting frame leaves the window, relock, and erase the AW of the
 frame whose index equals the old target. Check that ``STATUS.RX_ARMED`` stays
 low after the relock and that no block leaves unmarked with errors.
@@ -359,8 +403,36 @@ Test ``tx_reset_last_frame``. At N_PROC = 12, assert ``CTRL.TX_SRST`` in the
 cycle after word 71 of a frame leaves, hold it for six frames and check that
 every block of that frame leaves the client port.
 
+6.9 R10, lead 7 arms after rule 5 on the frame before the target
+----------------------------------------------------------------
+
+At N_PROC = 12 a switch to target frame T with lead 7 carries countdowns 7 to
+1 in frames T-7 to T-1. The overhead of T-6 is not trusted (a zero-LLR burst
+over its position 0), so the third agreeing announcement comes from T-4.
+Position 0 of T-4 is judged when row block 12(T-4)+3 leaves the window, in
+slot 12T-5, and with the arm delay of four slots the arm is visible from slot
+12T-1. Rule 5 for T-1 runs when position 12-M of T-1 enters, in slot 12T-3
+under memory 3 and 12T-2 under memory 2. If the AW of T is also missed, rule
+5 finds neither a hit nor a visible arm and the termination positions of T-1
+enter as data. T still enters as a chain start under the arm, but the last
+frame's CRC and block map are not applied to T-1, and its blocks of positions
+12-2M to 11-M leave marked. The minimum lead of 8 brings the third agreeing
+announcement to T-5, whose arm is visible from slot 12T-13.
+
+Both models replay the case with a lead one below their minimum (4 in the
+message model and 5 in the pipeline model, each standing for 7) and stop on
+``frame delivered after decoding in a wrong context`` after one erased
+announcement. With the minimum lead restored, ``check`` passes with the same
+erasure, and the cover ``switch armed with one announcement erased`` of the
+pipeline model is hit.
+
+Test ``switch_lead8_erased_announcement``. Under each memory, switch at lead
+8, erase the announcement of the frame with countdown 7 by a zero-LLR burst
+over its position 0 and erase the AW of the target frame. Check that no block
+leaves marked. An arm with lead 7 must be refused with ``ERR.ARM_REFUSED``.
+
 7 Left out
-==========
+===========
 
 The models leave out the parts below. Each is either covered elsewhere or
 has no effect on slot ownership at frame or slot granularity.
@@ -372,6 +444,13 @@ has no effect on slot ownership at frame or slot granularity.
 * Client blocks, valid maps, the client FIFO, counters and error bits.
 * Delivery of part of a frame when lock is lost in its middle.
 * A reload of a slot that is valid, and illegal profiles.
+* A reload that changes the memory of a slot, and a switch between two slots
+  of the same memory, which release 1.0 already checked under memory 2.
+* The position-level timing of the message model, in which the arm is in
+  time for rule 5 whenever it is in time for the target's entry. The
+  pipeline model covers the slots between them.
+* The reset windows restated for the longer latency, which the models do not
+  time (a TX reset drops whole frames).
 * A receive-only build and a link to a separate far end. The models are a
   loopback, in which the TX path shields slots that a receiver alone would
   not.
