@@ -21,9 +21,14 @@ extern "C" {
 #define BENCH_LANES    16
 #define BENCH_COL_MAX  4
 
-/* The bench keeps its own profile with B3 and the memory field. The model
- * sees it only when it is a memory-2 profile without B3 entries in use,
- * because the model's profile type holds SCW_MATS matrices. */
+/* The bench keeps its own profile with B3 and the memory field. A model
+ * whose profile type holds fewer matrices and no memory field sees it only
+ * when it is a memory-2 profile without B3 entries in use. */
+#if SCW_MATS >= BENCH_MATS
+#define MODEL_HAS_MEMORY 1
+#else
+#define MODEL_HAS_MEMORY 0
+#endif
 static struct {
     int memory;
     int rows;
@@ -212,9 +217,9 @@ static int bench_cause(int z)
     return (int)SCW_CAUSE_LEGAL;
 }
 
-/* Returns the bench's cause. A memory-2 profile without B3 entries in use
- * also goes through the model, whose cause and lanes are kept for the SV
- * side to compare. */
+/* Returns the bench's cause. The profile also goes through the model where
+ * the model can hold it, and the model's cause and lanes are kept for the
+ * SV side to compare. */
 int tb_prof_load(int z)
 {
     int cause = bench_cause(z);
@@ -223,10 +228,14 @@ int tb_prof_load(int z)
     bench_lane_table();
     model_cause = -1;
     model_lanes_agree = 1;
-    if (bench.memory != (int)SCW_MEMORY_MIN || top_matrix_in_use())
+    if (!MODEL_HAS_MEMORY &&
+        (bench.memory != (int)SCW_MEMORY_MIN || top_matrix_in_use()))
         return cause;
 
     memset(&prof, 0, sizeof(prof));
+#if MODEL_HAS_MEMORY
+    prof.memory = bench.memory;
+#endif
     prof.rows = bench.rows;
     for (m = 0; m < SCW_MATS && m < BENCH_MATS; m++)
         for (j = 0; j < BENCH_ROWS; j++)
