@@ -45,24 +45,33 @@ module scw_regs_load
   // --------------------------------------------------------------------------
   // Sequence counter
   // --------------------------------------------------------------------------
-  logic             busy_q;
-  logic             slot_q;
-  logic [      4:0] count_q;
-  logic [      2:0] rows_q;
-  logic [MEM_W-1:0] memory_q;
+  logic                busy_q;
+  logic                slot_q;
+  logic [         4:0] count_q;
+  logic [         2:0] rows_q;
+  logic [MAX_ROWS-1:0] row_used_q;
+  logic [MAX_ROWS-1:0] row_used_next;
+  logic [   MEM_W-1:0] memory_q;
+
+  // Rows in use, decoded once per load to shorten the lane selection path
+  always_comb begin
+    for (int j = 0; j < MAX_ROWS; j++) row_used_next[j] = 3'(unsigned'(j)) < slot_rows[start_slot];
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      busy_q   <= 1'b0;
-      slot_q   <= 1'b0;
-      count_q  <= '0;
-      rows_q   <= '0;
+      busy_q <= 1'b0;
+      slot_q <= 1'b0;
+      count_q <= '0;
+      rows_q <= '0;
+      row_used_q <= '0;
       memory_q <= MEMORY_MIN;
     end else if (start) begin
-      busy_q   <= 1'b1;
-      slot_q   <= start_slot;
-      count_q  <= '0;
-      rows_q   <= slot_rows[start_slot];
+      busy_q <= 1'b1;
+      slot_q <= start_slot;
+      count_q <= '0;
+      rows_q <= slot_rows[start_slot];
+      row_used_q <= row_used_next;
       memory_q <= slot_memory[start_slot];
     end else if (busy_q) begin
       busy_q  <= count_q != LAST_COUNT;
@@ -128,7 +137,7 @@ module scw_regs_load
     parity_bad = 1'b0;
     shift_bad  = 1'b0;
     for (int i = 0; i < COL_ENTRIES; i++) begin
-      active[i] = column_q[i].nz && (3'(unsigned'(i % MAX_ROWS)) < rows_used);
+      active[i] = column_q[i].nz && row_used_q[i%MAX_ROWS];
       rank[i]   = degree;
       degree    = degree + DEGREE_W'(active[i]);
       if (active[i] && column_q[i].shift >= SHIFT_LIMIT) shift_bad = 1'b1;
