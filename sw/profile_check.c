@@ -16,6 +16,7 @@
 #define WINDOW           6
 #define CHAIN_POSITIONS  8
 #define NO_CYCLE         (2 * GIRTH_DEPTH + 2)
+#define WORDS            (SCW_COLUMNS / 4)
 
 /* -------------------------------------------------------------------------- */
 /* Lifted Tanner graph                                                        */
@@ -380,6 +381,108 @@ static int check_girth(const char *name, const scw_profile_t *p, int z,
 }
 
 /* -------------------------------------------------------------------------- */
+/* Erasure of one word                                                        */
+/* -------------------------------------------------------------------------- */
+
+typedef enum { PLACE_START, PLACE_MIDDLE, PLACE_END, PLACES } place_t;
+
+static const char *const place_names[PLACES] = {
+    "chain start", "mid-chain", "chain end"
+};
+
+/* The memory-2 profiles keep their release 1.0 tables, in which one word each
+ * (word 3 at rate 5/6, word 4 at rate 7/8) is a stopping set, so the check
+ * requires only the other words of them. Every memory-3 word is required. */
+
+/* Peels the protograph of a chain of CHAIN_POSITIONS positions in which only
+ * word k of one position is erased, every column of it in full. Returns a
+ * mask of the columns of the word that stay erased. */
+static int word_left_erased(const scw_profile_t *p, int word, place_t place)
+{
+    int chain = place != PLACE_MIDDLE;
+    int position;
+    int block_low;
+    int block_high;
+    int erased = 0xF;
+    int progress = 1;
+
+    /* Erased position and row blocks in reach */
+    switch (place) {
+    case PLACE_START:
+        position = 0;
+        break;
+    case PLACE_END:
+        position = CHAIN_POSITIONS - 1 - p->memory;
+        break;
+    default:
+        position = CHAIN_POSITIONS / 2;
+        break;
+    }
+    block_low = chain ? 0 : position - p->memory;
+    block_high = chain ? CHAIN_POSITIONS - 1 : position + p->memory;
+
+    while (erased && progress) {
+        int t;
+        progress = 0;
+        for (t = block_low; t <= block_high; t++) {
+            int m = t - position;
+            int j;
+            if (m < 0 || m > p->memory)
+                continue;
+
+            /* Row block t masks every Bm with m > t at a chain start */
+            if (chain && m > t)
+                continue;
+            for (j = 0; j < p->rows; j++) {
+                int seen = 0;
+                int last = -1;
+                int n;
+                for (n = 0; n < 4; n++)
+                    if ((erased >> n & 1) && p->mask[m][j][4 * word + n]) {
+                        seen++;
+                        last = n;
+                    }
+                if (seen == 1) {
+                    erased &= ~(1 << last);
+                    progress = 1;
+                }
+            }
+        }
+    }
+    return erased;
+}
+
+static int check_erasure(const char *name, const scw_profile_t *p,
+                         int required)
+{
+    int errors = 0;
+    int place;
+
+    for (place = 0; place < PLACES; place++) {
+        int failed = 0;
+        int word;
+        printf("%s: one word erased at %s,", name, place_names[place]);
+        for (word = 0; word < WORDS; word++) {
+            int left = word_left_erased(p, word, (place_t)place);
+            int n;
+            if (!left)
+                continue;
+            printf(" word %d%s keeps column", word,
+                   required >> word & 1 ? "" : " (not required)");
+            for (n = 0; n < 4; n++)
+                if (left >> n & 1)
+                    printf(" %d", 4 * word + n);
+            printf(",");
+            if (required >> word & 1)
+                failed++;
+        }
+        printf(" required words %s\n", failed ? "FAIL" : "pass");
+        errors += failed;
+    }
+    return errors;
+}
+
+/* -------------------------------------------------------------------------- */
 /* Alignment word                                                             */
 /* -------------------------------------------------------------------------- */
 
@@ -455,11 +558,12 @@ int main(void)
     static const struct {
         const char          *name;
         const scw_profile_t *profile;
+        int                  erasure_words;
     } profiles[] = {
-        {"rate 5/6 memory 2", &scw_profile_rate_5_6},
-        {"rate 7/8 memory 2", &scw_profile_rate_7_8},
-        {"rate 5/6 memory 3", &scw_profile_m3_rate_5_6},
-        {"rate 7/8 memory 3", &scw_profile_m3_rate_7_8},
+        {"rate 5/6 memory 2", &scw_profile_rate_5_6,    0x37},
+        {"rate 7/8 memory 2", &scw_profile_rate_7_8,    0x2F},
+        {"rate 5/6 memory 3", &scw_profile_m3_rate_5_6, 0x3F},
+        {"rate 7/8 memory 3", &scw_profile_m3_rate_7_8, 0x3F},
     };
     int errors = 0;
     size_t n;
@@ -470,6 +574,8 @@ int main(void)
         errors += illegal;
         if (illegal)
             continue;
+        errors += check_erasure(profiles[n].name, profiles[n].profile,
+                                profiles[n].erasure_words);
         errors += check_girth(profiles[n].name, profiles[n].profile, SCW_Z, 6);
         check_girth(profiles[n].name, profiles[n].profile, SCW_Z_REDUCED, 0);
     }
