@@ -17,6 +17,8 @@ MAX_ROWS        = 4
 SEED            = 0x5C1D9C
 SEED_MEMORY_3   = 0x5C1D93
 
+ERASURE_WEIGHT  = 20
+
 AW_BITS         = 64
 AW_HIT_DISTANCE = 8
 AW_MAX_RUN      = 4
@@ -136,8 +138,38 @@ def pattern_cost(matrices, rows, placement):
     return cost + repeats
 
 
-def place_rows(matrices, rows, plan, rng):
-    """Give each planned entry a row, keeping rows and matrices balanced."""
+def word_left_erased(rows, placement, word):
+    """Columns of a word, erased alone, that protograph peeling leaves."""
+    erased = set(range(4 * word, 4 * word + 4))
+    progress = True
+    while erased and progress:
+        progress = False
+        for check in {entry for c in erased for entry in placement[c]}:
+            seen = [c for c in erased if check in placement[c]]
+            if len(seen) == 1:
+                erased.discard(seen[0])
+                progress = True
+    return erased
+
+
+def erasure_cost(rows, placement):
+    return sum(len(word_left_erased(rows, placement, word))
+               for word in range(COLUMNS // 4))
+
+
+def place_rows(matrices, rows, plan, rng, erasure_weight=0):
+    """Give each planned entry a row, keeping rows and matrices balanced.
+
+    A nonzero erasure weight adds a cost for every column of a word that
+    peeling leaves erased when that word alone is lost.
+    """
+
+    def cost_of(placement):
+        cost = pattern_cost(matrices, rows, placement)
+        if erasure_weight:
+            cost += erasure_weight * erasure_cost(rows, placement)
+        return cost
+
     information = COLUMNS - rows
     fixed = set(parity_entries(rows))
     placement = []
@@ -158,7 +190,7 @@ def place_rows(matrices, rows, plan, rng):
         placement.append(entries)
 
     # Anneal the row choices
-    cost = pattern_cost(matrices, rows, placement)
+    cost = cost_of(placement)
     best, best_cost = [list(p) for p in placement], cost
     steps = 30000
     for step in range(steps):
@@ -177,7 +209,7 @@ def place_rows(matrices, rows, plan, rng):
         for (c, n), j in moves:
             placement[c][n] = (placement[c][n][0], j)
         legal = all(len(set(p)) == len(p) for p in placement)
-        trial = pattern_cost(matrices, rows, placement) if legal else None
+        trial = cost_of(placement) if legal else None
         if trial is not None and (trial <= cost or rng.random()
                                   < math.exp((cost - trial) / temperature)):
             cost = trial
@@ -337,6 +369,15 @@ def lift_shifts(shifts, cycles, rng):
 def build_profile(memory, rows, heavy_columns, rng):
     plan = matrix_plan(memory, rows, heavy_columns, rng)
     placement = place_rows(memory + 1, rows, plan, rng)
+
+    # Anneal again with the erasure cost only when a word does not peel, so
+    # that a placement that already passes keeps its shifts. The memory-2
+    # tables predate the rule and stay as they were.
+    if memory == 3 and erasure_cost(rows, placement):
+        placement = place_rows(memory + 1, rows, plan, rng, ERASURE_WEIGHT)
+        if erasure_cost(rows, placement):
+            sys.exit("profile_search: a word of the %d-row memory-3 profile "
+                     "does not peel when erased" % rows)
     entries = sorted((m, j, c) for c in range(COLUMNS)
                      for m, j in placement[c])
     cycles = four_cycles(memory, rows, entries)
