@@ -44,16 +44,16 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
     int z = cfg->z;
     int k = SCW_COLS - p->rows;
     int size = SCW_COLS * z;
-    int ring = 3 * cfg->n_proc + 8;
+    int memory = p->memory == 3 ? 3 : 2;
+    int ring = 3 * cfg->n_proc + 9;
     long long total = (long long)cfg->chain_len * cfg->chains;
-    long long flush = 3 * cfg->n_proc + 4;
+    long long flush = 3 * cfg->n_proc + 5;
     scw_win_t *win_fixed = fixed ? scw_win_new(z, cfg->n_proc, 0) : NULL;
     scw_win_t *win_float = floating ? scw_win_new(z, cfg->n_proc, 1) : NULL;
     scw_chan_t *chan = scw_chan_new(z, (double)k / SCW_COLS, cfg->ebn0_db, cfg->seed);
     scw_rng_t rng;
     sent_t *sent = (sent_t *)calloc((size_t)ring, sizeof(sent_t));
-    unsigned char *prev1 = (unsigned char *)calloc((size_t)size, 1);
-    unsigned char *prev2 = (unsigned char *)calloc((size_t)size, 1);
+    unsigned char *prev[3];
     int *llr = (int *)malloc(sizeof(int) * size);
     double *real = (double *)malloc(sizeof(double) * size);
 
@@ -63,6 +63,7 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
     if (win_fixed) scw_win_set_prof(win_fixed, 0, p);
     if (win_float) scw_win_set_prof(win_float, 0, p);
     for (int i = 0; i < ring; i++) sent[i].bits = (unsigned char *)calloc((size_t)size, 1);
+    for (int m = 0; m < 3; m++) prev[m] = (unsigned char *)calloc((size_t)size, 1);
 
     for (long long t = 0; t < total + flush; t++) {
         sent_t *now = &sent[t % ring];
@@ -75,7 +76,7 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
         now->valid = t < total;
         if (now->valid) {
             int index = (int)(t % cfg->chain_len);
-            int term = index >= cfg->chain_len - 2;
+            int term = index >= cfg->chain_len - memory;
 
             /* Encoder */
             now->chain = t / cfg->chain_len;
@@ -83,13 +84,16 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
             memset(now->bits, 0, (size_t)size);
             if (!term)
                 for (int b = 0; b < k * z; b++) now->bits[b] = (unsigned char)(scw_rng_next(&rng) >> 63);
-            if (index == 0) {
-                memset(prev1, 0, (size_t)size);
-                memset(prev2, 0, (size_t)size);
+            if (index == 0)
+                for (int m = 0; m < 3; m++) memset(prev[m], 0, (size_t)size);
+            scw_ref_encode(p, z, index > 3 ? 3 : index, (const unsigned char *const *)prev, now->bits);
+            {
+                unsigned char *oldest = prev[2];
+                prev[2] = prev[1];
+                prev[1] = prev[0];
+                prev[0] = oldest;
+                memcpy(prev[0], now->bits, (size_t)size);
             }
-            scw_ref_encode(p, z, index > 2 ? 2 : index, prev1, prev2, now->bits);
-            memcpy(prev2, prev1, (size_t)size);
-            memcpy(prev1, now->bits, (size_t)size);
 
             /* Channel and entry values */
             scw_chan_bits(chan, now->bits, size, llr, real);
@@ -103,6 +107,7 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
             desc.valid = 1;
             desc.mask_b1 = index == 0;
             desc.mask_b2 = index <= 1;
+            desc.mask_b3 = index <= 2;
             desc.iters = cfg->iters;
             desc.offset = cfg->offset;
         }
@@ -115,8 +120,7 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
 
     for (int i = 0; i < ring; i++) free(sent[i].bits);
     free(sent);
-    free(prev1);
-    free(prev2);
+    for (int m = 0; m < 3; m++) free(prev[m]);
     free(llr);
     free(real);
     scw_chan_free(chan);

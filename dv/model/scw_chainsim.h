@@ -17,7 +17,8 @@ extern "C" {
 #define SCW_CHAINSIM_MAX_LEN 4096
 
 /* Information bit errors per position in chain, over every chain of a run.
-   Termination positions carry no information and count no bits. */
+   A chain ends with as many termination positions as the profile's memory,
+   which carry no information and count no bits. */
 typedef struct {
     long long bits;
     long long errors;

@@ -71,10 +71,10 @@ static scw_prof_t *profile_of(int id)
 /* Profiles                                                                   */
 /* -------------------------------------------------------------------------- */
 
-int scw_dpi_prof_reference(int id, int rate, int z)
+int scw_dpi_prof_reference(int id, int index, int z)
 {
     scw_prof_t *p = profile_of(id);
-    return p ? scw_ref_prof_reference(rate, z, p) : -1;
+    return p ? scw_ref_prof_reference(index, z, p) : -1;
 }
 
 void scw_dpi_prof_clear(int id, int rows)
@@ -82,13 +82,26 @@ void scw_dpi_prof_clear(int id, int rows)
     scw_prof_t *p = profile_of(id);
     if (!p) return;
     memset(p, 0, sizeof(*p));
+    p->memory = 2;
     p->rows = rows;
+}
+
+void scw_dpi_prof_set_memory(int id, int memory)
+{
+    scw_prof_t *p = profile_of(id);
+    if (p) p->memory = memory;
+}
+
+int scw_dpi_prof_memory(int id)
+{
+    scw_prof_t *p = profile_of(id);
+    return p ? p->memory : 0;
 }
 
 void scw_dpi_prof_set(int id, int m, int j, int c, int nz, int shift)
 {
     scw_prof_t *p = profile_of(id);
-    if (!p || m < 0 || m > 2 || j < 0 || j > 3 || c < 0 || c > 23) return;
+    if (!p || m < 0 || m > 3 || j < 0 || j > 3 || c < 0 || c > 23) return;
     p->nz[m][j][c] = nz != 0;
     p->shift[m][j][c] = shift;
 }
@@ -98,7 +111,7 @@ void scw_dpi_prof_get(int id, int m, int j, int c, int *nz, int *shift)
     scw_prof_t *p = profile_of(id);
     *nz = 0;
     *shift = 0;
-    if (!p || m < 0 || m > 2 || j < 0 || j > 3 || c < 0 || c > 23) return;
+    if (!p || m < 0 || m > 3 || j < 0 || j > 3 || c < 0 || c > 23) return;
     *nz = p->nz[m][j][c];
     *shift = p->shift[m][j][c];
 }
@@ -499,6 +512,15 @@ int scw_dpi_rx_frame_rows(int h, long long number)
 
     if (!rx || scw_rx_frame_info(rx, number, &info) != 0) return 0;
     return info.rows;
+}
+
+int scw_dpi_rx_frame_memory(int h, long long number)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    scw_rx_frame_info_t info;
+
+    if (!rx || scw_rx_frame_info(rx, number, &info) != 0) return 0;
+    return info.memory;
 }
 
 long long scw_dpi_rx_last_cycle(int h)

@@ -34,14 +34,21 @@ extern "C" {
 
 void      scw_dpi_free(int h);
 
-/* rate 0 for 5/6, 1 for 7/8, shifts mod z */
-int       scw_dpi_prof_reference(int id, int rate, int z);
+/* Reference profile index 0 to 3 (rate 5/6 and 7/8 at memory 2, then at
+   memory 3), shifts mod z */
+int       scw_dpi_prof_reference(int id, int index, int z);
+
+/* Cleared profile of memory 2 with no entries */
 void      scw_dpi_prof_clear(int id, int rows);
+void      scw_dpi_prof_set_memory(int id, int memory);
+int       scw_dpi_prof_memory(int id);
+
+/* Entry of matrix m (0 to 3), row j, column c */
 void      scw_dpi_prof_set(int id, int m, int j, int c, int nz, int shift);
 void      scw_dpi_prof_get(int id, int m, int j, int c, int *nz, int *shift);
 int       scw_dpi_prof_rows(int id);
 
-/* Legality cause (0 to 5) of profile id at circulant size z */
+/* Legality cause (0 to 6) of profile id at circulant size z */
 int       scw_dpi_prof_cause(int id, int z);
 
 /* Lane table entry, group 0 to 5, lane 0 to 15 */
@@ -142,6 +149,7 @@ int       scw_dpi_rx_arms(int h);
 int       scw_dpi_rx_in_use(int h, long long cycle, int entry_delay, int *defined);
 long long scw_dpi_rx_exit_cycle(int h, long long number, int pos, int entry_delay);
 int       scw_dpi_rx_frame_rows(int h, long long number);
+int       scw_dpi_rx_frame_memory(int h, long long number);
 
 /* Cycle of the last input word given to the model */
 long long scw_dpi_rx_last_cycle(int h);

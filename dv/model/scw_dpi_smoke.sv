@@ -14,8 +14,25 @@ module scw_dpi_smoke;
   // --------------------------------------------------------------------------
   import "DPI-C" function int scw_dpi_prof_reference(
     input int id,
-    input int rate,
+    input int index,
     input int z
+  );
+  import "DPI-C" function void scw_dpi_prof_clear(
+    input int id,
+    input int rows
+  );
+  import "DPI-C" function void scw_dpi_prof_set_memory(
+    input int id,
+    input int memory
+  );
+  import "DPI-C" function int scw_dpi_prof_memory(input int id);
+  import "DPI-C" function void scw_dpi_prof_set(
+    input int id,
+    input int m,
+    input int j,
+    input int c,
+    input int nz,
+    input int shift
   );
   import "DPI-C" function int scw_dpi_prof_cause(
     input int id,
@@ -110,6 +127,7 @@ module scw_dpi_smoke;
     int tx, rx, channel, valid, marked, at_risk, block;
     int sent, delivered, unmatched, marked_count;
     int nz, shift, lane_valid, mat, row, lane_shift, edge_index;
+    int b3_nz, b3_shift, memory_cleared, memory_set, cause_memory;
     longint frame_number;
     bit profile_ok, locked;
     bit [ 4*Z-1:0] word;
@@ -117,9 +135,20 @@ module scw_dpi_smoke;
     bit [  1023:0] data;
     bit [  1023:0] expected[$];
 
-    void'(scw_dpi_prof_reference(0, 0, Z));
+    // Memory-3 reference profile, and the memory field of a cleared one
+    void'(scw_dpi_prof_reference(0, 2, Z));
     scw_dpi_prof_get(0, 0, 0, 0, nz, shift);
     scw_dpi_prof_lane(0, Z, 0, 0, lane_valid, mat, row, lane_shift, edge_index);
+    scw_dpi_prof_clear(1, 4);
+    memory_cleared = scw_dpi_prof_memory(1);
+    scw_dpi_prof_set_memory(1, 3);
+    memory_set = scw_dpi_prof_memory(1);
+    scw_dpi_prof_set(1, 3, 2, 5, 1, 17);
+    scw_dpi_prof_get(1, 3, 2, 5, b3_nz, b3_shift);
+    void'(scw_dpi_prof_reference(2, 0, Z));
+    scw_dpi_prof_set(2, 3, 0, 0, 1, 1);
+    cause_memory = scw_dpi_prof_cause(2, Z);
+
     tx = scw_dpi_tx_new(Z);
     rx = scw_dpi_rx_new(Z, N_PROC);
     channel = scw_dpi_chan_new(Z, 20.0 / 24.0, 6.0, 64'd99);
@@ -158,14 +187,16 @@ module scw_dpi_smoke;
       end
     end
 
-    profile_ok = scw_dpi_prof_cause(0, Z) == 0 && nz == 1 && lane_valid == 1 && mat == 0 &&
-        row == 0 && lane_shift == shift && edge_index == 0;
+    profile_ok = scw_dpi_prof_cause(0, Z) == 0 && scw_dpi_prof_memory(0) == 3 && nz == 1 &&
+        lane_valid == 1 && mat == 0 && row == 0 && lane_shift == shift && edge_index == 0 &&
+        memory_cleared == 2 && memory_set == 3 && b3_nz == 1 && b3_shift == 17 && cause_memory == 6;
     locked = (scw_dpi_rx_status(rx) & 1) == 1;
     if (profile_ok && locked && delivered > 150 && unmatched == 0 && marked_count == 0)
-      $display("PASS DPI smoke: %0d sent, %0d delivered", sent, delivered);
+      $display("PASS DPI smoke: memory 3, %0d sent, %0d delivered", sent, delivered);
     else
       $display(
-          "FAIL DPI smoke: %0d sent, %0d delivered, %0d unmatched, %0d marked",
+          "FAIL DPI smoke: memory 3, profile calls %0d, %0d sent, %0d delivered, %0d unmatched, %0d marked",
+          profile_ok,
           sent,
           delivered,
           unmatched,

@@ -10,14 +10,21 @@ int scw_frame_slots(int k, int z)
     return (SCW_POS_PER_FRAME * k * z - SCW_OH_BITS) / SCW_BLOCK_BITS;
 }
 
-int scw_frame_last_slots(int k, int z)
+int scw_frame_last_slots(int k, int z, int memory)
 {
+    int first, at;
     int slots = 0;
 
-    while (slots < scw_frame_slots(k, z) &&
-           SCW_OH_BITS + SCW_BLOCK_BITS * (slots + 1) <= 10 * k * z - 32)
+    scw_frame_crc_place(k, z, memory, &first, &at);
+    while (slots < scw_frame_slots(k, z) && SCW_OH_BITS + SCW_BLOCK_BITS * (slots + 1) <= at)
         slots++;
     return slots;
+}
+
+void scw_frame_crc_place(int k, int z, int memory, int *first, int *at)
+{
+    *first = (SCW_POS_PER_FRAME - 2 * memory) * k * z;
+    *at = (SCW_POS_PER_FRAME - memory) * k * z - 32;
 }
 
 void scw_frame_prbs(unsigned char *bits, int count)

@@ -31,8 +31,12 @@ extern "C" {
 /* Block slots of a frame with k information columns */
 int scw_frame_slots(int k, int z);
 
-/* Block slots usable in the last frame of a chain */
-int scw_frame_last_slots(int k, int z);
+/* Block slots usable in the last frame of a chain of the given memory */
+int scw_frame_last_slots(int k, int z, int memory);
+
+/* Last-frame CRC of a chain of the given memory: it covers information bits
+   first to at-1 of the frame and sits in bits at to at+31 */
+void scw_frame_crc_place(int k, int z, int memory, int *first, int *at);
 
 /* PRBS31 bits p(0) to p(count-1) of a frame, one per byte */
 void scw_frame_prbs(unsigned char *bits, int count);

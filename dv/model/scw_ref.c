@@ -79,6 +79,12 @@ int scw_ref_load(const scw_prof_t *p, int z, scw_lane_t lanes_out[6][16])
     /* Rules in cause order */
     if (p->rows != 3 && p->rows != 4) return SCW_CAUSE_ROWS;
 
+    if (p->memory < SCW_MEMORY_MIN || p->memory > SCW_MEMORY_MAX) return SCW_CAUSE_MEMORY;
+    for (int m = p->memory + 1; m < SCW_MATS; m++)
+        for (int j = 0; j < rows; j++)
+            for (int c = 0; c < SCW_COLS; c++)
+                if (p->nz[m][j][c]) return SCW_CAUSE_MEMORY;
+
     for (int c = 0; c < SCW_COLS && !cause; c++) {
         int degree = 0;
         for (int m = 0; m < SCW_MATS; m++)
@@ -117,7 +123,7 @@ typedef struct {
     int mat, row, col, shift, edge;
 } edge_t;
 
-static int edge_list(const scw_prof_t *p, int mask_b1, int mask_b2, edge_t *list)
+static int edge_list(const scw_prof_t *p, int mask_b1, int mask_b2, int mask_b3, edge_t *list)
 {
     int rows = clamp_rows(p);
     int edge = 0;
@@ -127,7 +133,8 @@ static int edge_list(const scw_prof_t *p, int mask_b1, int mask_b2, edge_t *list
         for (int m = 0; m < SCW_MATS; m++)
             for (int j = 0; j < rows; j++) {
                 if (!p->nz[m][j][c]) continue;
-                if (!((m == 1 && mask_b1) || (m == 2 && mask_b2)) && edge < SCW_EDGES_MAX + 16) {
+                int masked = (m == 1 && mask_b1) || (m == 2 && mask_b2) || (m == 3 && mask_b3);
+                if (!masked && edge < SCW_EDGES_MAX + 16) {
                     list[count].mat = m;
                     list[count].row = j;
                     list[count].col = c;
@@ -163,11 +170,11 @@ int scw_ref_msg(const scw_prof_t *p, const scw_cstate_t *s, int m, int j,
 
 void scw_ref_update(const scw_prof_t *p, int z, int proc_index, int valid,
                     int skip, int iters, int offset, int mask_b1, int mask_b2,
-                    const int *post, const scw_cstate_t *st_in,
+                    int mask_b3, const int *post, const scw_cstate_t *st_in,
                     scw_cstate_t *st_out, int *delta, int *sat)
 {
     edge_t list[SCW_EDGES_MAX + 16];
-    int count = edge_list(p, mask_b1, mask_b2, list);
+    int count = edge_list(p, mask_b1, mask_b2, mask_b3, list);
     int update = valid && !skip && proc_index < iters;
     int satisfied = 1;
     size_t cells = (size_t)(count > 0 ? count : 1) * z;
@@ -268,18 +275,16 @@ void scw_ref_update(const scw_prof_t *p, int z, int proc_index, int valid,
 /* -------------------------------------------------------------------------- */
 
 static void row_sums(const scw_prof_t *p, int z, int chain_pos,
-                     const unsigned char *prev1, const unsigned char *prev2,
-                     const unsigned char *pos, int info_only, unsigned char *sums)
+                     const unsigned char *const prev[3], const unsigned char *pos,
+                     int info_only, unsigned char *sums)
 {
     int rows = clamp_rows(p);
     int k = SCW_COLS - rows;
 
     memset(sums, 0, (size_t)SCW_ROWS_MAX * z);
     for (int m = 0; m < SCW_MATS; m++) {
-        const unsigned char *src = m == 0 ? pos : m == 1 ? prev1 : prev2;
-        if (m == 1 && chain_pos < 1) continue;
-        if (m == 2 && chain_pos < 2) continue;
-        if (!src) continue;
+        const unsigned char *src = m == 0 ? pos : prev ? prev[m - 1] : NULL;
+        if (m > chain_pos || !src) continue;
         for (int j = 0; j < rows; j++)
             for (int c = 0; c < SCW_COLS; c++) {
                 int shift = p->shift[m][j][c];
@@ -292,14 +297,13 @@ static void row_sums(const scw_prof_t *p, int z, int chain_pos,
 }
 
 void scw_ref_encode(const scw_prof_t *p, int z, int chain_pos,
-                    const unsigned char *prev1, const unsigned char *prev2,
-                    unsigned char *pos)
+                    const unsigned char *const prev[3], unsigned char *pos)
 {
     int rows = clamp_rows(p);
     int k = SCW_COLS - rows;
     unsigned char *sums = (unsigned char *)malloc((size_t)SCW_ROWS_MAX * z);
 
-    row_sums(p, z, chain_pos, prev1, prev2, pos, 1, sums);
+    row_sums(p, z, chain_pos, prev, pos, 1, sums);
 
     /* Bidiagonal recursion */
     for (int j = 0; j < rows; j++) {
@@ -318,14 +322,13 @@ void scw_ref_encode(const scw_prof_t *p, int z, int chain_pos,
 }
 
 int scw_ref_syndrome(const scw_prof_t *p, int z, int chain_pos,
-                     const unsigned char *prev1, const unsigned char *prev2,
-                     const unsigned char *pos)
+                     const unsigned char *const prev[3], const unsigned char *pos)
 {
     int rows = clamp_rows(p);
     int fails = 0;
     unsigned char *sums = (unsigned char *)malloc((size_t)SCW_ROWS_MAX * z);
 
-    row_sums(p, z, chain_pos, prev1, prev2, pos, 0, sums);
+    row_sums(p, z, chain_pos, prev, pos, 0, sums);
     for (int i = 0; i < rows * z; i++) fails += sums[i];
     free(sums);
     return fails;
@@ -335,16 +338,21 @@ int scw_ref_syndrome(const scw_prof_t *p, int z, int chain_pos,
 /* Reference profiles                                                         */
 /* -------------------------------------------------------------------------- */
 
-int scw_ref_prof_reference(int rate, int z, scw_prof_t *out)
+int scw_ref_prof_reference(int index, int z, scw_prof_t *out)
 {
+    static const scw_profile_t *const table[4] = {
+        &scw_profile_rate_5_6,
+        &scw_profile_rate_7_8,
+        &scw_profile_m3_rate_5_6,
+        &scw_profile_m3_rate_7_8,
+    };
     const scw_profile_t *src;
 
-    if (rate == 0) src = &scw_profile_rate_5_6;
-    else if (rate == 1) src = &scw_profile_rate_7_8;
-    else return -1;
-    if (z <= 0) return -1;
+    if (index < 0 || index > 3 || z <= 0) return -1;
+    src = table[index];
 
     memset(out, 0, sizeof(*out));
+    out->memory = src->memory;
     out->rows = src->rows;
     for (int m = 0; m < SCW_MATS; m++)
         for (int j = 0; j < SCW_ROWS_MAX; j++)

@@ -12,7 +12,7 @@
 #include "scw_rx.h"
 #include "scw_win.h"
 
-#define ENTRY_DELAY_WORDS 12
+#define ENTRY_DELAY_WORDS 18
 #define LOCK_HITS         3
 #define LOSS_MISSES       4
 #define HIT_MAX_DIST      8
@@ -27,16 +27,16 @@
 #define ERR_WORD          0x10000
 
 /* Counter timing: cycle of the count less the reference cycle */
-#define EXIT_COUNT_DELAY(n_proc)  (18 * (n_proc) + 39)
-#define JUDGE_COUNT_DELAY(n_proc) (18 * (n_proc) + 54)
+#define EXIT_COUNT_DELAY(n_proc)  (18 * (n_proc) + 51)
+#define JUDGE_COUNT_DELAY(n_proc) (18 * (n_proc) + 72)
 #define ALIGN_COUNT_DELAY 6
 #define GAP_COUNT_DELAY   1
-#define ENTRY_COUNT_DELAY 19
+#define ENTRY_COUNT_DELAY 25
 #define LOSS_EXIT_LAST    9
 #define LOSS_JUDGE_LAST   7
 
 /* Hold of a slot after the exit slot of its last position */
-#define RELEASE_HOLD      24
+#define RELEASE_HOLD      30
 
 enum { ALIGN_HUNT, ALIGN_CHECK, ALIGN_LOCK };
 
@@ -64,7 +64,7 @@ typedef struct {
     scw_desc_t     desc;
     unsigned char *hard;
     unsigned char *zero;
-    int            fail[3];
+    int            fail[4];
     int            judged;
     int            uncorr;
 } exited_t;
@@ -609,33 +609,42 @@ static void vote(scw_rx_t *rx, frame_t *f, long long q)
         rx->arm_valid = 1;
         rx->arm_slot = ann_slot;
         rx->arm_target = target;
-        rx->arm_visible = q + 3 * rx->n_proc + 3 + ARM_DELAY_SLOTS;
+        rx->arm_visible = q + 3 * rx->n_proc + 4 + ARM_DELAY_SLOTS;
         rx->arm_seen = 0;
     }
 }
 
-/* Position p is judged once row block p+2 has left */
+/* Termination positions of a last frame start at this position */
+static int first_term(int memory)
+{
+    return SCW_POS_PER_FRAME - (memory == 3 ? 3 : 2);
+}
+
+/* Position p is judged once row block p+3 has left */
 static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
 {
     const scw_prof_t *p = &rx->prof[e->tag.slot & 1];
     int z = rx->z;
     int k = SCW_COLS - p->rows;
     int pos = e->tag.pos;
+    int term = first_term(e->tag.memory);
+    int crc_part = last_frame && pos >= 2 * term - SCW_POS_PER_FRAME && pos < term;
     int uncorr = 0;
     frame_t *f = frame_record(rx, e->tag.frame_number);
 
-    for (int d = 0; d < 3; d++) {
+    for (int d = 0; d < 4; d++) {
         if (!e->fail[d]) continue;
-        if (last_frame && (pos == 8 || pos == 9) && pos + d >= 10) continue;
+        if (crc_part && pos + d >= term) continue;
         uncorr = 1;
     }
     for (int b = 0; b < k * z; b++)
         if (e->zero[b]) uncorr = 1;
 
-    if (f && last_frame && (pos == 8 || pos == 9)) {
-        int first = 8 * k * z;
-        int crc_at = 10 * k * z - 32;
-        uint32_t crc = scw_frame_crc(f->info + first, crc_at - first);
+    if (f && crc_part) {
+        int first, crc_at;
+        uint32_t crc;
+        scw_frame_crc_place(k, z, SCW_POS_PER_FRAME - term, &first, &crc_at);
+        crc = scw_frame_crc(f->info + first, crc_at - first);
         int crc_ok = 1;
         for (int i = 0; i < 32; i++)
             if (f->info[crc_at + i] != ((crc >> (31 - i)) & 1u)) crc_ok = 0;
@@ -662,7 +671,7 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
             f->map[b] = f->info[SCW_OH_MAP + b];
             f->map_zero[b] = e->zero[SCW_OH_MAP + b];
         }
-        vote(rx, f, e->number + 2);
+        vote(rx, f, e->number + 3);
     }
     emit_blocks(rx, f);
     if (pos == SCW_POS_PER_FRAME - 1) {
@@ -687,7 +696,7 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
     e->desc = out->desc;
     memcpy(e->hard, out->hard, (size_t)size);
     memcpy(e->zero, out->zero, (size_t)size);
-    e->fail[0] = e->fail[1] = e->fail[2] = 0;
+    memset(e->fail, 0, sizeof(e->fail));
     e->judged = 0;
     if (out->tag.valid) {
         int corrected = 0;
@@ -719,31 +728,39 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
                 memcpy(f->info + (size_t)out->tag.pos * k * z + c * z, out->hard + c * z, (size_t)z);
     }
 
-    /* Syndrome of row block */
+    /* Syndrome of row block. A row block covers position r-m only when its
+       profile has a Bm, so a memory-2 row block never covers r-3. */
     if (d->valid && !d->skip) {
         const scw_prof_t *p = &rx->prof[d->slot & 1];
-        exited_t *p1 = exit_record(rx, out->number - 1);
-        exited_t *p2 = exit_record(rx, out->number - 2);
-        int chain_pos = d->mask_b1 ? 0 : d->mask_b2 ? 1 : 2;
-        int fails = scw_ref_syndrome(p, z, chain_pos, p1 ? p1->hard : NULL,
-                                     p2 ? p2->hard : NULL, e->hard);
+        exited_t *prev[3];
+        const unsigned char *hard[3];
+        int chain_pos = d->mask_b1 ? 0 : d->mask_b2 ? 1 : d->mask_b3 ? 2 : 3;
+        int memory = p->memory == 3 ? 3 : 2;
+        int reach = chain_pos < memory ? chain_pos : memory;
+        int fails;
+        for (int m = 1; m <= 3; m++) {
+            prev[m - 1] = exit_record(rx, out->number - m);
+            hard[m - 1] = prev[m - 1] ? prev[m - 1]->hard : NULL;
+        }
+        fails = scw_ref_syndrome(p, z, chain_pos, hard, e->hard);
         if (fails) {
             e->fail[0] = 1;
-            if (!d->mask_b1 && p1) p1->fail[1] = 1;
-            if (!d->mask_b2 && p2) p2->fail[2] = 1;
+            for (int m = 1; m <= reach; m++)
+                if (prev[m - 1]) prev[m - 1]->fail[m] = 1;
         }
     }
 
-    /* Judgement of position number - 2 */
+    /* Judgement of position number - 3 */
     {
-        exited_t *j = exit_record(rx, out->number - 2);
+        exited_t *j = exit_record(rx, out->number - 3);
         if (j && !j->judged) {
+            int term = first_term(j->tag.memory);
             int last = 0;
-            exited_t *ten = NULL;
-            if (j->tag.pos == 8 || j->tag.pos == 9)
-                ten = exit_record(rx, out->number - 2 - j->tag.pos + 10);
-            if (ten && ten->tag.frame_number == j->tag.frame_number) last = ten->tag.term;
-            if (j->tag.pos >= 10) last = j->tag.term;
+            exited_t *first = NULL;
+            if (j->tag.pos >= 2 * term - SCW_POS_PER_FRAME && j->tag.pos < term)
+                first = exit_record(rx, out->number - 3 - j->tag.pos + term);
+            if (first && first->tag.frame_number == j->tag.frame_number) last = first->tag.term;
+            if (j->tag.pos >= term) last = j->tag.term;
             judge(rx, j, last);
         }
     }
@@ -803,6 +820,7 @@ static void frame_rules(scw_rx_t *rx, const aligned_t *a)
     rx->frame_tag.slot = slot;
     rx->frame_tag.deliver = valid && !priming;
     rx->frame_tag.chain_start = chain_start;
+    rx->frame_tag.memory = rx->prof[slot].memory == 3 ? 3 : 2;
     rx->frame_tag.frame_idx = idx;
     rx->frame_tag.frame_number = rx->frame_number;
     rx->frame_priming = priming;
@@ -824,6 +842,7 @@ static void frame_rules(scw_rx_t *rx, const aligned_t *a)
         info->closing_cycle = a->cycle;
         info->blocks = 0;
         info->rows = rx->prof[slot].rows;
+        info->memory = rx->frame_tag.memory;
     }
 
     rx->prev_valid = valid;
@@ -847,12 +866,16 @@ static void enter_word(scw_rx_t *rx, const aligned_t *a)
 
     if (phase == 0) {
         int iters = rx->n_proc, offset = 1;
+        int memory = rx->frame_tag.memory;
+        int term = first_term(memory);
 
-        /* Rule 5 from the next frame's AW result */
-        if (pos == 10) {
+        /* Rule 5 from the next frame's AW result. The newest aligned word
+           belongs to the next frame, which carries its AW result. */
+        if (pos == term) {
             int next_idx = (rx->frame_tag.frame_idx + 1) & 15;
             int next_slot = rx->frame_tag.slot;
-            if (rx->newest.word == 0 && rx->newest.hit) next_slot = rx->newest.polarity;
+            int next_word = SCW_WORDS_PER_POS * pos + ENTRY_DELAY_WORDS - SCW_WORDS_PER_FRAME;
+            if (rx->newest.word == next_word && rx->newest.hit) next_slot = rx->newest.polarity;
             else if (arm_visible_for(rx, next_idx)) next_slot = rx->arm_slot;
             rx->frame_term = next_slot != rx->frame_tag.slot;
         }
@@ -860,15 +883,16 @@ static void enter_word(scw_rx_t *rx, const aligned_t *a)
         dec_values(rx, a->in_word, &iters, &offset);
         rx->pos_tag = rx->frame_tag;
         rx->pos_tag.pos = pos;
-        rx->pos_tag.term = pos >= 10 && rx->frame_term;
+        rx->pos_tag.term = pos >= term && rx->frame_term;
         rx->pos_tag.last_frame = rx->frame_term;
         rx->pos_tag.chain_start = rx->frame_tag.chain_start && pos == 0;
         memset(&rx->pos_desc, 0, sizeof(rx->pos_desc));
         rx->pos_desc.valid = rx->frame_tag.valid;
         rx->pos_desc.slot = rx->frame_tag.slot;
-        rx->pos_desc.skip = rx->frame_priming && pos <= 1;
+        rx->pos_desc.skip = rx->frame_priming && pos < memory;
         rx->pos_desc.mask_b1 = rx->frame_tag.chain_start && pos == 0;
         rx->pos_desc.mask_b2 = rx->frame_tag.chain_start && pos <= 1;
+        rx->pos_desc.mask_b3 = rx->frame_tag.chain_start && pos <= 2;
         rx->pos_desc.iters = iters;
         rx->pos_desc.offset = offset;
         rx->pos_started = 1;
@@ -914,7 +938,7 @@ static void deliver_word(scw_rx_t *rx, const int *llr, int word, int lock_start)
         rx->newest.llr[i] = v;
     }
 
-    /* Two-slot entry delay */
+    /* Three-slot entry delay */
     if (rx->delay_count == ENTRY_DELAY_WORDS) {
         enter_word(rx, &rx->delay[rx->delay_head]);
         rx->delay_head = (rx->delay_head + 1) % ENTRY_DELAY_WORDS;
@@ -1161,7 +1185,7 @@ static long long exit_end(const scw_rx_t *rx, const scw_rx_frame_info_t *info, i
                           int entry_delay)
 {
     return claim_cycle(info, entry_delay) +
-           (long long)SCW_WORDS_PER_POS * (pos + 3 * rx->n_proc + 3) + SCW_WORDS_PER_POS - 1;
+           (long long)SCW_WORDS_PER_POS * (pos + 3 * rx->n_proc + 4) + SCW_WORDS_PER_POS - 1;
 }
 
 long long scw_rx_exit_cycle(const scw_rx_t *rx, long long number, int pos, int entry_delay)
@@ -1182,7 +1206,7 @@ unsigned scw_rx_in_use(const scw_rx_t *rx, long long cycle, int entry_delay, uns
 {
     unsigned held = 0;
     unsigned open = 0;
-    long long horizon = (long long)SCW_WORDS_PER_POS * (SCW_POS_PER_FRAME + 3 * rx->n_proc + 4) +
+    long long horizon = (long long)SCW_WORDS_PER_POS * (SCW_POS_PER_FRAME + 3 * rx->n_proc + 5) +
                         RELEASE_HOLD + entry_delay;
 
     /* Frames from claim to release */

@@ -78,6 +78,7 @@ typedef struct {
     long long closing_cycle;
     int       blocks;
     int       rows;
+    int       memory;
 } scw_rx_frame_info_t;
 
 scw_rx_t *scw_rx_new(int z, int n_proc);
@@ -159,7 +160,7 @@ int       scw_rx_arm_info(const scw_rx_t *rx, int index, int *slot, long long *a
 /* STATUS.RX_IN_USE in a read whose setup cycle is cycle, by the Interface
    Specification (section 2.5). A valid frame claims its slot as word 0
    enters the window, entry_delay cycles after its closing word, and holds
-   it up to 24 cycles after the exit slot of its position 11. Bits that the
+   it up to 30 cycles after the exit slot of its position 11. Bits that the
    specification leaves open are clear in defined: the release after a loss
    of lock or an RX reset, and the cycles in which a vote arm holds its
    slot. A returned bit is exact where defined is set. */

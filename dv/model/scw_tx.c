@@ -12,9 +12,10 @@
 #define TX_MAP_LEAD   48
 #define TX_FIFO_DEPTH 80
 #define FRAME_RING    4
-#define MIN_LEAD      7
+#define MIN_LEAD      8
 #define MAX_LEAD      15
-#define MIN_CHAIN     20
+#define MIN_CHAIN_M2  20
+#define MIN_CHAIN_M3  28
 
 typedef struct {
     long long      cycle;
@@ -41,8 +42,7 @@ struct scw_tx {
     int            chain_frames;
     long long      chain_position;
     int            new_chain;
-    unsigned char *prev1;
-    unsigned char *prev2;
+    unsigned char *prev[3];
 
     /* Switch */
     int            arm_pending;
@@ -77,8 +77,7 @@ scw_tx_t *scw_tx_new(int z)
     tx->z = z;
     tx->prbs = (unsigned char *)malloc((size_t)frame_bits);
     scw_frame_prbs(tx->prbs, frame_bits);
-    tx->prev1 = (unsigned char *)calloc((size_t)SCW_COLS * z, 1);
-    tx->prev2 = (unsigned char *)calloc((size_t)SCW_COLS * z, 1);
+    for (int m = 0; m < 3; m++) tx->prev[m] = (unsigned char *)calloc((size_t)SCW_COLS * z, 1);
     tx->fifo = (tx_block_t *)calloc(TX_FIFO_DEPTH * 4, sizeof(tx_block_t));
     for (int i = 0; i < FRAME_RING; i++) {
         tx->frames[i].coded = (unsigned char *)calloc((size_t)SCW_POS_PER_FRAME * SCW_COLS * z, 1);
@@ -96,8 +95,7 @@ void scw_tx_free(scw_tx_t *tx)
         free(tx->frames[i].line);
     }
     free(tx->prbs);
-    free(tx->prev1);
-    free(tx->prev2);
+    for (int m = 0; m < 3; m++) free(tx->prev[m]);
     free(tx->fifo);
     free(tx);
 }
@@ -165,8 +163,7 @@ static void build_frame(scw_tx_t *tx)
         tx->chain_frames = 0;
         tx->chain_position = 0;
         tx->committed_pending = 0;
-        memset(tx->prev1, 0, (size_t)SCW_COLS * z);
-        memset(tx->prev2, 0, (size_t)SCW_COLS * z);
+        for (int m = 0; m < 3; m++) memset(tx->prev[m], 0, (size_t)SCW_COLS * z);
     }
     memset(info, 0, sizeof(*info));
     info->number = number;
@@ -193,7 +190,7 @@ static void build_frame(scw_tx_t *tx)
 
     p = &tx->prof[tx->slot];
     k = SCW_COLS - p->rows;
-    slots = info->last ? scw_frame_last_slots(k, z) : scw_frame_slots(k, z);
+    slots = info->last ? scw_frame_last_slots(k, z, p->memory) : scw_frame_slots(k, z);
 
     /* Blocks taken before the frame start */
     ready = 0;
@@ -225,10 +222,10 @@ static void build_frame(scw_tx_t *tx)
     }
     tx->framed += info->blocks;
     if (info->last) {
-        int first = 8 * k * z;
-        int crc_at = 10 * k * z - 32;
+        int first, crc_at;
         uint32_t crc;
-        memset(bits + 10 * k * z, 0, (size_t)(2 * k * z));
+        scw_frame_crc_place(k, z, p->memory, &first, &crc_at);
+        memset(bits + crc_at + 32, 0, (size_t)(p->memory * k * z));
         crc = scw_frame_crc(bits + first, crc_at - first);
         for (int i = 0; i < 32; i++)
             bits[crc_at + i] = (unsigned char)((crc >> (31 - i)) & 1u);
@@ -237,13 +234,16 @@ static void build_frame(scw_tx_t *tx)
     /* Encoder */
     for (int pos = 0; pos < SCW_POS_PER_FRAME; pos++) {
         unsigned char *coded = frame->coded + (size_t)pos * SCW_COLS * z;
+        unsigned char *oldest = tx->prev[2];
         long long cp = tx->chain_position + pos;
         memset(coded, 0, (size_t)SCW_COLS * z);
         for (int c = 0; c < k; c++)
             memcpy(coded + c * z, bits + (size_t)pos * k * z + c * z, (size_t)z);
-        scw_ref_encode(p, z, cp > 2 ? 2 : (int)cp, tx->prev1, tx->prev2, coded);
-        memcpy(tx->prev2, tx->prev1, (size_t)SCW_COLS * z);
-        memcpy(tx->prev1, coded, (size_t)SCW_COLS * z);
+        scw_ref_encode(p, z, cp > 3 ? 3 : (int)cp, (const unsigned char *const *)tx->prev, coded);
+        tx->prev[2] = tx->prev[1];
+        tx->prev[1] = tx->prev[0];
+        tx->prev[0] = oldest;
+        memcpy(tx->prev[0], coded, (size_t)SCW_COLS * z);
     }
     tx->chain_position += SCW_POS_PER_FRAME;
     free(bits);
@@ -302,7 +302,7 @@ static int arm_allowed(scw_tx_t *tx, long long cycle, int slot, int lead)
     if (slot < 0 || slot > 1 || !tx->valid[slot] || slot == tx->slot) return 0;
     if (tx->arm_pending || tx->committed_pending) return 0;
     if (lead < MIN_LEAD || lead > MAX_LEAD) return 0;
-    if (frames + lead < MIN_CHAIN) return 0;
+    if (frames + lead < (tx->prof[tx->slot].memory == 3 ? MIN_CHAIN_M3 : MIN_CHAIN_M2)) return 0;
     return 1;
 }
 

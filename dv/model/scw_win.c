@@ -50,6 +50,8 @@ struct scw_win {
     unsigned char *exit_hard;
     unsigned char *exit_zero;
     unsigned char *exit_sign;
+    int           *sum;
+    double        *sum_float;
 };
 
 /* -------------------------------------------------------------------------- */
@@ -65,7 +67,7 @@ scw_win_t *scw_win_new(int z, int n_proc, int floating)
     win->z = z;
     win->n_proc = n_proc;
     win->floating = floating;
-    win->ring = 3 * n_proc + 6;
+    win->ring = 3 * n_proc + 8;
     win->pos_size = size;
     win->tag = (scw_tag_t *)calloc((size_t)win->ring, sizeof(scw_tag_t));
     win->desc = (scw_desc_t *)calloc((size_t)win->ring, sizeof(scw_desc_t));
@@ -90,6 +92,8 @@ scw_win_t *scw_win_new(int z, int n_proc, int floating)
     win->exit_hard = (unsigned char *)calloc((size_t)size, 1);
     win->exit_zero = (unsigned char *)calloc((size_t)size, 1);
     win->exit_sign = (unsigned char *)calloc((size_t)size, 1);
+    win->sum = (int *)calloc((size_t)size, sizeof(int));
+    win->sum_float = (double *)calloc((size_t)size, sizeof(double));
     return win;
 }
 
@@ -116,6 +120,8 @@ void scw_win_free(scw_win_t *win)
     free(win->exit_hard);
     free(win->exit_zero);
     free(win->exit_sign);
+    free(win->sum);
+    free(win->sum_float);
     free(win);
 }
 
@@ -171,7 +177,8 @@ static void float_update(const scw_prof_t *p, int z, int proc_index, const scw_d
         for (int m = 0; m < SCW_MATS; m++)
             for (int j = 0; j < p->rows && j < 4; j++) {
                 if (!p->nz[m][j][c]) continue;
-                if (!((m == 1 && d->mask_b1) || (m == 2 && d->mask_b2)) && count < 96) {
+                int masked = (m == 1 && d->mask_b1) || (m == 2 && d->mask_b2) || (m == 3 && d->mask_b3);
+                if (!masked && count < 96) {
                     list_mat[count] = m;
                     list_row[count] = j;
                     list_col[count] = c;
@@ -278,31 +285,37 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
     int z = win->z;
     int size = win->pos_size;
     long long s = win->slot;
-    long long leaving = s - 3 * win->n_proc - 3;
+    long long leaving = s - 3 * win->n_proc - 4;
     pending_t *due = &win->pending[(s % 3) * win->n_proc];
+    unsigned char done[64][SCW_MATS];
     int exited = 0;
 
-    /* Write-backs of slot s-3 */
-    for (int i = 0; i < win->n_proc; i++) {
-        pending_t *pend = &due[i];
-        if (!pend->active) continue;
+    /* Write-backs of slot s-3. The B3 delta of processor i and the B0 delta
+       of processor i+1 reach one position and are summed before the limit. */
+    memset(done, 0, sizeof(done));
+    for (int i = 0; i < win->n_proc; i++)
         for (int m = 0; m < SCW_MATS; m++) {
-            long long q = pend->row_block - m;
+            long long q = due[i].row_block - m;
             int at = (int)(q % win->ring);
-            if (q < 0) continue;
-            if (win->floating) {
-                double *post = win->post_float + (size_t)at * size;
-                const double *d = pend->delta_float + (size_t)m * size;
-                for (int b = 0; b < size; b++) post[b] += d[b];
-            } else {
-                int *post = win->post + (size_t)at * size;
-                const int *d = pend->delta + (size_t)m * size;
-                for (int b = 0; b < size; b++)
-                    if (d[b]) post[b] = clamp_post(post[b] + d[b]);
+
+            if (!due[i].active || done[i][m] || q < 0) continue;
+            memset(win->sum, 0, sizeof(int) * (size_t)size);
+            memset(win->sum_float, 0, sizeof(double) * (size_t)size);
+            for (int i2 = i; i2 < win->n_proc; i2++)
+                for (int m2 = 0; m2 < SCW_MATS; m2++) {
+                    if (!due[i2].active || done[i2][m2] || due[i2].row_block - m2 != q) continue;
+                    done[i2][m2] = 1;
+                    for (int b = 0; b < size; b++) {
+                        if (win->floating) win->sum_float[b] += due[i2].delta_float[(size_t)m2 * size + b];
+                        else win->sum[b] += due[i2].delta[(size_t)m2 * size + b];
+                    }
+                }
+            for (int b = 0; b < size; b++) {
+                if (win->floating) win->post_float[(size_t)at * size + b] += win->sum_float[b];
+                else win->post[(size_t)at * size + b] = clamp_post(win->post[(size_t)at * size + b] + win->sum[b]);
             }
         }
-        pend->active = 0;
-    }
+    for (int i = 0; i < win->n_proc; i++) due[i].active = 0;
 
     /* Exit */
     if (leaving >= 0) {
@@ -381,7 +394,7 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
                    sizeof(float_state_t) * z);
         } else {
             scw_ref_update(p, z, i, d->valid, d->skip, d->iters, d->offset, d->mask_b1,
-                           d->mask_b2, win->read, win->state + (size_t)at * z,
+                           d->mask_b2, d->mask_b3, win->read, win->state + (size_t)at * z,
                            win->next_state, pend->delta, &sat);
             memcpy(win->state + (size_t)at * z, win->next_state, sizeof(scw_cstate_t) * z);
         }

@@ -19,6 +19,7 @@ typedef struct {
     int skip;
     int mask_b1;
     int mask_b2;
+    int mask_b3;
     int iters;
     int offset;
 } scw_desc_t;
@@ -31,6 +32,7 @@ typedef struct {
     int       term;
     int       last_frame;
     int       chain_start;
+    int       memory;
     int       frame_idx;
     int       pos;
     long long frame_number;
