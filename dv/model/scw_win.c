@@ -50,8 +50,9 @@ struct scw_win {
     unsigned char *exit_hard;
     unsigned char *exit_zero;
     unsigned char *exit_sign;
-    int           *sum;
+    int           *sum;         /* [ring][24][z] */
     double        *sum_float;
+    unsigned char *touched;     /* [ring] */
 };
 
 /* -------------------------------------------------------------------------- */
@@ -92,8 +93,9 @@ scw_win_t *scw_win_new(int z, int n_proc, int floating)
     win->exit_hard = (unsigned char *)calloc((size_t)size, 1);
     win->exit_zero = (unsigned char *)calloc((size_t)size, 1);
     win->exit_sign = (unsigned char *)calloc((size_t)size, 1);
-    win->sum = (int *)calloc((size_t)size, sizeof(int));
-    win->sum_float = (double *)calloc((size_t)size, sizeof(double));
+    if (floating) win->sum_float = (double *)calloc((size_t)win->ring * size, sizeof(double));
+    else win->sum = (int *)calloc((size_t)win->ring * size, sizeof(int));
+    win->touched = (unsigned char *)calloc((size_t)win->ring, 1);
     return win;
 }
 
@@ -122,6 +124,7 @@ void scw_win_free(scw_win_t *win)
     free(win->exit_sign);
     free(win->sum);
     free(win->sum_float);
+    free(win->touched);
     free(win);
 }
 
@@ -287,35 +290,45 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
     long long s = win->slot;
     long long leaving = s - 3 * win->n_proc - 4;
     pending_t *due = &win->pending[(s % 3) * win->n_proc];
-    unsigned char done[64][SCW_MATS];
     int exited = 0;
 
     /* Write-backs of slot s-3. The B3 delta of processor i and the B0 delta
-       of processor i+1 reach one position and are summed before the limit. */
-    memset(done, 0, sizeof(done));
-    for (int i = 0; i < win->n_proc; i++)
+       of processor i+1 reach one position, so the deltas of a position are
+       summed in full precision and limited once. */
+    for (int i = 0; i < win->n_proc; i++) {
+        if (!due[i].active) continue;
         for (int m = 0; m < SCW_MATS; m++) {
             long long q = due[i].row_block - m;
             int at = (int)(q % win->ring);
-
-            if (!due[i].active || done[i][m] || q < 0) continue;
-            memset(win->sum, 0, sizeof(int) * (size_t)size);
-            memset(win->sum_float, 0, sizeof(double) * (size_t)size);
-            for (int i2 = i; i2 < win->n_proc; i2++)
-                for (int m2 = 0; m2 < SCW_MATS; m2++) {
-                    if (!due[i2].active || done[i2][m2] || due[i2].row_block - m2 != q) continue;
-                    done[i2][m2] = 1;
-                    for (int b = 0; b < size; b++) {
-                        if (win->floating) win->sum_float[b] += due[i2].delta_float[(size_t)m2 * size + b];
-                        else win->sum[b] += due[i2].delta[(size_t)m2 * size + b];
-                    }
-                }
-            for (int b = 0; b < size; b++) {
-                if (win->floating) win->post_float[(size_t)at * size + b] += win->sum_float[b];
-                else win->post[(size_t)at * size + b] = clamp_post(win->post[(size_t)at * size + b] + win->sum[b]);
+            if (q < 0) continue;
+            win->touched[at] = 1;
+            if (win->floating) {
+                double *acc = win->sum_float + (size_t)at * size;
+                const double *d = due[i].delta_float + (size_t)m * size;
+                for (int b = 0; b < size; b++) acc[b] += d[b];
+            } else {
+                int *acc = win->sum + (size_t)at * size;
+                const int *d = due[i].delta + (size_t)m * size;
+                for (int b = 0; b < size; b++) acc[b] += d[b];
             }
         }
-    for (int i = 0; i < win->n_proc; i++) due[i].active = 0;
+        due[i].active = 0;
+    }
+    for (int at = 0; at < win->ring; at++) {
+        if (!win->touched[at]) continue;
+        win->touched[at] = 0;
+        if (win->floating) {
+            double *post = win->post_float + (size_t)at * size;
+            double *acc = win->sum_float + (size_t)at * size;
+            for (int b = 0; b < size; b++) post[b] += acc[b];
+            memset(acc, 0, sizeof(double) * (size_t)size);
+        } else {
+            int *post = win->post + (size_t)at * size;
+            int *acc = win->sum + (size_t)at * size;
+            for (int b = 0; b < size; b++) post[b] = clamp_post(post[b] + acc[b]);
+            memset(acc, 0, sizeof(int) * (size_t)size);
+        }
+    }
 
     /* Exit */
     if (leaving >= 0) {
