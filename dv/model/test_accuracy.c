@@ -24,6 +24,7 @@
 
 typedef struct {
     char      rate[8];
+    int       memory;
     long long seed;
     int       chain;
     int       coarse_positions;
@@ -46,8 +47,8 @@ static int read_case(const char *path, int index, case_t *c)
         if (line[0] == '#' || line[0] == '\n') continue;
         if (row++ != index) continue;
         memset(c, 0, sizeof(*c));
-        if (sscanf(at, "%7s %lld %d %d %d %d%n", c->rate, &c->seed, &c->chain, &c->coarse_positions,
-                   &c->max_positions, &c->target_errors, &used) != 6)
+        if (sscanf(at, "%7s %d %lld %d %d %d %d%n", c->rate, &c->memory, &c->seed, &c->chain,
+                   &c->coarse_positions, &c->max_positions, &c->target_errors, &used) != 7)
             break;
         at += used;
         while (c->points < MAX_POINTS && sscanf(at, "%lf%n", &c->ebn0[c->points], &used) == 1) {
@@ -129,12 +130,13 @@ int main(int argc, char **argv)
     int floor_fixed, floor_float;
     clock_t start = clock();
 
-    if (read_case(path, index, &c) || (strcmp(c.rate, "5/6") && strcmp(c.rate, "7/8"))) {
+    if (read_case(path, index, &c) || (strcmp(c.rate, "5/6") && strcmp(c.rate, "7/8")) ||
+        (c.memory != 2 && c.memory != 3)) {
         snprintf(detail, sizeof(detail), "cannot read case %d of %s", index, path);
         scw_check(&result, 0, "accuracy case file", detail);
         return scw_check_done(&result, "test_accuracy");
     }
-    scw_ref_prof_reference(strcmp(c.rate, "5/6") ? 1 : 0, Z, &prof);
+    scw_ref_prof_reference((strcmp(c.rate, "5/6") ? 1 : 0) + (c.memory == 3 ? 2 : 0), Z, &prof);
 
     /* Both decoders see the same noise at every point */
     memset(tq, 0, sizeof(tq));
@@ -165,22 +167,26 @@ int main(int argc, char **argv)
     }
 
     for (int i = 0; i < c.points; i++)
-        printf("rate %s  Eb/N0 %.2f dB  bits %lld  fixed %lld errors BER %.3e  floating %lld errors BER %.3e\n",
-               c.rate, c.ebn0[i], tq[i].bits, tq[i].errors, (double)tq[i].errors / (double)tq[i].bits,
+        printf("rate %s memory %d  Eb/N0 %.2f dB  bits %lld  fixed %lld errors BER %.3e  floating %lld errors "
+               "BER %.3e\n",
+               c.rate, c.memory, c.ebn0[i], tq[i].bits, tq[i].errors, (double)tq[i].errors / (double)tq[i].bits,
                tf[i].errors, (double)tf[i].errors / (double)tf[i].bits);
 
     x_fixed = crossing(&c, tq, &e_fixed, &floor_fixed);
     x_float = crossing(&c, tf, &e_float, &floor_float);
-    printf("rate %s  crossing of BER 1e-5: fixed %.3f dB, floating %.3f dB, difference %.3f dB (%.0f s)\n",
-           c.rate, x_fixed, x_float, x_fixed - x_float, (double)(clock() - start) / CLOCKS_PER_SEC);
+    printf("rate %s memory %d  crossing of BER 1e-5: fixed %.3f dB, floating %.3f dB, difference %.3f dB "
+           "(%.0f s)\n",
+           c.rate, c.memory, x_fixed, x_float, x_fixed - x_float, (double)(clock() - start) / CLOCKS_PER_SEC);
 
-    snprintf(detail, sizeof(detail), "rate %s, fixed %.3f dB, floating %.3f dB", c.rate, x_fixed, x_float);
+    snprintf(detail, sizeof(detail), "rate %s memory %d, fixed %.3f dB, floating %.3f dB", c.rate, c.memory,
+             x_fixed, x_float);
     scw_check(&result, !isnan(x_fixed) && !isnan(x_float), "BER 1e-5 crossing inside the grid", detail);
-    snprintf(detail, sizeof(detail), "rate %s, %lld fixed and %lld floating errors at the bracketing points%s",
-             c.rate, e_fixed, e_float, floor_fixed || floor_float ? ", an error-free point bounded by one error" : "");
+    snprintf(detail, sizeof(detail),
+             "rate %s memory %d, %lld fixed and %lld floating errors at the bracketing points%s", c.rate,
+             c.memory, e_fixed, e_float, floor_fixed || floor_float ? ", an error-free point bounded by one error" : "");
     scw_check(&result, e_fixed >= MIN_ERRORS && e_float >= MIN_ERRORS, "errors around the crossing", detail);
-    snprintf(detail, sizeof(detail), "rate %s, difference %.3f dB, limit %.2f dB", c.rate, x_fixed - x_float,
-             MAX_DB_GAP);
+    snprintf(detail, sizeof(detail), "rate %s memory %d, difference %.3f dB, limit %.2f dB", c.rate, c.memory,
+             x_fixed - x_float, MAX_DB_GAP);
     scw_check(&result, !isnan(x_fixed) && !isnan(x_float) && fabs(x_fixed - x_float) <= MAX_DB_GAP,
               "fixed point within 0.15 dB of floating point", detail);
     return scw_check_done(&result, "test_accuracy");

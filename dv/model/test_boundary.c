@@ -20,13 +20,13 @@ typedef struct {
     long long mid_bits, mid_errors;
 } split_t;
 
-/* Boundary positions are the first two of a chain and the last two before
-   its termination positions */
-static void split(const scw_chainsim_result_t *r, int chain, split_t *s)
+/* Boundary positions are the first M of a chain and the last M before its
+   M termination positions, M being the profile's memory */
+static void split(const scw_chainsim_result_t *r, int chain, int memory, split_t *s)
 {
     memset(s, 0, sizeof(*s));
     for (int i = 0; i < chain && i < SCW_CHAINSIM_MAX_LEN; i++) {
-        if (i < 2 || i >= chain - 4) {
+        if (i < memory || i >= chain - 2 * memory) {
             s->boundary_bits += r->bits_at[i];
             s->boundary_errors += r->errors_at[i];
         } else {
@@ -50,7 +50,7 @@ int main(int argc, char **argv)
         return scw_check_done(&result, "test_boundary");
     }
     while (fgets(line, sizeof(line), f)) {
-        int z, chain, chains;
+        int z, memory, chain, chains;
         long long seed;
         char rate[8];
         double level[2];
@@ -58,12 +58,12 @@ int main(int argc, char **argv)
         split_t s[2];
 
         if (line[0] == '#' || line[0] == '\n') continue;
-        if (sscanf(line, "%d %7s %lld %d %d %lf %lf", &z, rate, &seed, &chain, &chains, &level[0],
-                   &level[1]) != 7) {
+        if (sscanf(line, "%d %7s %d %lld %d %d %lf %lf", &z, rate, &memory, &seed, &chain, &chains, &level[0],
+                   &level[1]) != 8 || (memory != 2 && memory != 3)) {
             scw_check(&result, 0, "boundary case line", line);
             continue;
         }
-        scw_ref_prof_reference(strcmp(rate, "5/6") ? 1 : 0, z, &prof);
+        scw_ref_prof_reference((strcmp(rate, "5/6") ? 1 : 0) + (memory == 3 ? 2 : 0), z, &prof);
         for (int l = 0; l < 2; l++) {
             scw_chainsim_cfg_t cfg;
             cfg.prof = &prof;
@@ -76,15 +76,15 @@ int main(int argc, char **argv)
             cfg.chain_len = chain;
             cfg.chains = chains;
             scw_chainsim_run(&cfg, &r, NULL);
-            split(&r, chain, &s[l]);
-            printf("Z %3d  rate %s  %5.2f dB  boundary %6lld errors in %9lld bits (BER %.2e)  "
+            split(&r, chain, memory, &s[l]);
+            printf("Z %3d  rate %s  memory %d  %5.2f dB  boundary %6lld errors in %9lld bits (BER %.2e)  "
                    "mid-chain %6lld errors in %9lld bits (BER %.2e)\n",
-                   z, rate, level[l], s[l].boundary_errors, s[l].boundary_bits,
+                   z, rate, memory, level[l], s[l].boundary_errors, s[l].boundary_bits,
                    (double)s[l].boundary_errors / (double)s[l].boundary_bits, s[l].mid_errors, s[l].mid_bits,
                    (double)s[l].mid_errors / (double)s[l].mid_bits);
         }
-        snprintf(detail, sizeof(detail), "Z %d, rate %s, %.2f dB, mid-chain %lld errors, boundary %lld errors", z,
-                 rate, level[0], s[0].mid_errors, s[0].boundary_errors);
+        snprintf(detail, sizeof(detail), "Z %d, rate %s, memory %d, %.2f dB, mid-chain %lld errors, boundary %lld errors",
+                 z, rate, memory, level[0], s[0].mid_errors, s[0].boundary_errors);
         scw_check(&result, s[0].mid_bits > 0 && s[0].mid_errors == 0 && s[0].boundary_errors == 0,
                   "reconfiguration level error-free at boundaries and mid-chain", detail);
         cases++;

@@ -39,7 +39,7 @@ static int plain_msg(const scw_cstate_t *s, int row, int edge, int f)
 }
 
 static void plain_update(const scw_prof_t *p, int z, int proc, int valid, int skip, int iters,
-                         int f, int mask_b1, int mask_b2, const int *post,
+                         int f, int mask_b1, int mask_b2, int mask_b3, const int *post,
                          const scw_cstate_t *st_in, scw_cstate_t *st_out, int *delta, int *sat)
 {
     int e_m[96], e_j[96], e_c[96], e_p[96], e_id[96];
@@ -47,10 +47,10 @@ static void plain_update(const scw_prof_t *p, int z, int proc, int valid, int sk
     int update = valid && !skip && proc < iters;
 
     for (int c = 0; c < 24; c++)
-        for (int m = 0; m < 3; m++)
+        for (int m = 0; m < 4; m++)
             for (int j = 0; j < p->rows; j++)
                 if (p->nz[m][j][c]) {
-                    int masked = (m == 1 && mask_b1) || (m == 2 && mask_b2);
+                    int masked = (m == 1 && mask_b1) || (m == 2 && mask_b2) || (m == 3 && mask_b3);
                     if (!masked) {
                         e_m[count] = m;
                         e_j[count] = j;
@@ -62,7 +62,7 @@ static void plain_update(const scw_prof_t *p, int z, int proc, int valid, int sk
                     id++;
                 }
 
-    memset(delta, 0, sizeof(int) * 3 * 24 * z);
+    memset(delta, 0, sizeof(int) * 4 * 24 * z);
     *sat = 1;
     for (int zz = 0; zz < z; zz++) {
         scw_cstate_t in, out;
@@ -134,7 +134,7 @@ static void random_state(scw_rng_t *rng, const scw_prof_t *p, scw_cstate_t *s)
 static void test_update(void)
 {
     int z = 40;
-    int size = 3 * 24 * z;
+    int size = 4 * 24 * z;
     int *post = (int *)malloc(sizeof(int) * size);
     int *d1 = (int *)malloc(sizeof(int) * size);
     int *d2 = (int *)malloc(sizeof(int) * size);
@@ -143,9 +143,9 @@ static void test_update(void)
     int mismatches = 0, cases = 0, sat_seen[2] = {0, 0};
 
     scw_rng_seed(&rng, SEED_UPDATE);
-    for (int rate = 0; rate < 2; rate++) {
+    for (int index = 0; index < 4; index++) {
         scw_prof_t p;
-        scw_ref_prof_reference(rate, z, &p);
+        scw_ref_prof_reference(index, z, &p);
         for (int trial = 0; trial < 400; trial++) {
             int proc = (int)(scw_rng_next(&rng) % 4);
             int valid = scw_rng_next(&rng) % 8 != 0;
@@ -154,6 +154,7 @@ static void test_update(void)
             int f = (int)(scw_rng_next(&rng) % 4);
             int mb1 = scw_rng_next(&rng) % 4 == 0;
             int mb2 = mb1 || scw_rng_next(&rng) % 4 == 0;
+            int mb3 = mb2 || scw_rng_next(&rng) % 4 == 0;
             int range = trial % 3 == 0 ? 20 : 127;
             int s1, s2;
 
@@ -162,8 +163,8 @@ static void test_update(void)
                 if (trial % 7 == 0) post[i] = abs(post[i]);
             }
             for (int zz = 0; zz < z; zz++) random_state(&rng, &p, &in[zz]);
-            scw_ref_update(&p, z, proc, valid, skip, iters, f, mb1, mb2, post, in, o1, d1, &s1);
-            plain_update(&p, z, proc, valid, skip, iters, f, mb1, mb2, post, in, o2, d2, &s2);
+            scw_ref_update(&p, z, proc, valid, skip, iters, f, mb1, mb2, mb3, post, in, o1, d1, &s1);
+            plain_update(&p, z, proc, valid, skip, iters, f, mb1, mb2, mb3, post, in, o2, d2, &s2);
             cases++;
             sat_seen[s1 != 0]++;
             if (s1 != s2 || memcmp(d1, d2, sizeof(int) * size)) mismatches++;
@@ -196,15 +197,15 @@ static void test_update(void)
 static int column_degree(const scw_prof_t *p, int c)
 {
     int d = 0;
-    for (int m = 0; m < 3; m++)
+    for (int m = 0; m < 4; m++)
         for (int j = 0; j < p->rows; j++) d += p->nz[m][j][c] != 0;
     return d;
 }
 
-/* Adds an entry in a free (m >= 1) place of column c */
+/* Adds an entry in a free place of column c, in B1 up to B(memory) */
 static void add_entry(scw_prof_t *p, int c)
 {
-    for (int m = 1; m < 3; m++)
+    for (int m = 1; m <= p->memory && m < 4; m++)
         for (int j = 0; j < p->rows; j++)
             if (!p->nz[m][j][c]) {
                 p->nz[m][j][c] = 1;
@@ -215,7 +216,7 @@ static void add_entry(scw_prof_t *p, int c)
 
 static void remove_entry(scw_prof_t *p, int c)
 {
-    for (int m = 2; m >= 1; m--)
+    for (int m = 3; m >= 1; m--)
         for (int j = 0; j < p->rows; j++)
             if (p->nz[m][j][c]) {
                 p->nz[m][j][c] = 0;
@@ -223,64 +224,87 @@ static void remove_entry(scw_prof_t *p, int c)
             }
 }
 
+/* First column with the given degree and a free B3 place in a used row */
+static int free_b3_column(const scw_prof_t *p, int degree)
+{
+    for (int c = 0; c < 24; c++)
+        for (int j = 0; j < p->rows; j++)
+            if (column_degree(p, c) == degree && !p->nz[3][j][c]) return c;
+    return -1;
+}
+
+static void set_b3(scw_prof_t *p, int c)
+{
+    for (int j = 0; j < p->rows; j++)
+        if (!p->nz[3][j][c]) {
+            p->nz[3][j][c] = 1;
+            p->shift[3][j][c] = 7;
+            return;
+        }
+}
+
+typedef struct {
+    const char *name;
+    int         expect;
+    int         got;
+} load_case_t;
+
+static void load_case(load_case_t *cases, int *n, const char *name, int expect, const scw_prof_t *p, int z)
+{
+    cases[*n].name = name;
+    cases[*n].expect = expect;
+    cases[*n].got = scw_ref_load(p, z, NULL);
+    (*n)++;
+}
+
 static void test_load(void)
 {
     int z = 160;
-    scw_prof_t ref, p;
+    scw_prof_t ref, ref3, p;
     int c3 = -1, c4 = -1;
-    struct {
-        const char *name;
-        int expect;
-        int got;
-    } cases[10];
+    load_case_t cases[32];
     int n = 0, bad = 0;
 
     scw_ref_prof_reference(0, z, &ref);
+    scw_ref_prof_reference(2, z, &ref3);
     for (int c = 0; c < 20; c++) {
         if (column_degree(&ref, c) == 3 && c3 < 0) c3 = c;
         if (column_degree(&ref, c) == 4 && c4 < 0) c4 = c;
     }
 
-    p = ref;
-    cases[n].name = "reference 5/6";
-    cases[n].expect = 0;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
+    /* Reference profiles */
+    for (int index = 0; index < 4; index++) {
+        static const char *names[4] = {"reference 5/6 memory 2", "reference 7/8 memory 2",
+                                       "reference 5/6 memory 3", "reference 7/8 memory 3"};
+        int b3 = 0;
+        scw_ref_prof_reference(index, z, &p);
+        for (int j = 0; j < 4; j++)
+            for (int c = 0; c < 24; c++) b3 += p.nz[3][j][c];
+        load_case(cases, &n, names[index], p.memory == 2 + index / 2 && (b3 > 0) == (index >= 2) ? 0 : -1,
+                  &p, z);
+    }
 
-    scw_ref_prof_reference(1, z, &p);
-    cases[n].name = "reference 7/8";
-    cases[n].expect = 0;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
-
+    /* Memory-2 causes as in release 1.0 */
     p = ref;
     p.rows = 2;
-    cases[n].name = "rows 2";
-    cases[n].expect = 1;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
+    load_case(cases, &n, "rows 2", 1, &p, z);
 
     p = ref;
     p.rows = 5;
-    cases[n].name = "rows 5";
-    cases[n].expect = 1;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
+    load_case(cases, &n, "rows 5", 1, &p, z);
 
     p = ref;
     remove_entry(&p, c3);
-    cases[n].name = "degree 2 column";
-    cases[n].expect = 2;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
+    load_case(cases, &n, "degree 2 column", 2, &p, z);
 
     p = ref;
     add_entry(&p, c4);
     p.shift[0][0][0] = z;
-    cases[n].name = "degree 5 column before shift";
-    cases[n].expect = 2;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
+    load_case(cases, &n, "degree 5 column before shift", 2, &p, z);
 
     p = ref;
     add_entry(&p, c3);
-    cases[n].name = "81 edges";
-    cases[n].expect = 3;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
+    load_case(cases, &n, "81 edges", 3, &p, z);
 
     {
         int k = 24 - ref.rows;
@@ -288,9 +312,8 @@ static void test_load(void)
         p.nz[0][1][k + 1] = 0;
         p.nz[0][3][k + 1] = 1;
         p.shift[0][3][k + 1] = 3;
-        cases[n].name = "non-bidiagonal B0 parity";
-        cases[n].expect = column_degree(&p, k + 1) >= 3 && column_degree(&p, k + 1) <= 4 ? 4 : -1;
-        cases[n++].got = scw_ref_load(&p, z, NULL);
+        load_case(cases, &n, "non-bidiagonal B0 parity",
+                  column_degree(&p, k + 1) >= 3 && column_degree(&p, k + 1) <= 4 ? 4 : -1, &p, z);
     }
 
     p = ref;
@@ -299,9 +322,82 @@ static void test_load(void)
             p.shift[2][0][c] = z;
             break;
         }
-    cases[n].name = "shift equal to Z";
-    cases[n].expect = 5;
-    cases[n++].got = scw_ref_load(&p, z, NULL);
+    load_case(cases, &n, "shift equal to Z", 5, &p, z);
+
+    /* Memory field and B3 */
+    {
+        static const int bad_memory[3] = {0, 1, 4};
+        static const char *names[3] = {"memory 0", "memory 1", "memory 4"};
+        for (int i = 0; i < 3; i++) {
+            p = ref;
+            p.memory = bad_memory[i];
+            load_case(cases, &n, names[i], 6, &p, z);
+        }
+    }
+
+    p = ref;
+    remove_entry(&p, c3);
+    set_b3(&p, c3);
+    load_case(cases, &n, "memory 2 with one B3 entry", column_degree(&p, c3) == 3 ? 6 : -1, &p, z);
+
+    {
+        scw_prof_t r78;
+        scw_ref_prof_reference(1, z, &r78);
+        r78.nz[3][3][0] = 1;
+        r78.shift[3][3][0] = 1;
+        load_case(cases, &n, "memory 2, B3 entry in ignored row 3 at R = 3", 0, &r78, z);
+    }
+
+    p = ref;
+    p.rows = 5;
+    p.memory = 7;
+    load_case(cases, &n, "rows 5 and memory 7, rows first", 1, &p, z);
+
+    p = ref;
+    p.memory = 3;
+    remove_entry(&p, c3);
+    load_case(cases, &n, "memory 3 and a degree 2 column, degree first", 2, &p, z);
+
+    p = ref;
+    p.memory = 5;
+    remove_entry(&p, c3);
+    load_case(cases, &n, "memory 5 and a degree 2 column, memory first", 6, &p, z);
+
+    p = ref;
+    {
+        int c = free_b3_column(&p, 3);
+        set_b3(&p, c);
+        p.shift[0][0][0] = z;
+        load_case(cases, &n, "memory 2 with a B3 entry and shift Z, memory first", c >= 0 ? 6 : -1, &p, z);
+    }
+
+    p = ref3;
+    {
+        int c = free_b3_column(&p, 3);
+        set_b3(&p, c);
+        load_case(cases, &n, "memory 3 with 81 edges", c >= 0 && scw_ref_edge_count(&p) == 81 ? 3 : -1, &p, z);
+    }
+
+    p = ref3;
+    {
+        int c = free_b3_column(&p, 4);
+        set_b3(&p, c);
+        load_case(cases, &n, "memory 3 with a degree 5 column", c >= 0 ? 2 : -1, &p, z);
+    }
+
+    p = ref3;
+    for (int c = 0; c < 24; c++)
+        for (int j = 0; j < p.rows; j++)
+            if (p.nz[3][j][c]) {
+                p.shift[3][j][c] = z;
+                c = 24;
+                break;
+            }
+    load_case(cases, &n, "memory 3 with a B3 shift equal to Z", 5, &p, z);
+
+    p = ref3;
+    p.memory = 2;
+    load_case(cases, &n, "memory 3 profile loaded as memory 2", 6, &p, z);
 
     for (int i = 0; i < n; i++) {
         snprintf(detail, sizeof(detail), "cause %d, expected %d", cases[i].got, cases[i].expect);
@@ -309,15 +405,15 @@ static void test_load(void)
     }
 
     /* Lane tables against the edge order */
-    for (int rate = 0; rate < 2; rate++) {
+    for (int index = 0; index < 4; index++) {
         scw_lane_t lanes[6][16];
-        int edge = 0, valid_lanes = 0;
-        scw_ref_prof_reference(rate, z, &p);
+        int edge = 0, valid_lanes = 0, b3_lanes = 0;
+        scw_ref_prof_reference(index, z, &p);
         scw_ref_load(&p, z, lanes);
         bad = 0;
         for (int c = 0; c < 24; c++) {
             int e = 0;
-            for (int m = 0; m < 3; m++)
+            for (int m = 0; m < 4; m++)
                 for (int j = 0; j < p.rows; j++) {
                     const scw_lane_t *l;
                     if (!p.nz[m][j][c]) continue;
@@ -332,10 +428,14 @@ static void test_load(void)
                 if (lanes[c / 4][4 * (c % 4) + e].valid) bad++;
         }
         for (int g = 0; g < 6; g++)
-            for (int l = 0; l < 16; l++) valid_lanes += lanes[g][l].valid;
-        snprintf(detail, sizeof(detail), "rate %s, %d edges, %d lanes valid, %d wrong",
-                 rate ? "7/8" : "5/6", edge, valid_lanes, bad);
-        scw_check(&result, bad == 0 && valid_lanes == edge, "lane tables", detail);
+            for (int l = 0; l < 16; l++) {
+                valid_lanes += lanes[g][l].valid;
+                b3_lanes += lanes[g][l].valid && lanes[g][l].mat == 3;
+            }
+        snprintf(detail, sizeof(detail), "profile %d, memory %d, %d edges, %d lanes valid, %d of B3, %d wrong",
+                 index, p.memory, edge, valid_lanes, b3_lanes, bad);
+        scw_check(&result, bad == 0 && valid_lanes == edge && (b3_lanes > 0) == (p.memory == 3), "lane tables",
+                  detail);
     }
 }
 
@@ -368,13 +468,13 @@ static uint32_t plain_crc(const unsigned char *bits, int count)
 }
 
 /* Failing checks of one row block: edges of Bm reach position t-m */
-static int plain_row_block(const scw_prof_t *p, int z, int t_in_chain, unsigned char *const pos[3])
+static int plain_row_block(const scw_prof_t *p, int z, int t_in_chain, unsigned char *const pos[4])
 {
     int fails = 0;
     for (int j = 0; j < p->rows; j++)
         for (int zz = 0; zz < z; zz++) {
             int sum = 0;
-            for (int m = 0; m < 3; m++) {
+            for (int m = 0; m < 4; m++) {
                 if (t_in_chain - m < 0) continue;
                 for (int c = 0; c < 24; c++)
                     if (p->nz[m][j][c]) sum ^= pos[m][c * z + (zz + p->shift[m][j][c]) % z];
@@ -404,7 +504,8 @@ static void random_block(scw_rng_t *rng, uint32_t *data)
     for (int i = 0; i < 32; i++) data[i] = (uint32_t)scw_rng_next(rng);
 }
 
-static void test_tx(int z)
+/* TX run under two reference profiles, switching between them */
+static void test_tx(int z, int index0, int index1)
 {
     const int frames = z == 160 ? 70 : 90;
     const long long origin = 200;
@@ -414,21 +515,22 @@ static void test_tx(int z)
     block_log_t log = {0, NULL, 0};
     unsigned char *prbs = (unsigned char *)malloc((size_t)72 * 4 * z);
     unsigned char *frame_bits = (unsigned char *)malloc((size_t)12 * 24 * z);
-    unsigned char *ring[3];
+    unsigned char *ring[4];
     uint32_t word[32];
     long long framed_blocks = 0;
     int chain_t = 0, last_slot = -1, switches = 0, lasts = 0;
     int bad_checks = 0, bad_oh = 0, bad_crc = 0, bad_term = 0, bad_blocks = 0, bad_n = 0;
+    int lasts_m3 = 0, positions_m3 = 0;
     int arm_refusals_ok = 1, arms = 0, positions = 0, bad_level = 0, max_level = 0;
     long long next_free = 0;
 
     scw_rng_seed(&rng, SEED_TX + (uint64_t)z);
     plain_prbs(prbs, 72 * 4 * z);
-    scw_ref_prof_reference(0, z, &prof[0]);
-    scw_ref_prof_reference(1, z, &prof[1]);
+    scw_ref_prof_reference(index0, z, &prof[0]);
+    scw_ref_prof_reference(index1, z, &prof[1]);
     scw_tx_set_slot(tx, 0, &prof[0], 1);
     scw_tx_set_slot(tx, 1, &prof[1], 1);
-    for (int i = 0; i < 3; i++) ring[i] = (unsigned char *)calloc((size_t)24 * z, 1);
+    for (int i = 0; i < 4; i++) ring[i] = (unsigned char *)calloc((size_t)24 * z, 1);
 
     scw_tx_start(tx, origin, 0);
     for (long long cycle = 0; cycle < origin + 72LL * frames; cycle++) {
@@ -454,12 +556,12 @@ static void test_tx(int z)
         scw_tx_status(tx, cycle, &st);
         if (cycle >= origin && (cycle - origin) % 72 == 5 && !st.pending) {
             int other = st.slot ^ 1;
-            int lead = arms == 0 ? 7 : 15;
-            if (st.chain_frames + lead < 20) {
+            int lead = arms == 0 ? 8 : 15;
+            if (st.chain_frames + lead < (prof[st.slot].memory == 3 ? 28 : 20)) {
                 if (scw_tx_arm(tx, cycle, other, lead)) arm_refusals_ok = 0;
             } else if (arms < 3) {
                 if (scw_tx_arm(tx, cycle, st.slot, 9)) arm_refusals_ok = 0;
-                if (scw_tx_arm(tx, cycle, other, 6)) arm_refusals_ok = 0;
+                if (scw_tx_arm(tx, cycle, other, 7)) arm_refusals_ok = 0;
                 if (scw_tx_arm(tx, cycle, other, 16)) arm_refusals_ok = 0;
                 if (!scw_tx_arm(tx, cycle, other, lead)) arm_refusals_ok = 0;
                 if (scw_tx_arm(tx, cycle, other, 8)) arm_refusals_ok = 0;
@@ -472,7 +574,7 @@ static void test_tx(int z)
             long long first = cycle - 71;
             scw_tx_frame_t info;
             const scw_prof_t *p;
-            int k, slot, expected_blocks;
+            int k, slot, expected_blocks, memory, crc_first, crc_at;
 
             for (int w = 0; w < 72; w++) {
                 scw_tx_word(tx, first + w, word);
@@ -495,12 +597,14 @@ static void test_tx(int z)
             }
             p = &prof[slot];
             k = 24 - p->rows;
+            memory = p->memory;
+            crc_first = (12 - 2 * memory) * k * z;
+            crc_at = (12 - memory) * k * z - 32;
             if (slot != last_slot) {
                 if (last_slot >= 0) switches++;
                 if (last_slot >= 0 && chain_t % 12) bad_oh++;
                 chain_t = 0;
-                memset(ring[0], 0, (size_t)24 * z);
-                memset(ring[1], 0, (size_t)24 * z);
+                for (int i = 0; i < 4; i++) memset(ring[i], 0, (size_t)24 * z);
                 last_slot = slot;
             }
             {
@@ -514,7 +618,9 @@ static void test_tx(int z)
                     (info.ann_valid && info_bits[66] != info.ann_slot) || countdown != info.countdown ||
                     last != (info.ann_valid && countdown == 1))
                     bad_oh++;
-                slots = last ? scw_frame_last_slots(k, z) : scw_frame_slots(k, z);
+                slots = scw_frame_slots(k, z);
+                if (last)
+                    while (slots > 0 && 512 + 1024 * slots > crc_at) slots--;
                 for (int b = 0; b < 38; b++) {
                     int v = b < scw_frame_slots(k, z) ? info_bits[72 + b] : 0;
                     if (v && (b != map_count || b >= slots)) map_ok = 0;
@@ -534,51 +640,58 @@ static void test_tx(int z)
                                 bad_blocks++;
                                 break;
                             }
-                        } else if (bit && (!last || 512 + 1024 * b + i < 10 * k * z - 32)) {
+                        } else if (bit && (!last || 512 + 1024 * b + i < crc_at)) {
                             bad_blocks++;
                             break;
                         }
                     }
                 framed_blocks += expected_blocks;
                 for (int n = 512 + 1024 * scw_frame_slots(k, z); n < 12 * k * z; n++)
-                    if (info_bits[n] && !(last && n >= 10 * k * z - 32 && n < 10 * k * z)) {
+                    if (info_bits[n] && !(last && n >= crc_at && n < crc_at + 32)) {
                         bad_blocks++;
                         break;
                     }
 
                 if (last) {
-                    uint32_t c = plain_crc(info_bits + 8 * k * z, 2 * k * z - 32);
+                    uint32_t c = plain_crc(info_bits + crc_first, crc_at - crc_first);
                     lasts++;
+                    lasts_m3 += memory == 3;
                     for (int i = 0; i < 32; i++)
-                        if (info_bits[10 * k * z - 32 + i] != ((c >> (31 - i)) & 1u)) bad_crc++;
-                    for (int n = 10 * k * z; n < 12 * k * z; n++) bad_term += info_bits[n] != 0;
+                        if (info_bits[crc_at + i] != ((c >> (31 - i)) & 1u)) bad_crc++;
+                    for (int n = (12 - memory) * k * z; n < 12 * k * z; n++) bad_term += info_bits[n] != 0;
                 }
                 free(info_bits);
             }
 
             /* Every row block of the chain */
             for (int pos = 0; pos < 12; pos++) {
-                unsigned char *now = ring[2];
-                unsigned char *rows[3];
+                unsigned char *now = ring[3];
+                unsigned char *rows[4];
                 memcpy(now, frame_bits + (size_t)pos * 24 * z, (size_t)24 * z);
                 rows[0] = now;
-                rows[1] = ring[1];
-                rows[2] = ring[0];
+                rows[1] = ring[0];
+                rows[2] = ring[1];
+                rows[3] = ring[2];
                 bad_checks += plain_row_block(p, z, chain_t, rows) != 0;
                 positions++;
-                ring[2] = ring[0];
-                ring[0] = ring[1];
-                ring[1] = now;
+                positions_m3 += memory == 3;
+                ring[3] = ring[2];
+                ring[2] = ring[1];
+                ring[1] = ring[0];
+                ring[0] = now;
                 chain_t++;
             }
         }
     }
 
-    snprintf(detail, sizeof(detail), "Z %d, %d positions, %d switches, %d last frames, %d failing row blocks",
-             z, positions, switches, lasts, bad_checks);
-    scw_check(&result, bad_checks == 0 && switches >= 2 && lasts >= 2, "TX positions satisfy every check", detail);
-    snprintf(detail, sizeof(detail), "Z %d, overhead %d, map %d, blocks %d, CRC %d, termination %d",
-             z, bad_oh, bad_n, bad_blocks, bad_crc, bad_term);
+    snprintf(detail, sizeof(detail),
+             "Z %d, profiles %d and %d, %d positions (%d at memory 3), %d switches, %d last frames (%d at memory 3), "
+             "%d failing row blocks",
+             z, index0, index1, positions, positions_m3, switches, lasts, lasts_m3, bad_checks);
+    scw_check(&result, bad_checks == 0 && switches >= 2 && lasts >= 2 && (positions_m3 > 0) == (lasts_m3 > 0),
+              "TX positions satisfy every check", detail);
+    snprintf(detail, sizeof(detail), "Z %d, profiles %d and %d, overhead %d, map %d, blocks %d, CRC %d, termination %d",
+             z, index0, index1, bad_oh, bad_n, bad_blocks, bad_crc, bad_term);
     scw_check(&result, !bad_oh && !bad_n && !bad_blocks && !bad_crc && !bad_term,
               "TX overhead, blocks, CRC and termination", detail);
     snprintf(detail, sizeof(detail), "Z %d, %d cycles out of range, highest level %d", z, bad_level, max_level);
@@ -586,7 +699,7 @@ static void test_tx(int z)
     snprintf(detail, sizeof(detail), "Z %d, %d arms", z, arms);
     scw_check(&result, arm_refusals_ok && arms >= 2, "TX arm rules", detail);
 
-    for (int i = 0; i < 3; i++) free(ring[i]);
+    for (int i = 0; i < 4; i++) free(ring[i]);
     free(log.blocks);
     free(prbs);
     free(frame_bits);
@@ -663,6 +776,7 @@ typedef struct {
     int       burst_kind;
     int       burst_words;
     int       kill_commit_aw;
+    int       prof_index[2];
     double    ebn0;
 } e2e_cfg_t;
 
@@ -700,9 +814,8 @@ static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
     memset(res, 0, sizeof(*res));
     res->first_index = -1;
     scw_rng_seed(&rng, SEED_TX);
-    scw_ref_prof_reference(0, z, &prof[0]);
-    scw_ref_prof_reference(1, z, &prof[1]);
     for (int s = 0; s < 2; s++) {
+        scw_ref_prof_reference(cfg->prof_index[s], z, &prof[s]);
         scw_tx_set_slot(tx, s, &prof[s], 1);
         scw_rx_set_slot(rx, s, &prof[s], 1);
     }
@@ -722,8 +835,8 @@ static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
             log_block(&log, word);
         }
         scw_tx_status(tx, cycle, &st);
-        if (arms < cfg->switches && !st.pending && st.chain_frames >= 13 && (cycle - origin) % 72 == 3)
-            if (scw_tx_arm(tx, cycle, st.slot ^ 1, 7)) arms++;
+        if (arms < cfg->switches && !st.pending && st.chain_frames >= 12 && (cycle - origin) % 72 == 3)
+            if (scw_tx_arm(tx, cycle, st.slot ^ 1, 8)) arms++;
 
         /* Line bits shifted by the bit offset */
         if (cycle >= origin) {
@@ -786,6 +899,7 @@ static void test_e2e(void)
 
     /* Clean run with two switches and an iteration change */
     memset(&cfg, 0, sizeof(cfg));
+    cfg.prof_index[1] = 1;
     cfg.z = 40;
     cfg.n_proc = 12;
     cfg.frames = 70;
@@ -910,6 +1024,52 @@ static void test_e2e(void)
                   variant ? "zero burst over positions 0 and 1" : "zero burst over position 0", detail);
         scw_rx_free(rx);
     }
+
+    /* Memory 2 to 3 and back at the reconfiguration level, both rates and
+       both directions first, then with the first AW of each new chain lost */
+    for (int variant = 0; variant < 4; variant++) {
+        static const int pairs[4][2] = {{0, 2}, {3, 1}, {2, 0}, {1, 3}};
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.z = 40;
+        cfg.n_proc = 12;
+        cfg.frames = 95;
+        cfg.bit_offset = 19 + variant;
+        cfg.switches = 3;
+        cfg.dec_word = -1;
+        cfg.burst_word = -1;
+        cfg.kill_commit_aw = variant >= 2;
+        cfg.prof_index[0] = pairs[variant][0];
+        cfg.prof_index[1] = pairs[variant][1];
+        cfg.ebn0 = EBN0_CLEAN;
+        run_e2e(&cfg, &res, &rx);
+        snprintf(detail, sizeof(detail),
+                 "profiles %d and %d%s, %lld sent, %lld delivered, %lld mismatched, %lld marked, %lld gaps, "
+                 "switches %llu, unannounced %llu, uncorrectable %llu, AW misses %llu",
+                 cfg.prof_index[0], cfg.prof_index[1], cfg.kill_commit_aw ? ", new-chain AW lost" : "", res.sent,
+                 res.delivered, res.mismatched, res.marked, res.gaps, scw_rx_counter(rx, SCW_CNT_RX_SWITCHES),
+                 scw_rx_counter(rx, SCW_CNT_UNANNOUNCED), scw_rx_counter(rx, SCW_CNT_UNCORR_POS),
+                 scw_rx_counter(rx, SCW_CNT_AW_MISS));
+        if (!cfg.kill_commit_aw) {
+            scw_check(&result,
+                      res.delivered >= 80 * 8 && !res.mismatched && !res.marked && !res.gaps && !res.at_risk &&
+                          res.last_index - res.first_index + 1 == res.delivered &&
+                          scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 3 &&
+                          scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 && scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0 &&
+                          scw_rx_counter(rx, SCW_CNT_AW_MISS) == 0,
+                      "switches between memory 2 and 3 error-free with no block lost", detail);
+        } else {
+            scw_check(&result,
+                      res.delivered >= 80 * 8 && !res.mismatched && !res.gaps && !res.at_risk &&
+                          scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 3 &&
+                          scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 && scw_rx_counter(rx, SCW_CNT_AW_MISS) == 3,
+                      "switches between memory 2 and 3 with the commit frame's AW lost", detail);
+            scw_check_known(&result, !res.marked && scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0,
+                            "no block marked after the first word of a chain is erased", detail,
+                            "the memory-3 rate 7/8 reference profile leaves positions 0 to 3 of a chain "
+                            "uncorrectable when word 0 of its position 0 is erased, in both decoders");
+        }
+        scw_rx_free(rx);
+    }
 }
 
 /* ========================================================================== */
@@ -949,6 +1109,7 @@ static void test_snapshot(void)
 
     /* A snapshot after the run holds every timed count */
     memset(&cfg, 0, sizeof(cfg));
+    cfg.prof_index[1] = 1;
     cfg.z = 40;
     cfg.n_proc = 12;
     cfg.frames = 30;
@@ -1001,28 +1162,38 @@ static void test_dec_keys(void)
 
 static void test_last_slots(void)
 {
-    int bad = 0, first_k = 0, first_z = 0, differ = 0;
+    int bad = 0, first_k = 0, first_z = 0, first_m = 0, differ = 0;
+    int at_160[2][2];
 
-    for (int k = 20; k <= 21; k++)
-        for (int z = 8; z <= 255; z++) {
-            int expect = 0;
-            while (expect < scw_frame_slots(k, z) && 512 + 1024 * (expect + 1) <= 10 * k * z - 32) expect++;
-            if ((10 * k * z - 512) % 1024 < 32) differ++;
-            if (scw_frame_last_slots(k, z) != expect && !bad++) {
-                first_k = k;
-                first_z = z;
+    for (int memory = 2; memory <= 3; memory++)
+        for (int k = 20; k <= 21; k++)
+            for (int z = 8; z <= 255; z++) {
+                int end = (12 - memory) * k * z - 32;
+                int expect = 0;
+                while (expect < scw_frame_slots(k, z) && 512 + 1024 * (expect + 1) <= end) expect++;
+                if ((end + 32 - 512) % 1024 < 32) differ++;
+                if (z == 160) at_160[memory - 2][k - 20] = scw_frame_last_slots(k, z, memory);
+                if (scw_frame_last_slots(k, z, memory) != expect && !bad++) {
+                    first_k = k;
+                    first_z = z;
+                    first_m = memory;
+                }
             }
-        }
-    snprintf(detail, sizeof(detail), "%d sizes wrong (first K %d, Z %d), %d sizes where the CRC decides",
-             bad, first_k, first_z, differ);
-    scw_check(&result, bad == 0 && differ > 0, "last-frame slots stop short of the CRC", detail);
+    snprintf(detail, sizeof(detail),
+             "%d sizes wrong (first memory %d, K %d, Z %d), %d sizes where the CRC decides, at Z 160 memory 2 "
+             "%d and %d, memory 3 %d and %d",
+             bad, first_m, first_k, first_z, differ, at_160[0][0], at_160[0][1], at_160[1][0], at_160[1][1]);
+    scw_check(&result,
+              bad == 0 && differ > 0 && at_160[0][0] == 30 && at_160[0][1] == 32 && at_160[1][0] == 27 &&
+                  at_160[1][1] == 29,
+              "last-frame slots stop short of the CRC", detail);
 }
 
 static void test_tx_in_use(void)
 {
     int z = 40;
     long long origin = 100;
-    int lead = 7, arm_frame = 14;
+    int lead = 8, arm_frame = 14;
     long long arm_cycle = origin + 72LL * arm_frame - 48 - 10;
     long long word0_new = origin + 72LL * (arm_frame + lead);
     scw_tx_t *tx = scw_tx_new(z);
@@ -1129,6 +1300,7 @@ typedef struct {
     long long burst_word;
     int       burst_words;
     long long reset_when_armed;
+    int       memory3;
 } switch_cfg_t;
 
 typedef struct {
@@ -1164,7 +1336,7 @@ static void run_switch(const switch_cfg_t *cfg, switch_res_t *res)
     memset(res, 0, sizeof(*res));
     scw_rng_seed(&rng, SEED_TX);
     for (int s = 0; s < 2; s++) {
-        scw_ref_prof_reference(s, z, &prof[s]);
+        scw_ref_prof_reference(s == 0 && cfg->memory3 ? 2 : s, z, &prof[s]);
         scw_tx_set_slot(tx, s, &prof[s], 1);
         scw_rx_set_slot(rx, s, &prof[s], 1);
     }
@@ -1216,14 +1388,14 @@ static void test_vote_rules(void)
     switch_cfg_t cfg;
     switch_res_t res;
 
-    /* Frames 14 to 20 carry countdowns 7 to 1 and frame 21 starts the new
+    /* Frames 13 to 20 carry countdowns 8 to 1 and frame 21 starts the new
        chain. Priming on frame 17 (countdown 4) at N_PROC 3: only frames 18
        to 20 vote, the arm from frame 20 comes too late and is dropped. */
     memset(&cfg, 0, sizeof(cfg));
     cfg.n_proc = 3;
     cfg.rx_first_frame = 15;
-    cfg.arm_frame = 14;
-    cfg.lead = 7;
+    cfg.arm_frame = 13;
+    cfg.lead = 8;
     cfg.frames = 40;
     cfg.burst_word = -1;
     run_switch(&cfg, &res);
@@ -1263,7 +1435,7 @@ static void test_vote_rules(void)
     memset(&cfg, 0, sizeof(cfg));
     cfg.n_proc = 12;
     cfg.arm_frame = 30;
-    cfg.lead = 7;
+    cfg.lead = 8;
     cfg.frames = 12;
     cfg.burst_word = 72 * 2 + 1;
     cfg.burst_words = 71;
@@ -1275,6 +1447,29 @@ static void test_vote_rules(void)
               res.log.frames >= 5 && res.log.priming_uncorr > 0 && res.uncorr_pos == res.log.delivered_uncorr &&
                   ((res.errors >> 8) & 1u) == (res.log.delivered_uncorr > 0),
               "priming frame does not count uncorrectable positions", detail);
+
+    /* The same under a memory-3 chain ended by an arm at frame 20 with lead
+       8: frames 20 to 27 carry countdowns 8 to 1 and frame 28 starts the
+       new chain. A priming frame skips three row blocks here, and its
+       uncorrectable positions are never counted. */
+    for (int variant = 0; variant < 2; variant++) {
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.memory3 = 1;
+        cfg.n_proc = 3;
+        cfg.rx_first_frame = variant ? 21 : 22;
+        cfg.arm_frame = 20;
+        cfg.lead = 8;
+        cfg.frames = 45;
+        cfg.burst_word = -1;
+        run_switch(&cfg, &res);
+        snprintf(detail, sizeof(detail), "memory 3, priming on frame %d, switches %llu, unannounced %llu, "
+                 "uncorrectable %llu, arm %s", cfg.rx_first_frame + 2, res.switches, res.unannounced,
+                 res.uncorr_pos, res.errors >> 31 ? "refused" : "accepted");
+        scw_check(&result,
+                  !(res.errors >> 31) && res.switches == 1 && res.unannounced == (variant ? 0u : 1u) &&
+                      res.uncorr_pos == res.log.delivered_uncorr,
+                  variant ? "vote of three frames after priming" : "priming frame does not vote", detail);
+    }
 }
 
 /* ========================================================================== */
@@ -1284,10 +1479,11 @@ static void test_vote_rules(void)
 static void test_chain(void)
 {
     static scw_chainsim_result_t fixed, floating;
-    for (int rate = 0; rate < 2; rate++) {
+    for (int index = 0; index < 4; index++) {
+        int rate = index % 2;
         scw_prof_t p;
         scw_chainsim_cfg_t cfg;
-        scw_ref_prof_reference(rate, 160, &p);
+        scw_ref_prof_reference(index, 160, &p);
         cfg.prof = &p;
         cfg.z = 160;
         cfg.n_proc = 12;
@@ -1298,8 +1494,9 @@ static void test_chain(void)
         cfg.chain_len = 120;
         cfg.chains = 1;
         scw_chainsim_run(&cfg, &fixed, &floating);
-        snprintf(detail, sizeof(detail), "rate %s at %.1f dB, %lld bits, fixed %lld errors, floating %lld errors",
-                 rate ? "7/8" : "5/6", cfg.ebn0_db, fixed.bits, fixed.errors, floating.errors);
+        snprintf(detail, sizeof(detail),
+                 "rate %s memory %d at %.1f dB, %lld bits, fixed %lld errors, floating %lld errors",
+                 rate ? "7/8" : "5/6", p.memory, cfg.ebn0_db, fixed.bits, fixed.errors, floating.errors);
         scw_check(&result, fixed.bits > 0 && fixed.errors == 0 && floating.errors == 0,
                   "decoder corrects a noisy chain", detail);
     }
@@ -1309,8 +1506,10 @@ int main(void)
 {
     test_update();
     test_load();
-    test_tx(40);
-    test_tx(160);
+    test_tx(40, 0, 3);
+    test_tx(40, 2, 1);
+    test_tx(160, 0, 2);
+    test_tx(160, 3, 1);
     test_align(40);
     test_align(160);
     test_e2e();
