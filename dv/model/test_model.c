@@ -14,6 +14,7 @@
 #include "scw_ref.h"
 #include "scw_rx.h"
 #include "scw_tx.h"
+#include "scw_win.h"
 
 #define SEED_UPDATE         0x1001
 #define SEED_TX             0x2002
@@ -188,6 +189,141 @@ static void test_update(void)
     free(post);
     free(d1);
     free(d2);
+}
+
+/* ========================================================================== */
+/* Window schedule against a plain reading                                    */
+/* ========================================================================== */
+
+/* Processor i updates row block u - 3i - 1 in slot u, reading positions r to
+   r-3, and the deltas of slot u reach the posteriors in slot u + 3, summed
+   per position and limited once. Large LLRs make the limit bite. */
+static void test_window(void)
+{
+    const int z = 40, n_proc = 4, total = 48;
+    const int size = 24 * z;
+    const int slots = total + 3 * n_proc + 5;
+    scw_prof_t p;
+    scw_win_t *win = scw_win_new(z, n_proc, 0);
+    scw_rng_t rng;
+    int *entry = (int *)malloc(sizeof(int) * (size_t)total * size);
+    int *post = (int *)malloc(sizeof(int) * (size_t)total * size);
+    int *sum = (int *)calloc((size_t)total * size, sizeof(int));
+    int *clamp_each = (int *)malloc(sizeof(int) * (size_t)total * size);
+    int *delta = (int *)malloc(sizeof(int) * (size_t)slots * n_proc * 4 * size);
+    int *read = (int *)malloc(sizeof(int) * 4 * (size_t)size);
+    int *hist = (int *)malloc(sizeof(int) * (size_t)total);
+    scw_cstate_t *state = (scw_cstate_t *)calloc((size_t)total * z, sizeof(scw_cstate_t));
+    scw_cstate_t *next = (scw_cstate_t *)calloc((size_t)z, sizeof(scw_cstate_t));
+    scw_desc_t *desc = (scw_desc_t *)calloc((size_t)total, sizeof(scw_desc_t));
+    long long row_of[64][16];
+    int bad = 0, exits = 0, shared = 0, differs = 0;
+
+    scw_rng_seed(&rng, SEED_UPDATE + 7);
+    scw_ref_prof_reference(2, z, &p);
+    scw_win_set_prof(win, 0, &p);
+
+    /* Positions and descriptors, a chain starting at 0 and at 20 */
+    for (int t = 0; t < total; t++) {
+        int c = t < 20 ? t : t - 20;
+        desc[t].valid = 1;
+        desc[t].skip = t == 33;
+        desc[t].mask_b1 = c == 0;
+        desc[t].mask_b2 = c <= 1;
+        desc[t].mask_b3 = c <= 2;
+        desc[t].iters = t % 5 == 0 ? 2 : n_proc;
+        desc[t].offset = t % 3;
+        hist[t] = n_proc;
+        for (int b = 0; b < size; b++) {
+            int v = (int)(scw_rng_next(&rng) % 255) - 127;
+            if (scw_rng_next(&rng) % 4) v = v < 0 ? -120 : 120;
+            entry[(size_t)t * size + b] = v;
+            post[(size_t)t * size + b] = v;
+            clamp_each[(size_t)t * size + b] = v;
+        }
+    }
+
+    /* Plain schedule */
+    for (int u = 0; u < slots; u++) {
+        if (u >= 3)
+            for (int i = 0; i < n_proc; i++) {
+                long long r = row_of[(u - 3) % 64][i];
+                if (r < 0) continue;
+                for (int m = 0; m < 4; m++) {
+                    long long q = r - m;
+                    const int *d = delta + ((size_t)((u - 3) * n_proc + i) * 4 + m) * size;
+                    if (q < 0 || q >= total) continue;
+                    for (int b = 0; b < size; b++) {
+                        int *ce = &clamp_each[(size_t)q * size + b];
+                        sum[(size_t)q * size + b] += d[b];
+                        if (d[b]) *ce = *ce + d[b] > 127 ? 127 : *ce + d[b] < -127 ? -127 : *ce + d[b];
+                    }
+                }
+                if (i + 1 < n_proc && row_of[(u - 3) % 64][i + 1] == r - 3 && r - 3 >= 0) shared++;
+            }
+        for (int q = 0; q < total; q++)
+            for (int b = 0; b < size; b++) {
+                int *v = &post[(size_t)q * size + b];
+                int s = sum[(size_t)q * size + b];
+                if (!s) continue;
+                *v = *v + s > 127 ? 127 : *v + s < -127 ? -127 : *v + s;
+                sum[(size_t)q * size + b] = 0;
+            }
+        for (int i = 0; i < n_proc; i++) {
+            long long r = u - 3 * i - 1;
+            int sat;
+            row_of[u % 64][i] = -1;
+            if (r < 0 || r >= total) continue;
+            for (int m = 0; m < 4; m++)
+                for (int b = 0; b < size; b++)
+                    read[(size_t)m * size + b] = r - m >= 0 ? post[(size_t)(r - m) * size + b] : 0;
+            scw_ref_update(&p, z, i, 1, desc[r].skip, desc[r].iters, desc[r].offset, desc[r].mask_b1,
+                           desc[r].mask_b2, desc[r].mask_b3, read, state + (size_t)r * z, next,
+                           delta + (size_t)(u * n_proc + i) * 4 * size, &sat);
+            memcpy(state + (size_t)r * z, next, sizeof(scw_cstate_t) * (size_t)z);
+            if (!desc[r].skip && i < desc[r].iters) row_of[u % 64][i] = r;
+            if (!desc[r].skip && sat && hist[r] == n_proc) hist[r] = i;
+        }
+    }
+    for (size_t b = 0; b < (size_t)total * size; b++) differs += post[b] != clamp_each[b];
+
+    /* Window under test */
+    for (int u = 0; u < slots; u++) {
+        scw_tag_t tag;
+        scw_desc_t d;
+        scw_exit_t out;
+        memset(&tag, 0, sizeof(tag));
+        memset(&d, 0, sizeof(d));
+        if (u < total) {
+            tag.valid = 1;
+            d = desc[u];
+        }
+        if (scw_win_step(win, &tag, &d, u < total ? entry + (size_t)u * size : NULL, NULL, NULL, &out) &&
+            out.number < total) {
+            const int *v = post + (size_t)out.number * size;
+            int wrong = out.hist_bin != hist[out.number];
+            for (int b = 0; b < size; b++) wrong |= out.hard[b] != (v[b] < 0) || out.zero[b] != (v[b] == 0);
+            bad += wrong;
+            exits++;
+        }
+    }
+    snprintf(detail, sizeof(detail),
+             "memory 3, N_PROC %d, %d positions left, %d wrong, %d shared write-backs, %d bits where one "
+             "limit per delta would differ", n_proc, exits, bad, shared, differs);
+    scw_check(&result, exits == total && bad == 0 && shared > 0 && differs > 0,
+              "window schedule and two-delta write-back", detail);
+
+    free(entry);
+    free(post);
+    free(sum);
+    free(clamp_each);
+    free(delta);
+    free(read);
+    free(hist);
+    free(state);
+    free(next);
+    free(desc);
+    scw_win_free(win);
 }
 
 /* ========================================================================== */
@@ -1505,6 +1641,7 @@ static void test_chain(void)
 int main(void)
 {
     test_update();
+    test_window();
     test_load();
     test_tx(40, 0, 3);
     test_tx(40, 2, 1);
