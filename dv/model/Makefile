@@ -13,7 +13,7 @@ CPPFLAGS := -I. -I$(PROFILES)
 LIB_SRC  := scw_ref.c scw_frame.c scw_tx.c scw_chan.c scw_win.c scw_rx.c scw_chainsim.c
 LIB_OBJ  := $(LIB_SRC:%.c=$(BUILD)/%.o)
 PROGRAMS := test_model test_accuracy test_boundary test_align_hits test_release
-RUNS     := accuracy_56 accuracy_78_m3 accuracy_56_m3 accuracy_78 model boundary release align_hits girth dpi
+RUNS     := accuracy_56 accuracy_56_m3 accuracy_78_m3 accuracy_78 dpi boundary model align_hits release girth
 
 .PHONY: all test clean release-values $(RUNS:%=run-%)
 
