@@ -1409,6 +1409,8 @@ typedef struct {
     long long frames;
     unsigned long long priming_uncorr;
     unsigned long long delivered_uncorr;
+    long long last_frames;
+    long long last_frame;
 } uncorr_log_t;
 
 static void log_uncorr(void *user, long long frame_number, int slot, int last,
@@ -1418,9 +1420,12 @@ static void log_uncorr(void *user, long long frame_number, int slot, int last,
     unsigned long long n = 0;
 
     (void)slot;
-    (void)last;
     (void)info_bits;
     (void)k;
+    if (last) {
+        log->last_frames++;
+        log->last_frame = frame_number;
+    }
     for (int p = 0; p < SCW_POS_PER_FRAME; p++) n += uncorrectable[p] != 0;
     if (frame_number == 0) log->priming_uncorr += n;
     else log->delivered_uncorr += n;
@@ -1437,6 +1442,7 @@ typedef struct {
     int       burst_words;
     long long reset_when_armed;
     int       memory3;
+    long long aw_burst_word;
 } switch_cfg_t;
 
 typedef struct {
@@ -1447,6 +1453,9 @@ typedef struct {
     long long          armed_words;
     int                reset_done;
     int                armed_after_reset;
+    long long          marked;
+    long long          marked_first;
+    long long          marked_last;
     uncorr_log_t       log;
 } switch_res_t;
 
@@ -1492,13 +1501,21 @@ static void run_switch(const switch_cfg_t *cfg, switch_res_t *res)
             scw_tx_word(tx, cycle, word);
             for (int i = 0; i < n; i++) bits[i] = (unsigned char)((word[i / 32] >> (i % 32)) & 1u);
             if (cycle - origin == cfg->burst_word) scw_chan_burst(ch, SCW_BURST_ZERO, cfg->burst_words, 0.0);
+            if (cfg->aw_burst_word > 0 && cycle - origin == cfg->aw_burst_word)
+                scw_chan_burst(ch, SCW_BURST_ZERO, 1, 0.0);
             {
                 int valid = scw_chan_word(ch, bits, llr, NULL);
                 if (cycle >= rx_start) scw_rx_push(rx, llr, valid);
             }
         }
-        while (scw_rx_pop(rx, &blk)) {
-        }
+
+        /* Marked blocks by TX frame number */
+        while (scw_rx_pop(rx, &blk))
+            if (blk.marked) {
+                long long tx_frame = blk.frame_number + cfg->rx_first_frame + 2;
+                if (!res->marked++) res->marked_first = tx_frame;
+                res->marked_last = tx_frame;
+            }
         scw_rx_status(rx, &st);
         res->armed_words += st.armed;
         if (st.armed && cfg->reset_when_armed && !res->reset_done) {
@@ -1605,6 +1622,38 @@ static void test_vote_rules(void)
                   !(res.errors >> 31) && res.switches == 1 && res.unannounced == (variant ? 0u : 1u) &&
                       res.uncorr_pos == res.log.delivered_uncorr,
                   variant ? "vote of three frames after priming" : "priming frame does not vote", detail);
+    }
+
+    /* Lead 8 with the announcement of frame T-6 untrusted (zero burst over
+       its position 0) and the AW of the target T erased, under each memory:
+       the third vote comes from T-5 and its arm is visible before rule 5
+       runs for T-1. T-1 is then judged as a last frame, and blocks leave
+       marked only in T-6 and in the end of T-7, which the failing row
+       blocks of T-6 also cover. */
+    for (int memory = 2; memory <= 3; memory++) {
+        int target;
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.memory3 = memory == 3;
+        cfg.n_proc = 12;
+        cfg.arm_frame = memory == 3 ? 20 : 13;
+        cfg.lead = 8;
+        cfg.frames = 45;
+        target = cfg.arm_frame + cfg.lead;
+        cfg.burst_word = 72LL * (target - 6);
+        cfg.burst_words = 6;
+        cfg.aw_burst_word = 72LL * target;
+        run_switch(&cfg, &res);
+        snprintf(detail, sizeof(detail),
+                 "memory %d, target frame %d, switches %llu, unannounced %llu, %lld blocks marked in frames %lld "
+                 "to %lld, %lld last frames (frame %lld), arm %s",
+                 memory, target, res.switches, res.unannounced, res.marked, res.marked_first, res.marked_last,
+                 res.log.last_frames, res.log.last_frame + cfg.rx_first_frame + 2,
+                 res.errors >> 31 ? "refused" : "accepted");
+        scw_check(&result,
+                  !(res.errors >> 31) && res.switches == 1 && res.unannounced == 0 && res.marked > 0 &&
+                      res.marked_first >= target - 7 && res.marked_last == target - 6 && res.log.last_frames == 1 &&
+                      res.log.last_frame + cfg.rx_first_frame + 2 == target - 1,
+                  "lead 8 with one announcement and the target's AW lost", detail);
     }
 }
 
