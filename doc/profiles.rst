@@ -1,7 +1,7 @@
 1 Reference Profiles
 ====================
 
-The block ships with four reference profiles, one for each rate at coupling memory 2 and at coupling memory 3. All four obey the profile rules, and their shifts give a Tanner graph of girth 8 at Z = 160 and girth 6 in the reduced build at Z = 40. The tables and the alignment word (AW) are generated into the software header ``sw/scw_profiles.h`` by ``sw/profile_search.py``, and ``make -C sw check`` runs a separate checker on them. The checker fails on a broken profile rule, an empty matrix up to the profile's memory, an AW weight other than 32 or a girth below 6 at Z = 160.
+The block ships with four reference profiles, one for each rate at coupling memory 2 and at coupling memory 3. All four obey the profile rules, and their shifts give a Tanner graph of girth 8 at Z = 160 and girth 6 in the reduced build at Z = 40. The tables and the alignment word (AW) are generated into the software header ``sw/scw_profiles.h`` by ``sw/profile_search.py``, and ``make -C sw check`` runs a separate checker on them. The checker fails on a broken profile rule, an empty matrix up to the profile's memory, a required word that does not peel when it is erased alone (section 1.8), an AW weight other than 32 or a girth below 6 at Z = 160.
 
 A nonzero entry of Bm in row j and column c with shift p connects check z of row j in row block t to bit (z + p) mod Z of column c in position t - m. The reduced build takes every shift modulo 40. The header lists B0 to B3 for every profile, and B3 is all zero in the two memory-2 profiles. The reference model numbers the four profiles as listed below.
 
@@ -107,24 +107,24 @@ The rate 7/8 profile of memory 3 is listed below in the same form. Columns 0 to 
 ========  === === === === === === === === === === === === === === === === === === === === === === === ===
 Row         0   1   2   3   4   5   6   7   8   9  10  11  12  13  14  15  16  17  18  19  20  21  22  23
 ========  === === === === === === === === === === === === === === === === === === === === === === === ===
-B0 row 0    - 119  26   -   -   -   -   -   -  79   -   -   -   -  16   -  19   -  27   -   -  33   -   -
-B0 row 1    -   -   -   -   - 107   -   -   -   -   -   -   -  96   -   -   -   -   -  24  45  77  75   -
-B0 row 2    -   -   -   - 120   -  17   -   -   -  28   - 124   -   -  50   -   -   -   -   -   -  37  51
-B1 row 0    -   -   - 101   -   -  79   -  13   -   -  13   -   -   -  95   - 113   -   -   -   -   -   -
-B1 row 1    -   6  10   -   -   -   -   -   -   -   -   - 149   -   -   -  31   -  15  24   -   -   -  60
-B1 row 2  107   -   -   -   -  52   -  66   -  18   -   -   -   -   -   -   -   -   -   -  53   2   -   -
-B2 row 0    -  66  19   -   - 102   -   -   -   -   -   -   -  43   -   -   -   -   -  89   -   -   -  73
-B2 row 1   94   -   -   - 109   - 154   9   -   -  16   - 118   -   - 150   -   -   -   -   -   -   -   -
-B2 row 2    -   -   -  86   -   -   -   -  35  74   -  18   -   -  76   -   -  31  67   -   -   -   -   -
-B3 row 0   68   -   -   -  86   -   -  92   -   -   2   - 120   -   -   -   -   -   -   -   7   -  14   -
-B3 row 1    -   -   -   9   -   -   -   -  94   2   - 104   -   -  98   -   -  42   -   -   -   -   -   -
-B3 row 2    -  36  58   -   -  43   -   -   -   -   -   -   -  11   -   -  73   -   - 105   -   -   -   -
+B0 row 0    -   -   -   -   - 151  84   -   -   -  87   -   -   - 102   -   -   -   -   -  21  37   -   -
+B0 row 1    -   -  32   -   -   -   -   -   -   -   -   -   -  90   -   -  69   -  28  23   -   0  59   -
+B0 row 2    -   7   -   -  67   -   -   -   - 124   -   -  80   -   -  11   -   -   -   -   -   - 136  99
+B1 row 0   41   7  72  28   -  24   -   -  12   -   -   -   -   -   -   -   -  76   -   -   -   -   -   -
+B1 row 1    -   -   -   -   -   -  32   0   -  21   -   -  31   -   -  44   -   -   -  92   -   -   -  32
+B1 row 2    -   -   -   -   -   -   -   -   -   -   -  65   -   -   -   -  14   - 111   -  48  18   -   -
+B2 row 0    -   -   -   -  12   -   - 150   -  59   -   - 102   -   -  81   -   -  69   -   -   -   -  38
+B2 row 1   40  70   -   -   - 145   -   -   -   - 112   6   -   -   -   -   -  73   -   -   -   -   -   -
+B2 row 2    -   -  94  23   -   -   2   - 122   -   -   -   -  29  73   -   -   -   -  74   -   -   -   -
+B3 row 0    -  65   -   -   -   -   -   -   -   -   -  51   - 104   -   - 158   -   -  30   -   -  40   -
+B3 row 1    -   -  48  34  56   -   -   -  56   -   -   -   -   -  37   -   -   -   -   -  44   -   -   -
+B3 row 2   71   -   -   -   -  46   -  84   - 100  66   -  29   -   -   -   -  72   -   -   -   -   -   -
 ========  === === === === === === === === === === === === === === === === === === === === === === === ===
 
 1.6 Selection
 -------------
 
-The generator is deterministic and runs in under a minute. The memory-2 profiles and the AW come from one fixed seed, and the memory-3 profiles from a second one, so that adding memory 3 left the earlier tables and the AW unchanged. It first places the nonzero entries, annealing on the spread of row weights across rows and matrices.
+The generator is deterministic and runs in under a minute. The memory-2 profiles and the AW come from one fixed seed, and the memory-3 profiles from a second one, so that adding memory 3 left the earlier tables and the AW unchanged. It first places the nonzero entries, annealing on the spread of row weights across rows and matrices. When a word of a memory-3 profile does not peel after this step (section 1.8), the entries are placed and annealed again with an added cost of 20 for every column that peeling leaves erased, and the generator stops with an error if a word still does not peel. The rate 5/6 memory-3 profile peels after the first placement and the rate 7/8 memory-3 profile needs the second.
 
 It then lists every 4-cycle of the coupled protograph. Such a cycle passes through two checks in row blocks at most M apart and two bits of the positions that both reach, and it closes in the lifted graph when its alternating shift sum is 0 modulo Z. The shifts are first searched modulo 40 by a min-conflicts search until no 4-cycle closes. A sum that is 0 modulo 160 is also 0 modulo 40, so these shifts stay free of 4-cycles at Z = 160. Each Z = 160 shift is then the Z = 40 shift plus 40 times a digit from 0 to 3. The digits are chosen by coordinate descent over the 6-cycles of the protograph until none closes at Z = 160.
 
@@ -146,9 +146,27 @@ Profile  Memory  Z     Girth              4-cycles per row block   Girth at chai
 7/8      3       40    6                  0                        6
 =======  ======  ====  =================  =======================  ===================
 
-Masking at the start of a chain only removes edges, so it cannot create a cycle, and the chain start needs no separate search. The checker measures it anyway as a cross-check. At Z = 40 the generator finds protograph 6-cycles that close, each of which gives 40 lifted 6-cycles per row block: 57 of the rate 5/6 and 89 of the rate 7/8 profile at memory 2, and 40 of the rate 5/6 and 91 of the rate 7/8 profile at memory 3.
+Masking at the start of a chain only removes edges, so it cannot create a cycle, and the chain start needs no separate search. The checker measures it anyway as a cross-check. At Z = 40 the generator finds protograph 6-cycles that close, each of which gives 40 lifted 6-cycles per row block: 57 of the rate 5/6 and 89 of the rate 7/8 profile at memory 2, and 40 of the rate 5/6 and 72 of the rate 7/8 profile at memory 3.
 
-1.8 Alignment Word
+1.8 Erasure of One Word
+-----------------------
+
+A word of a position carries four columns, so a word that arrives as zero LLRs erases four whole circulants. Row j of Bm in row block p + m sees column c of position p, and it recovers that column when no other column of the word that is still erased has an entry in the same row of Bm. Peeling repeats this until no row recovers a column. A row that holds two erased columns gives each of its Z checks two erased bits, so the columns left at the end form a stopping set of the lifted graph at every Z, and the decoder cannot correct them.
+
+The checker peels every word of a position, erased alone, at three places of an eight-position chain. These are position 0, where row block t masks every Bm with m > t, a position in the middle of an unbounded chain, and the last data position 7 - M, whose row blocks end at row block 7. The masks and the missing row blocks only remove edges of other positions, so the three places give the same result. The results are listed below.
+
+=======  ======  ===================  ==========================
+Profile  Memory  Words required       Columns left erased
+=======  ======  ===================  ==========================
+5/6      2       0, 1, 2, 4 and 5     13, 14 and 15 (word 3)
+7/8      2       0, 1, 2, 3 and 5     17 and 19 (word 4)
+5/6      3       0 to 5               none
+7/8      3       0 to 5               none
+=======  ======  ===================  ==========================
+
+The memory-2 profiles keep their tables, and one word of each is a stopping set. The checker requires their other words only. A zero-LLR burst that covers word 3 of a rate 5/6 or word 4 of a rate 7/8 memory-2 position therefore leaves those columns uncorrected, wherever the position lies in the chain.
+
+1.9 Alignment Word
 ------------------
 
 The AW is 0xC273092F25BD6AAA. Bit i of this value is line bit i of the frame, so the word is sent from its least significant bit. Frames under slot 1 carry its complement.
