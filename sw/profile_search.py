@@ -138,7 +138,7 @@ def pattern_cost(matrices, rows, placement):
     return cost + repeats
 
 
-def word_left_erased(rows, placement, word):
+def word_left_erased(placement, word):
     """Columns of a word, erased alone, that protograph peeling leaves."""
     erased = set(range(4 * word, 4 * word + 4))
     progress = True
@@ -152,8 +152,8 @@ def word_left_erased(rows, placement, word):
     return erased
 
 
-def erasure_cost(rows, placement):
-    return sum(len(word_left_erased(rows, placement, word))
+def erasure_cost(placement):
+    return sum(len(word_left_erased(placement, word))
                for word in range(COLUMNS // 4))
 
 
@@ -167,7 +167,7 @@ def place_rows(matrices, rows, plan, rng, erasure_weight=0):
     def cost_of(placement):
         cost = pattern_cost(matrices, rows, placement)
         if erasure_weight:
-            cost += erasure_weight * erasure_cost(rows, placement)
+            cost += erasure_weight * erasure_cost(placement)
         return cost
 
     information = COLUMNS - rows
@@ -373,9 +373,9 @@ def build_profile(memory, rows, heavy_columns, rng):
     # Anneal again with the erasure cost only when a word does not peel, so
     # that a placement that already passes keeps its shifts. The memory-2
     # tables predate the rule and stay as they were.
-    if memory == 3 and erasure_cost(rows, placement):
+    if memory == 3 and erasure_cost(placement):
         placement = place_rows(memory + 1, rows, plan, rng, ERASURE_WEIGHT)
-        if erasure_cost(rows, placement):
+        if erasure_cost(placement):
             sys.exit("profile_search: a word of the %d-row memory-3 profile "
                      "does not peel when erased" % rows)
     entries = sorted((m, j, c) for c in range(COLUMNS)
