@@ -16,6 +16,7 @@
 #define WINDOW           6
 #define CHAIN_POSITIONS  8
 #define NO_CYCLE         (2 * GIRTH_DEPTH + 2)
+#define WORDS            (SCW_COLUMNS / 4)
 
 /* -------------------------------------------------------------------------- */
 /* Lifted Tanner graph                                                        */
@@ -53,7 +54,7 @@ static int edge_present(const scw_profile_t *p, const layout_t *l, int m,
 {
     int u = t - m;
 
-    if (!p->mask[m][j][c])
+    if (m > p->memory || !p->mask[m][j][c])
         return 0;
     if (u < l->position_low || u > l->position_high)
         return 0;
@@ -245,6 +246,10 @@ static int check_legal(const char *name, const scw_profile_t *p)
         printf("%s: FAIL rows = %d\n", name, rows);
         return 1;
     }
+    if (p->memory != 2 && p->memory != 3) {
+        printf("%s: FAIL memory = %d\n", name, p->memory);
+        return 1;
+    }
 
     /* Flags, shifts and unused rows */
     for (m = 0; m < SCW_MATRICES; m++)
@@ -252,7 +257,7 @@ static int check_legal(const char *name, const scw_profile_t *p)
             for (c = 0; c < SCW_COLUMNS; c++) {
                 int flag = p->mask[m][j][c];
                 int shift = p->shift[m][j][c];
-                if (flag > 1 || (j >= rows && flag)) {
+                if (flag > 1 || (j >= rows && flag) || (m > p->memory && flag)) {
                     printf("%s: FAIL flag B%d(%d,%d) = %d\n", name, m, j, c, flag);
                     errors++;
                 }
@@ -290,8 +295,20 @@ static int check_legal(const char *name, const scw_profile_t *p)
             }
         }
 
-    printf("%s: %d rows, %d edges, legality %s\n", name, rows, edges,
-           errors ? "FAIL" : "pass");
+    /* Every matrix up to the memory carries edges */
+    for (m = 0; m <= p->memory; m++) {
+        int used = 0;
+        for (j = 0; j < rows; j++)
+            for (c = 0; c < SCW_COLUMNS; c++)
+                used += p->mask[m][j][c] != 0;
+        if (!used) {
+            printf("%s: FAIL B%d is empty under memory %d\n", name, m, p->memory);
+            errors++;
+        }
+    }
+
+    printf("%s: memory %d, %d rows, %d edges, legality %s\n", name, p->memory,
+           rows, edges, errors ? "FAIL" : "pass");
     return errors;
 }
 
@@ -321,7 +338,7 @@ static int check_girth(const char *name, const scw_profile_t *p, int z,
     coupled.z = z;
     coupled.block_low = -WINDOW;
     coupled.block_high = WINDOW;
-    coupled.position_low = -WINDOW - 2;
+    coupled.position_low = -WINDOW - p->memory;
     coupled.position_high = WINDOW;
     coupled.chain = 0;
 
@@ -361,6 +378,108 @@ static int check_girth(const char *name, const scw_profile_t *p, int z,
         return 1;
     }
     return 0;
+}
+
+/* -------------------------------------------------------------------------- */
+/* Erasure of one word                                                        */
+/* -------------------------------------------------------------------------- */
+
+typedef enum { PLACE_START, PLACE_MIDDLE, PLACE_END, PLACES } place_t;
+
+static const char *const place_names[PLACES] = {
+    "chain start", "mid-chain", "chain end"
+};
+
+/* The memory-2 profiles keep their release 1.0 tables, in which one word each
+ * (word 3 at rate 5/6, word 4 at rate 7/8) is a stopping set, so the check
+ * requires only the other words of them. Every memory-3 word is required. */
+
+/* Peels the protograph of a chain of CHAIN_POSITIONS positions in which only
+ * word k of one position is erased, every column of it in full. Returns a
+ * mask of the columns of the word that stay erased. */
+static int word_left_erased(const scw_profile_t *p, int word, place_t place)
+{
+    int chain = place != PLACE_MIDDLE;
+    int position;
+    int block_low;
+    int block_high;
+    int erased = 0xF;
+    int progress = 1;
+
+    /* Erased position and row blocks in reach */
+    switch (place) {
+    case PLACE_START:
+        position = 0;
+        break;
+    case PLACE_END:
+        position = CHAIN_POSITIONS - 1 - p->memory;
+        break;
+    default:
+        position = CHAIN_POSITIONS / 2;
+        break;
+    }
+    block_low = chain ? 0 : position - p->memory;
+    block_high = chain ? CHAIN_POSITIONS - 1 : position + p->memory;
+
+    while (erased && progress) {
+        int t;
+        progress = 0;
+        for (t = block_low; t <= block_high; t++) {
+            int m = t - position;
+            int j;
+            if (m < 0 || m > p->memory)
+                continue;
+
+            /* Row block t masks every Bm with m > t at a chain start */
+            if (chain && m > t)
+                continue;
+            for (j = 0; j < p->rows; j++) {
+                int seen = 0;
+                int last = -1;
+                int n;
+                for (n = 0; n < 4; n++)
+                    if ((erased >> n & 1) && p->mask[m][j][4 * word + n]) {
+                        seen++;
+                        last = n;
+                    }
+                if (seen == 1) {
+                    erased &= ~(1 << last);
+                    progress = 1;
+                }
+            }
+        }
+    }
+    return erased;
+}
+
+static int check_erasure(const char *name, const scw_profile_t *p,
+                         int required)
+{
+    int errors = 0;
+    int place;
+
+    for (place = 0; place < PLACES; place++) {
+        int failed = 0;
+        int word;
+        printf("%s: one word erased at %s,", name, place_names[place]);
+        for (word = 0; word < WORDS; word++) {
+            int left = word_left_erased(p, word, (place_t)place);
+            int n;
+            if (!left)
+                continue;
+            printf(" word %d%s keeps column", word,
+                   required >> word & 1 ? "" : " (not required)");
+            for (n = 0; n < 4; n++)
+                if (left >> n & 1)
+                    printf(" %d", 4 * word + n);
+            printf(",");
+            if (required >> word & 1)
+                failed++;
+        }
+        printf(" required words %s\n", failed ? "FAIL" : "pass");
+        errors += failed;
+    }
+    return errors;
 }
 
 /* -------------------------------------------------------------------------- */
@@ -439,9 +558,12 @@ int main(void)
     static const struct {
         const char          *name;
         const scw_profile_t *profile;
+        int                  erasure_words;
     } profiles[] = {
-        {"rate 5/6", &scw_profile_rate_5_6},
-        {"rate 7/8", &scw_profile_rate_7_8},
+        {"rate 5/6 memory 2", &scw_profile_rate_5_6,    0x37},
+        {"rate 7/8 memory 2", &scw_profile_rate_7_8,    0x2F},
+        {"rate 5/6 memory 3", &scw_profile_m3_rate_5_6, 0x3F},
+        {"rate 7/8 memory 3", &scw_profile_m3_rate_7_8, 0x3F},
     };
     int errors = 0;
     size_t n;
@@ -452,6 +574,8 @@ int main(void)
         errors += illegal;
         if (illegal)
             continue;
+        errors += check_erasure(profiles[n].name, profiles[n].profile,
+                                profiles[n].erasure_words);
         errors += check_girth(profiles[n].name, profiles[n].profile, SCW_Z, 6);
         check_girth(profiles[n].name, profiles[n].profile, SCW_Z_REDUCED, 0);
     }

@@ -50,6 +50,9 @@ struct scw_win {
     unsigned char *exit_hard;
     unsigned char *exit_zero;
     unsigned char *exit_sign;
+    int           *sum;         /* [ring][24][z] */
+    double        *sum_float;
+    unsigned char *touched;     /* [ring] */
 };
 
 /* -------------------------------------------------------------------------- */
@@ -65,7 +68,7 @@ scw_win_t *scw_win_new(int z, int n_proc, int floating)
     win->z = z;
     win->n_proc = n_proc;
     win->floating = floating;
-    win->ring = 3 * n_proc + 6;
+    win->ring = 3 * n_proc + 8;
     win->pos_size = size;
     win->tag = (scw_tag_t *)calloc((size_t)win->ring, sizeof(scw_tag_t));
     win->desc = (scw_desc_t *)calloc((size_t)win->ring, sizeof(scw_desc_t));
@@ -90,6 +93,9 @@ scw_win_t *scw_win_new(int z, int n_proc, int floating)
     win->exit_hard = (unsigned char *)calloc((size_t)size, 1);
     win->exit_zero = (unsigned char *)calloc((size_t)size, 1);
     win->exit_sign = (unsigned char *)calloc((size_t)size, 1);
+    if (floating) win->sum_float = (double *)calloc((size_t)win->ring * size, sizeof(double));
+    else win->sum = (int *)calloc((size_t)win->ring * size, sizeof(int));
+    win->touched = (unsigned char *)calloc((size_t)win->ring, 1);
     return win;
 }
 
@@ -116,6 +122,9 @@ void scw_win_free(scw_win_t *win)
     free(win->exit_hard);
     free(win->exit_zero);
     free(win->exit_sign);
+    free(win->sum);
+    free(win->sum_float);
+    free(win->touched);
     free(win);
 }
 
@@ -171,7 +180,8 @@ static void float_update(const scw_prof_t *p, int z, int proc_index, const scw_d
         for (int m = 0; m < SCW_MATS; m++)
             for (int j = 0; j < p->rows && j < 4; j++) {
                 if (!p->nz[m][j][c]) continue;
-                if (!((m == 1 && d->mask_b1) || (m == 2 && d->mask_b2)) && count < 96) {
+                int masked = (m == 1 && d->mask_b1) || (m == 2 && d->mask_b2) || (m == 3 && d->mask_b3);
+                if (!masked && count < 96) {
                     list_mat[count] = m;
                     list_row[count] = j;
                     list_col[count] = c;
@@ -278,30 +288,46 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
     int z = win->z;
     int size = win->pos_size;
     long long s = win->slot;
-    long long leaving = s - 3 * win->n_proc - 3;
+    long long leaving = s - 3 * win->n_proc - 4;
     pending_t *due = &win->pending[(s % 3) * win->n_proc];
     int exited = 0;
 
-    /* Write-backs of slot s-3 */
+    /* Write-backs of slot s-3. The B3 delta of processor i and the B0 delta
+       of processor i+1 reach one position, so the deltas of a position are
+       summed in full precision and limited once. */
     for (int i = 0; i < win->n_proc; i++) {
-        pending_t *pend = &due[i];
-        if (!pend->active) continue;
+        if (!due[i].active) continue;
         for (int m = 0; m < SCW_MATS; m++) {
-            long long q = pend->row_block - m;
+            long long q = due[i].row_block - m;
             int at = (int)(q % win->ring);
             if (q < 0) continue;
+            win->touched[at] = 1;
             if (win->floating) {
-                double *post = win->post_float + (size_t)at * size;
-                const double *d = pend->delta_float + (size_t)m * size;
-                for (int b = 0; b < size; b++) post[b] += d[b];
+                double *acc = win->sum_float + (size_t)at * size;
+                const double *d = due[i].delta_float + (size_t)m * size;
+                for (int b = 0; b < size; b++) acc[b] += d[b];
             } else {
-                int *post = win->post + (size_t)at * size;
-                const int *d = pend->delta + (size_t)m * size;
-                for (int b = 0; b < size; b++)
-                    if (d[b]) post[b] = clamp_post(post[b] + d[b]);
+                int *acc = win->sum + (size_t)at * size;
+                const int *d = due[i].delta + (size_t)m * size;
+                for (int b = 0; b < size; b++) acc[b] += d[b];
             }
         }
-        pend->active = 0;
+        due[i].active = 0;
+    }
+    for (int at = 0; at < win->ring; at++) {
+        if (!win->touched[at]) continue;
+        win->touched[at] = 0;
+        if (win->floating) {
+            double *post = win->post_float + (size_t)at * size;
+            double *acc = win->sum_float + (size_t)at * size;
+            for (int b = 0; b < size; b++) post[b] += acc[b];
+            memset(acc, 0, sizeof(double) * (size_t)size);
+        } else {
+            int *post = win->post + (size_t)at * size;
+            int *acc = win->sum + (size_t)at * size;
+            for (int b = 0; b < size; b++) post[b] = clamp_post(post[b] + acc[b]);
+            memset(acc, 0, sizeof(int) * (size_t)size);
+        }
     }
 
     /* Exit */
@@ -381,7 +407,7 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
                    sizeof(float_state_t) * z);
         } else {
             scw_ref_update(p, z, i, d->valid, d->skip, d->iters, d->offset, d->mask_b1,
-                           d->mask_b2, win->read, win->state + (size_t)at * z,
+                           d->mask_b2, d->mask_b3, win->read, win->state + (size_t)at * z,
                            win->next_state, pend->delta, &sat);
             memcpy(win->state + (size_t)at * z, win->next_state, sizeof(scw_cstate_t) * z);
         }
