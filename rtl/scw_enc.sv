@@ -15,7 +15,7 @@ module scw_enc
   localparam int LATENCY = 9;
   localparam int DELAY_DEPTH = 8;
   localparam int DELAY_PTR_W = $clog2(DELAY_DEPTH);
-  localparam int ACCS = 3;
+  localparam int ACCS = MAX_MEMORY + 1;
   localparam int FB_LANES = GROUP_COLS * (MAX_COL_EDGES - 1);
   localparam int LAST_PHASE = NUM_PHASES - 1;
   localparam int LAST_POS = POS_PER_FRAME - 1;
@@ -62,7 +62,7 @@ module scw_enc
   // --------------------------------------------------------------------------
   // Input stage
   // --------------------------------------------------------------------------
-  // Row blocks are counted modulo 3, which is all the accumulators need.
+  // Row blocks are counted modulo 4, which is all the accumulators need.
   logic   [          1:0] row_block;
   stage_t                 s1_tag;
   logic   [WORD_BITS-1:0] s1_data;
@@ -74,7 +74,7 @@ module scw_enc
     end else begin
       s1_tag.valid <= in.valid;
       if (in.valid && in.phase == '0) begin
-        row_block <= (in.chain_start || row_block == 2'd2) ? 2'd0 : row_block + 2'd1;
+        row_block <= in.chain_start ? 2'd0 : row_block + 2'd1;
       end
     end
     s1_tag.phase       <= in.phase;
@@ -107,10 +107,10 @@ module scw_enc
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     lane_t         lane;
     logic  [Z-1:0] rotated;
-    logic  [  2:0] target;
+    logic  [  1:0] target;
 
     assign lane   = s1_lanes[l];
-    assign target = 3'(row_block) + 3'(lane.mat);
+    assign target = row_block + lane.mat;
 
     scw_enc_rot u_rot (
         .din  (s1_data[(l/MAX_COL_EDGES)*Z+:Z]),
@@ -124,7 +124,7 @@ module scw_enc
       end else begin
         s2_en[l] <= s1_tag.valid && lane.valid;
       end
-      s2_acc[l]  <= (target >= 3'(ACCS)) ? 2'(target - 3'(ACCS)) : 2'(target);
+      s2_acc[l]  <= target;
       s2_row[l]  <= lane.row;
       s2_data[l] <= rotated;
     end
@@ -163,9 +163,9 @@ module scw_enc
   logic [PHASE_W-1:0] s3_phase;
   logic [  POS_W-1:0] s3_pos;
   logic               s3_term;
-  logic [        1:0] s3_row_block;
   logic [        1:0] solve_block;
   logic               solve_go;
+  logic [        1:0] feedback_room;
 
   always_ff @(posedge clk) begin
     if (path_rst) begin
@@ -173,24 +173,25 @@ module scw_enc
     end else begin
       s3_valid <= s2_tag.valid;
     end
-    s3_phase     <= s2_tag.phase;
-    s3_pos       <= s2_tag.pos;
-    s3_term      <= s2_tag.term;
-    s3_row_block <= s2_row_block;
+    s3_phase    <= s2_tag.phase;
+    s3_pos      <= s2_tag.pos;
+    s3_term     <= s2_tag.term;
+    solve_block <= s2_row_block;
   end
 
-  // Row block 3 never reaches the solve. It is taken as 2, so that the read
-  // stays within the accumulators whatever the unreset copies hold.
-  assign solve_block = {s3_row_block[1], s3_row_block[0] && !s3_row_block[1]};
-  assign solve_go    = s3_valid && s3_phase == PHASE_W'(LAST_PHASE);
+  assign solve_go = s3_valid && s3_phase == PHASE_W'(LAST_PHASE);
+
+  // Row blocks after the position, up to the last of the frame
+  assign feedback_room = (s3_pos >= POS_W'(LAST_POS - MAX_MEMORY + 1)) ?
+      2'(LAST_POS - int'(s3_pos)) : 2'(MAX_MEMORY);
 
   // --------------------------------------------------------------------------
   // Row-block accumulators
   // --------------------------------------------------------------------------
-  // Accumulator i holds the row block whose number is i modulo 3. The solve
-  // reads its accumulator in the same cycle as the B2 edges of the next
+  // Accumulator i holds the row block whose number is i modulo 4. The solve
+  // reads its accumulator in the same cycle as the B3 edges of the next
   // position start to land there, so the clear and those edges share one
-  // update.
+  // update. A memory-2 chain has no B3 edges and leaves that set clear.
   logic [    ACCS-1:0][MAX_ROWS-1:0][Z-1:0] acc;
   logic [    ACCS-1:0][MAX_ROWS-1:0][Z-1:0] acc_next;
   logic                                     clear_all;
@@ -228,7 +229,7 @@ module scw_enc
     acc <= acc_next;
   end
 
-  assign solve_sums = solve_block[1] ? acc[ACCS-1] : acc[solve_block[0]];
+  assign solve_sums = acc[solve_block];
 
   // --------------------------------------------------------------------------
   // Parity solve
@@ -237,21 +238,21 @@ module scw_enc
   logic [GROUP_COLS-1:0]        parity_cols;
 
   scw_enc_solve u_solve (
-      .clk            (clk),
-      .rst            (path_rst),
-      .go             (solve_go),
-      .rows           (parity_rows),
-      .lanes          (parity_lanes),
-      .sums           (solve_sums),
-      .row_block      (solve_block),
-      .chain_last     (s3_term && s3_pos == POS_W'(LAST_POS)),
-      .chain_next_last(s3_term && s3_pos == POS_W'(LAST_POS - 1)),
-      .parity         (parity),
-      .parity_cols    (parity_cols),
-      .fb_en          (fb_en),
-      .fb_acc         (fb_acc),
-      .fb_row         (fb_row),
-      .fb_data        (fb_data)
+      .clk          (clk),
+      .rst          (path_rst),
+      .go           (solve_go),
+      .rows         (parity_rows),
+      .lanes        (parity_lanes),
+      .sums         (solve_sums),
+      .row_block    (solve_block),
+      .term         (s3_term),
+      .feedback_room(feedback_room),
+      .parity       (parity),
+      .parity_cols  (parity_cols),
+      .fb_en        (fb_en),
+      .fb_acc       (fb_acc),
+      .fb_row       (fb_row),
+      .fb_data      (fb_data)
   );
 
   // --------------------------------------------------------------------------

@@ -14,8 +14,8 @@ module scw_enc_solve
     input  group_lanes_t                             lanes,
     input  logic         [  MAX_ROWS-1:0][    Z-1:0] sums,
     input  logic         [           1:0]            row_block,
-    input  logic                                     chain_last,
-    input  logic                                     chain_next_last,
+    input  logic                                     term,
+    input  logic         [           1:0]            feedback_room,
     output logic         [GROUP_COLS-1:0][    Z-1:0] parity,
     output logic         [GROUP_COLS-1:0]            parity_cols,
     output logic         [  FB_LANES-1:0]            fb_en,
@@ -80,8 +80,8 @@ module scw_enc_solve
   logic         [         2:0]              rows_q;
   logic         [         1:0]              offset_q;
   logic         [         1:0]              row_block_q;
-  logic                                     chain_last_q;
-  logic                                     chain_next_last_q;
+  logic                                     term_q;
+  logic         [         1:0]              feedback_room_q;
   group_lanes_t                             lanes_q;
   logic         [         1:0]              step_row;
   logic         [       Z-1:0]              step_in;
@@ -111,14 +111,14 @@ module scw_enc_solve
 
   always_ff @(posedge clk) begin
     if (go) begin
-      par               <= unshifted;
-      step_shift_q      <= step_shift;
-      rows_q            <= rows;
-      offset_q          <= rows_offset;
-      row_block_q       <= row_block;
-      chain_last_q      <= chain_last;
-      chain_next_last_q <= chain_next_last;
-      lanes_q           <= lanes;
+      par             <= unshifted;
+      step_shift_q    <= step_shift;
+      rows_q          <= rows;
+      offset_q        <= rows_offset;
+      row_block_q     <= row_block;
+      term_q          <= term;
+      feedback_room_q <= feedback_room;
+      lanes_q         <= lanes;
     end else if (|stage[STEPS-1:0] && int'(step_row) < int'(rows_q)) begin
       par[step_row] <= par[step_row] ^ step_out;
     end
@@ -137,10 +137,12 @@ module scw_enc_solve
   end
 
   // --------------------------------------------------------------------------
-  // Feedback into row blocks t+1 and t+2
+  // Feedback into row blocks t+1 to t+3
   // --------------------------------------------------------------------------
   // The first edge of a parity column is always its own B0 entry, so only
-  // edges 1 to 3 can reach B1 or B2.
+  // edges 1 to 3 can reach B1 to B3. A termination position feeds no row
+  // block past the end of its chain, because the next chain has already
+  // cleared the accumulators when the feedback lands.
   for (genvar col = 0; col < GROUP_COLS; col++) begin : g_fb_col
     for (genvar e = 1; e < MAX_COL_EDGES; e++) begin : g_fb_edge
       localparam int F = col * (MAX_COL_EDGES - 1) + e - 1;
@@ -150,7 +152,7 @@ module scw_enc_solve
 
       assign lane = lanes_q[MAX_COL_EDGES*col+e];
       assign lane_on = lane.valid && lane.mat != 2'd0 && parity_cols[col] &&
-          !chain_last_q && !(chain_next_last_q && lane.mat == 2'd2);
+          !(term_q && lane.mat > feedback_room_q);
 
       scw_enc_rot u_rot (
           .din  (parity[col]),
@@ -165,9 +167,8 @@ module scw_enc_solve
           fb_en[F] <= stage[STEPS] && lane_on;
         end
         fb_data[F] <= rotated;
-        fb_row[F] <= lane.row;
-        fb_acc[F]  <= (int'(row_block_q) + int'(lane.mat) >= 3) ?
-            2'(int'(row_block_q) + int'(lane.mat) - 3) : row_block_q + lane.mat;
+        fb_row[F]  <= lane.row;
+        fb_acc[F]  <= row_block_q + lane.mat;
       end
     end
   end

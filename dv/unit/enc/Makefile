@@ -31,25 +31,35 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 # The full-size run builds for about a minute more, so it is kept out of test.
 build: $(BUILD)/z40/Vtb_enc
 
-test: $(BUILD)/z40/Vtb_enc
+# Profile choices: 0 and 1 are the memory-2 references, 2 and 3 random
+# legal memory-3 profiles at rate 5/6 and 7/8.
+RUNS      := "z40 +seed=1 +frames=40 +prof0=0 +prof1=1" \
+             "z40 +seed=7 +frames=40 +prof0=0 +prof1=1" \
+             "z40 +seed=2 +frames=40 +prof0=2 +prof1=3" \
+             "z40 +seed=3 +frames=40 +prof0=0 +prof1=3" \
+             "z40 +seed=4 +frames=40 +prof0=2 +prof1=1"
+RUNS_FULL := $(RUNS) \
+             "z160 +seed=3 +frames=12 +prof0=0 +prof1=1" \
+             "z160 +seed=5 +frames=12 +prof0=2 +prof1=3" \
+             "z160 +seed=6 +frames=12 +prof0=0 +prof1=3"
+
+define run-list
 	@set -e; pass=0; fail=0; \
-	for run in "z40 +seed=1 +frames=40" "z40 +seed=7 +frames=40"; do \
+	for run in $(1); do \
 	  set -- $$run; \
-	  if $(BUILD)/$$1/Vtb_enc +verilator+rand+reset+2 $$2 $$3; then pass=$$((pass+1)); \
+	  echo "== $$run"; \
+	  if $(BUILD)/$$1/Vtb_enc +verilator+rand+reset+2 $$2 $$3 $$4 $$5; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+endef
+
+test: $(BUILD)/z40/Vtb_enc
+	$(call run-list,$(RUNS))
 
 test-full: $(BUILD)/z40/Vtb_enc $(BUILD)/z160/Vtb_enc
-	@set -e; pass=0; fail=0; \
-	for run in "z40 +seed=1 +frames=40" "z40 +seed=7 +frames=40" "z160 +seed=3 +frames=12"; do \
-	  set -- $$run; \
-	  if $(BUILD)/$$1/Vtb_enc +verilator+rand+reset+2 $$2 $$3; then pass=$$((pass+1)); \
-	  else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	$(call run-list,$(RUNS_FULL))
 
 $(BUILD)/z%/Vtb_enc: $(SOURCES) $(CSOURCES)
 	mkdir -p $(BUILD)

@@ -8,9 +8,12 @@ module tb_enc;
   import "DPI-C" function void tb_enc_init(
     input int z,
     input int seed,
-    input int switch_every
+    input int switch_every,
+    input int choice0,
+    input int choice1
   );
   import "DPI-C" function int tb_enc_rows(input int slot);
+  import "DPI-C" function int tb_enc_memory(input int slot);
   import "DPI-C" function void tb_enc_lane(
     input  int slot,
     input  int group,
@@ -70,6 +73,7 @@ module tb_enc;
   // --------------------------------------------------------------------------
   task automatic load_slots();
     for (int s = 0; s < 2; s++) begin
+      cfg.prof[s].memory    = MEM_W'(tb_enc_memory(s));
       cfg.prof[s].rows      = 3'(tb_enc_rows(s));
       cfg.prof[s].num_edges = '0;
       for (int k = 0; k < NUM_PHASES; k++) begin
@@ -128,12 +132,15 @@ module tb_enc;
   // --------------------------------------------------------------------------
   int seed;
   int frames;
+  int choice0, choice1;
   int passed, failed;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("frames=%d", frames)) frames = 40;
-    tb_enc_init(Z, seed, 2);
+    if (!$value$plusargs("prof0=%d", choice0)) choice0 = 0;
+    if (!$value$plusargs("prof1=%d", choice1)) choice1 = 1;
+    tb_enc_init(Z, seed, 2, choice0, choice1);
     cfg.tx_en         = 1'b1;
     cfg.rx_en         = 1'b0;
     cfg.tx_rst        = 1'b0;
