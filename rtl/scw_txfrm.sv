@@ -72,6 +72,7 @@ module scw_txfrm
   logic                   desc_slot;
   logic                   desc_short;
   logic                   desc_last;
+  logic [      MEM_W-1:0] desc_memory;
   logic                   desc_chain_start;
   logic                   desc_ann_valid;
   logic                   desc_ann_slot;
@@ -88,6 +89,7 @@ module scw_txfrm
       .desc_slot       (desc_slot),
       .desc_short      (desc_short),
       .desc_last       (desc_last),
+      .desc_memory     (desc_memory),
       .desc_chain_start(desc_chain_start),
       .desc_ann_valid  (desc_ann_valid),
       .desc_ann_slot   (desc_ann_slot),
@@ -105,6 +107,7 @@ module scw_txfrm
       .desc_slot       (desc_slot),
       .desc_short      (desc_short),
       .desc_last       (desc_last),
+      .desc_memory     (desc_memory),
       .desc_chain_start(desc_chain_start),
       .desc_ann_valid  (desc_ann_valid),
       .desc_ann_slot   (desc_ann_slot),

@@ -14,6 +14,7 @@ module scw_txfrm_build
     output logic                             desc_slot,
     output logic                             desc_short,
     output logic                             desc_last,
+    output logic           [      MEM_W-1:0] desc_memory,
     output logic                             desc_chain_start,
     output logic                             desc_ann_valid,
     output logic                             desc_ann_slot,
@@ -24,21 +25,28 @@ module scw_txfrm_build
   localparam int LAST_WORD = WORDS_PER_FRAME - 1;
   localparam int TIMER_W = $clog2(WORDS_PER_FRAME);
 
-  // Block slots of a frame, ordinary and last, for K = 20 and K = 21
+  // Block slots of a frame, ordinary and last, for K = 20 and K = 21 and a
+  // last frame ending in m termination positions
   function automatic int frame_slots(int k);
     return (POS_PER_FRAME * k * Z - OH_BITS) / CLIENT_W;
   endfunction
 
-  function automatic int last_slots(int k);
+  function automatic int last_slots(int k, int m);
     int count = 0;
-    while (count < frame_slots(k) && OH_BITS + CLIENT_W * (count + 1) <= 10 * k * Z - CRC_W) count++;
+    while (count < frame_slots(
+        k
+    ) && OH_BITS + CLIENT_W * (count + 1) <= (POS_PER_FRAME - m) * k * Z - CRC_W) begin
+      count++;
+    end
     return count;
   endfunction
 
   localparam int SLOTS_R4 = frame_slots(NUM_COLS - 4);
   localparam int SLOTS_R3 = frame_slots(NUM_COLS - 3);
-  localparam int LAST_SLOTS_R4 = last_slots(NUM_COLS - 4);
-  localparam int LAST_SLOTS_R3 = last_slots(NUM_COLS - 3);
+  localparam int LAST_SLOTS_R4_M2 = last_slots(NUM_COLS - 4, MIN_MEMORY);
+  localparam int LAST_SLOTS_R3_M2 = last_slots(NUM_COLS - 3, MIN_MEMORY);
+  localparam int LAST_SLOTS_R4_M3 = last_slots(NUM_COLS - 4, MAX_MEMORY);
+  localparam int LAST_SLOTS_R3_M3 = last_slots(NUM_COLS - 3, MAX_MEMORY);
 
   // --------------------------------------------------------------------------
   // Chain state
@@ -148,18 +156,22 @@ module scw_txfrm_build
   // --------------------------------------------------------------------------
   // Only blocks taken before the frame start count, so the handshake of the
   // same cycle joins the count after the frame is built.
-  logic [6:0] unframed;
-  logic       short_rows;
-  logic       last_next;
-  logic [5:0] slots;
-  logic [6:0] blocks;
+  logic [      6:0] unframed;
+  logic             short_rows;
+  logic [MEM_W-1:0] memory;
+  logic             last_next;
+  logic [      5:0] slots;
+  logic [      6:0] blocks;
 
   assign short_rows = cfg.prof[active_next].rows == 3'd3;
+  assign memory     = cfg.prof[active_next].memory;
   assign last_next  = countdown_next == OH_COUNT_W'(1);
 
   always_comb begin
-    if (short_rows) slots = 6'(last_next ? LAST_SLOTS_R3 : SLOTS_R3);
-    else slots = 6'(last_next ? LAST_SLOTS_R4 : SLOTS_R4);
+    if (!last_next) slots = 6'(short_rows ? SLOTS_R3 : SLOTS_R4);
+    else if (memory == MEM_W'(MAX_MEMORY))
+      slots = 6'(short_rows ? LAST_SLOTS_R3_M3 : LAST_SLOTS_R4_M3);
+    else slots = 6'(short_rows ? LAST_SLOTS_R3_M2 : LAST_SLOTS_R4_M2);
     blocks = (unframed < 7'(slots)) ? unframed : 7'(slots);
   end
 
@@ -179,6 +191,7 @@ module scw_txfrm_build
       desc_slot        <= active_next;
       desc_short       <= short_rows;
       desc_last        <= last_next;
+      desc_memory      <= memory;
       desc_chain_start <= new_chain;
       desc_ann_valid   <= countdown_next != '0;
       desc_ann_slot    <= (countdown_next != '0) && pending_slot_q;

@@ -11,6 +11,7 @@ module scw_txfrm_gear
     input  logic                               desc_slot,
     input  logic                               desc_short,
     input  logic                               desc_last,
+    input  logic             [      MEM_W-1:0] desc_memory,
     input  logic                               desc_chain_start,
     input  logic                               desc_ann_valid,
     input  logic                               desc_ann_slot,
@@ -27,8 +28,6 @@ module scw_txfrm_gear
   localparam int WORD_IDX_MAX = WORDS_PER_FRAME - 1;
   localparam int WINDOW_OFFSET_W = $clog2(OH_BITS + CLIENT_W);
   localparam int WINDOW_BITS = OH_BITS + 2 * CLIENT_W;
-  localparam int CRC_FIRST_POS = POS_PER_FRAME - 4;
-  localparam int CRC_LAST_POS = POS_PER_FRAME - 3;
   localparam int LAST_PHASE = NUM_PHASES - 1;
 
   typedef struct packed {
@@ -48,6 +47,7 @@ module scw_txfrm_gear
     logic                   slot;
     logic                   short_rows;
     logic                   last;
+    logic [MEM_W-1:0]       memory;
     logic                   chain_start;
     logic                   ann_valid;
     logic                   ann_slot;
@@ -155,6 +155,7 @@ module scw_txfrm_gear
           slot: desc_slot,
           short_rows: desc_short,
           last: desc_last,
+          memory: desc_memory,
           chain_start: desc_chain_start,
           ann_valid: desc_ann_valid,
           ann_slot: desc_ann_slot,
@@ -226,6 +227,28 @@ module scw_txfrm_gear
   logic                 g2_last;
   logic                 g2_chain_start;
   logic [WORD_BITS-1:0] g2_data;
+  logic                 term;
+  logic                 crc_first;
+  logic                 crc_final;
+  logic                 crc_update;
+
+  // Termination and CRC places of the frame's memory M
+  logic                 g1_deep;
+  logic [    POS_W-1:0] g1_term_pos;
+  logic [    POS_W-1:0] g1_crc_first_pos;
+  logic [    POS_W-1:0] g1_crc_last_pos;
+  logic [  PHASE_W-1:0] g1_crc_last_phase;
+  logic                 g1_crc_word;
+
+  assign g1_deep = g1_frame.memory == MEM_W'(MAX_MEMORY);
+  assign g1_term_pos = POS_W'(g1_deep ? POS_PER_FRAME - MAX_MEMORY : POS_PER_FRAME - MIN_MEMORY);
+  assign g1_crc_first_pos = POS_W'(g1_deep ? POS_PER_FRAME - 2 * MAX_MEMORY :
+                                             POS_PER_FRAME - 2 * MIN_MEMORY);
+  assign g1_crc_last_pos = POS_W'(g1_deep ? POS_PER_FRAME - 1 - MAX_MEMORY :
+                                            POS_PER_FRAME - 1 - MIN_MEMORY);
+  assign g1_crc_last_phase = PHASE_W'(g1_frame.short_rows ? LAST_PHASE : LAST_PHASE - 1);
+  assign g1_crc_word = g1_pos >= g1_crc_first_pos && g1_pos <= g1_crc_last_pos &&
+      (g1_phase != PHASE_W'(LAST_PHASE) || g1_frame.short_rows);
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -238,14 +261,15 @@ module scw_txfrm_gear
     g2_slot        <= g1_frame.slot;
     g2_short       <= g1_frame.short_rows;
     g2_last        <= g1_frame.last;
+    term           <= g1_frame.last && g1_pos >= g1_term_pos;
+    crc_first      <= g1_pos == g1_crc_first_pos && g1_phase == '0;
+    crc_final      <= g1_pos == g1_crc_last_pos && g1_phase == g1_crc_last_phase;
+    crc_update     <= g1_crc_word;
     g2_chain_start <= g1_frame.chain_start;
     g2_data        <= WORD_BITS'(window >> g1_gear.offset);
   end
 
-  logic                 term;
   logic [WORD_BITS-1:0] info;
-
-  assign term = g2_last && g2_pos >= POS_W'(POS_PER_FRAME - 2);
 
   always_comb begin
     for (int col = 0; col < GROUP_COLS; col++) begin
@@ -259,9 +283,6 @@ module scw_txfrm_gear
   // --------------------------------------------------------------------------
   // Last-frame CRC
   // --------------------------------------------------------------------------
-  logic                 crc_first;
-  logic                 crc_final;
-  logic                 crc_update;
   logic                 crc_column;
   logic [    CRC_W-1:0] crc_q;
   logic [    CRC_W-1:0] crc_base;
@@ -271,12 +292,7 @@ module scw_txfrm_gear
   logic [WORD_BITS-1:0] coded_in;
 
   assign crc_column = g2_short && g2_phase == PHASE_W'(LAST_PHASE);
-  assign crc_first = g2_pos == POS_W'(CRC_FIRST_POS) && g2_phase == '0;
-  assign crc_final  = g2_pos == POS_W'(CRC_LAST_POS) &&
-      g2_phase == PHASE_W'(g2_short ? LAST_PHASE : LAST_PHASE - 1);
-  assign crc_update = (g2_pos == POS_W'(CRC_FIRST_POS) || g2_pos == POS_W'(CRC_LAST_POS)) &&
-      (g2_phase != PHASE_W'(LAST_PHASE) || g2_short);
-  assign crc_base = crc_first ? CRC_INIT : crc_q;
+  assign crc_base   = crc_first ? CRC_INIT : crc_q;
 
   always_comb begin
     crc_pre  = crc_base;
@@ -298,7 +314,8 @@ module scw_txfrm_gear
     if (g2_valid && crc_update) crc_q <= crc_next;
   end
 
-  // The CRC fills the last 32 information bits of position 9, first bit C[31].
+  // The CRC fills the last 32 information bits of position 11-M, first bit
+  // C[31].
   always_comb begin
     coded_in = info;
     if (g2_last && crc_final) begin

@@ -1,29 +1,36 @@
 // ============================================================================
-// scw_txfrm_sva.sv : framer handshake, FIFO, frame timing and countdown checks
+// scw_txfrm_sva.sv : framer handshake, FIFO, frame, countdown and last-frame checks
 // ============================================================================
 
 module scw_txfrm_sva
   import scw_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst,
-    input logic                  tvalid,
-    input logic                  tready,
-    input logic                  accept,
-    input logic [           6:0] stored,
-    input logic [           2:0] queued,
-    input logic                  pop,
-    input logic                  need_head,
-    input logic                  need_next,
-    input logic                  frame_start,
-    input logic                  running,
-    input logic                  tx_valid,
-    input logic                  tx_first,
-    input logic                  commit,
-    input logic [OH_COUNT_W-1:0] countdown_q,
-    input logic [OH_COUNT_W-1:0] countdown,
-    input logic                  pending_q,
-    input logic [OH_COUNT_W-1:0] lead_q
+    input logic                   clk,
+    input logic                   rst,
+    input logic                   tvalid,
+    input logic                   tready,
+    input logic                   accept,
+    input logic [            6:0] stored,
+    input logic [            2:0] queued,
+    input logic                   pop,
+    input logic                   need_head,
+    input logic                   need_next,
+    input logic                   frame_start,
+    input logic                   running,
+    input logic                   tx_valid,
+    input logic                   tx_first,
+    input logic                   commit,
+    input logic [ OH_COUNT_W-1:0] countdown_q,
+    input logic [ OH_COUNT_W-1:0] countdown,
+    input logic                   pending_q,
+    input logic [ OH_COUNT_W-1:0] lead_q,
+    input logic                   desc_last,
+    input logic                   desc_short,
+    input logic [      MEM_W-1:0] desc_memory,
+    input logic [BLOCK_IDX_W-1:0] desc_blocks,
+    input logic                   enc_valid,
+    input logic                   enc_term,
+    input logic [      POS_W-1:0] enc_pos
 );
 
   // --------------------------------------------------------------------------
@@ -95,6 +102,37 @@ module scw_txfrm_sva
   a_commit_frame :
   assert property (@(posedge clk) disable iff (rst) commit |-> frame_start);
 
+  // --------------------------------------------------------------------------
+  // Last frame
+  // --------------------------------------------------------------------------
+  // Every valid block of a last frame ends before the CRC, which closes
+  // position 11-M.
+  function automatic bit blocks_fit(logic [BLOCK_IDX_W-1:0] count, logic short_rows,
+                                    logic [MEM_W-1:0] memory);
+    int k;
+    k = short_rows ? NUM_COLS - 3 : NUM_COLS - 4;
+    return OH_BITS + CLIENT_W * int'(count) <= (POS_PER_FRAME - int'(memory)) * k * Z - CRC_W;
+  endfunction
+
+  a_last_blocks :
+  assert property (@(posedge clk) disable iff (rst) frame_start |=> !desc_last || blocks_fit(
+      desc_blocks, desc_short, desc_memory
+  ));
+
+  a_term_place :
+  assert property (@(posedge clk) disable iff (rst)
+      enc_valid && enc_term |-> enc_pos >= POS_W'(POS_PER_FRAME - MAX_MEMORY));
+
+  c_last_memory_2 :
+  cover property (@(posedge clk) disable iff (rst)
+      frame_start ##1 desc_last && desc_memory == MEM_W'(MIN_MEMORY));
+  c_last_memory_3 :
+  cover property (@(posedge clk) disable iff (rst)
+      frame_start ##1 desc_last && desc_memory == MEM_W'(MAX_MEMORY));
+  c_term_memory_3 :
+  cover property (@(posedge clk) disable iff (rst)
+      enc_valid && enc_term && enc_pos == POS_W'(POS_PER_FRAME - MAX_MEMORY));
+
   c_commit :
   cover property (@(posedge clk) disable iff (rst) commit);
   c_full :
@@ -121,5 +159,12 @@ bind scw_txfrm scw_txfrm_sva u_txfrm_sva (
     .countdown_q(u_build.countdown_q),
     .countdown  (ctl.countdown),
     .pending_q  (u_build.pending_q),
-    .lead_q     (u_build.lead_q)
+    .lead_q     (u_build.lead_q),
+    .desc_last  (desc_last),
+    .desc_short (desc_short),
+    .desc_memory(desc_memory),
+    .desc_blocks(desc_blocks),
+    .enc_valid  (to_enc.valid),
+    .enc_term   (to_enc.term),
+    .enc_pos    (to_enc.pos)
 );

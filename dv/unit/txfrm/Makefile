@@ -38,24 +38,36 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 # The full-size run builds for about a minute more, so it is kept out of test.
 build: $(BUILD)/z40/Vtb_txfrm
 
-test: $(BUILD)/z40/Vtb_txfrm
+# A slot of memory 3 turns the line comparison with the model off, and the
+# frame rules of the bench check the framer output.
+RUNS      := "z40 +seed=1 +mem0=2 +mem1=2" \
+             "z40 +seed=2 +mem0=2 +mem1=2" \
+             "z40 +seed=3 +mem0=2 +mem1=3" \
+             "z40 +seed=4 +mem0=3 +mem1=3"
+RUNS_FULL := "z40 +seed=1 +frames=30 +mem0=2 +mem1=2" \
+             "z40 +seed=2 +frames=30 +mem0=2 +mem1=2" \
+             "z40 +seed=3 +frames=30 +mem0=2 +mem1=3" \
+             "z40 +seed=4 +frames=30 +mem0=3 +mem1=3" \
+             "z160 +seed=3 +frames=12 +mem0=2 +mem1=2" \
+             "z160 +seed=5 +frames=12 +mem0=3 +mem1=2"
+
+define run-list
 	@set -e; pass=0; fail=0; \
-	for seed in 1 2; do \
-	  if $(BUILD)/z40/Vtb_txfrm +verilator+rand+reset+2 +seed=$$seed; then pass=$$((pass+1)); \
+	for run in $(1); do \
+	  set -- $$run; \
+	  echo "== $$run"; \
+	  if $(BUILD)/$$1/Vtb_txfrm +verilator+rand+reset+2 $$2 $$3 $$4 $$5; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+endef
+
+test: $(BUILD)/z40/Vtb_txfrm
+	$(call run-list,$(RUNS))
 
 test-full: $(BUILD)/z40/Vtb_txfrm $(BUILD)/z160/Vtb_txfrm
-	@set -e; pass=0; fail=0; \
-	for run in "z40 +seed=1 +frames=30" "z40 +seed=2 +frames=30" "z160 +seed=3 +frames=12"; do \
-	  set -- $$run; \
-	  if $(BUILD)/$$1/Vtb_txfrm +verilator+rand+reset+2 $$2 $$3; then pass=$$((pass+1)); \
-	  else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	$(call run-list,$(RUNS_FULL))
 
 $(BUILD)/z%/Vtb_txfrm: $(SOURCES) $(CSOURCES)
 	mkdir -p $(BUILD)

@@ -1,11 +1,30 @@
 // ============================================================================
-// tb_txfrm.sv : framer and encoder testbench against the transmit model
+// tb_txfrm.sv : framer and encoder testbench against the model and frame rules
 // ============================================================================
 
 module tb_txfrm;
   import scw_pkg::*;
 
-  import "DPI-C" function void tb_tx_init(input int z);
+  import "DPI-C" function void tb_tx_init(
+    input int z,
+    input int compare_line
+  );
+  import "DPI-C" function void tb_tx_rules_block(input bit [CLIENT_W-1:0] data);
+  import "DPI-C" function void tb_tx_rules_reset();
+  import "DPI-C" function void tb_tx_rules_word(
+    input longint cycle,
+    input bit [WORD_BITS-1:0] data,
+    input int phase,
+    input int pos,
+    input int slot,
+    input int term,
+    input int rows,
+    input int memory
+  );
+  import "DPI-C" function int tb_tx_rules_report(
+    input int mem0,
+    input int mem1
+  );
   import "DPI-C" function int tb_tx_rows(input int slot);
   import "DPI-C" function void tb_tx_lane(
     input  int slot,
@@ -103,8 +122,11 @@ module tb_txfrm;
   // --------------------------------------------------------------------------
   // Profiles
   // --------------------------------------------------------------------------
+  int memory[2];
+
   task automatic load_slots();
     for (int s = 0; s < 2; s++) begin
+      cfg.prof[s].memory    = MEM_W'(memory[s]);
       cfg.prof[s].rows      = 3'(tb_tx_rows(s));
       cfg.prof[s].num_edges = '0;
       for (int k = 0; k < NUM_PHASES; k++) begin
@@ -125,7 +147,8 @@ module tb_txfrm;
   // A slot released by a commit is overwritten at once, as a reload would, so
   // the chain that just ended must no longer depend on it.
   task automatic spoil_slot(int s);
-    cfg.prof[s].rows = (cfg.prof[s].rows == 3'd3) ? 3'd4 : 3'd3;
+    cfg.prof[s].rows   = (cfg.prof[s].rows == 3'd3) ? 3'd4 : 3'd3;
+    cfg.prof[s].memory = (cfg.prof[s].memory == MEM_W'(3)) ? MEM_W'(2) : MEM_W'(3);
     for (int k = 0; k < NUM_PHASES; k++) begin
       for (int l = 0; l < LANES; l++) begin
         cfg.prof[s].lanes[k][l].shift = SHIFT_W'($urandom % Z);
@@ -167,6 +190,7 @@ module tb_txfrm;
 
     if (!path_up) begin
       if (started) tb_tx_reset();
+      tb_tx_rules_reset();
       started = 1'b0;
       if (s_axis.tready) tb_tx_fail(cycle, "tready high while the path is held");
     end else begin
@@ -181,7 +205,15 @@ module tb_txfrm;
     commit_seen = ctl.commit;
     committed_slot = int'(ctl.active_slot);
 
-    if (s_axis.tvalid && s_axis.tready) tb_tx_block(cycle, s_axis.tdata);
+    if (s_axis.tvalid && s_axis.tready) begin
+      tb_tx_block(cycle, s_axis.tdata);
+      tb_tx_rules_block(s_axis.tdata);
+    end
+    if (path_up && info_word.valid) begin
+      tb_tx_rules_word(cycle, info_word.data, int'(info_word.phase), int'(info_word.pos),
+                       int'(info_word.slot), int'(info_word.term),
+                       int'(cfg.prof[info_word.slot].rows), int'(cfg.prof[info_word.slot].memory));
+    end
     if (path_up && s_axis.tvalid && !s_axis.tready) held_off++;
 
     tb_tx_check(cycle, int'(tx_valid), tx_data, int'(ctl.running), int'(ctl.active_slot),
@@ -279,8 +311,13 @@ module tb_txfrm;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("frames=%d", frames)) frames = 30;
+    if (!$value$plusargs("mem0=%d", memory[0])) memory[0] = MIN_MEMORY;
+    if (!$value$plusargs("mem1=%d", memory[1])) memory[1] = MIN_MEMORY;
     void'($urandom(seed));
-    tb_tx_init(Z);
+
+    // The model frames memory-2 profiles only, so a run with a memory-3 slot
+    // checks the framer by the frame rules and the chain state alone.
+    tb_tx_init(Z, int'(memory[0] == MIN_MEMORY && memory[1] == MIN_MEMORY));
     if (tb_tx_align_word() != longint'(ALIGN_WORD))
       $display("NOTE ALIGN_WORD of the package differs from the model's alignment word");
     cfg.tx_en         = 1'b0;
@@ -334,7 +371,7 @@ module tb_txfrm;
       bench_failed++;
     end
     taken_before = arms_taken;
-    arm_at_frame_start(int'(!ctl.active_slot), 7);
+    arm_at_frame_start(int'(!ctl.active_slot), MIN_LEAD);
     if (arms_taken == taken_before) begin
       $display("FAIL the arm at a frame start was refused");
       bench_failed++;
@@ -361,7 +398,7 @@ module tb_txfrm;
     wait_cycles(2 * WORDS_PER_FRAME);
 
     tb_tx_report(passed, failed, blocks, checked);
-    failed += bench_failed;
+    failed += bench_failed + tb_tx_rules_report(memory[0], memory[1]);
     $display("%0d blocks framed, %0d line words checked, %0d arms taken, %0d refused", blocks,
              checked, arms_taken, arms_refused);
     $display("%0d cycles of backpressure", held_off);
