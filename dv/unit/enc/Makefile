@@ -6,6 +6,7 @@ ROOT    := ../../..
 BUILD   ?= $(ROOT)/build/tx/enc
 RTL     := $(ROOT)/rtl
 MODEL   := $(ROOT)/dv/model
+SW      := $(ROOT)/sw
 
 SOURCES := $(RTL)/scw_pkg.sv $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv \
            $(RTL)/macros/fakeregfile_32x46.sv $(RTL)/macros/fakeregfile_64x64.sv \
@@ -13,7 +14,7 @@ SOURCES := $(RTL)/scw_pkg.sv $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv \
            $(RTL)/scw_enc_rot.sv $(RTL)/scw_enc_solve.sv $(RTL)/scw_enc.sv \
            $(ROOT)/dv/sva/scw_enc_sva.sv tb_enc.sv
 CSOURCES := $(abspath tb_enc.c $(MODEL)/scw_ref.c)
-CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(ROOT)/sw)
+CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(SW))
 
 # The shared package and interfaces carry constants and signals of other
 # units, which this bench leaves unused or undriven. The units themselves
@@ -31,17 +32,19 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 # The full-size run builds for about a minute more, so it is kept out of test.
 build: $(BUILD)/z40/Vtb_enc
 
-# Profile choices: 0 and 1 are the memory-2 references, 2 and 3 random
-# legal memory-3 profiles at rate 5/6 and 7/8.
+# Profile choices: 0 to 3 are the reference profiles (rate 5/6 and 7/8 at
+# memory 2, then at memory 3), 4 and 5 random legal memory-3 profiles.
 RUNS      := "z40 +seed=1 +frames=40 +prof0=0 +prof1=1" \
              "z40 +seed=7 +frames=40 +prof0=0 +prof1=1" \
              "z40 +seed=2 +frames=40 +prof0=2 +prof1=3" \
              "z40 +seed=3 +frames=40 +prof0=0 +prof1=3" \
-             "z40 +seed=4 +frames=40 +prof0=2 +prof1=1"
+             "z40 +seed=4 +frames=40 +prof0=2 +prof1=1" \
+             "z40 +seed=5 +frames=40 +prof0=4 +prof1=5"
 RUNS_FULL := $(RUNS) \
              "z160 +seed=3 +frames=12 +prof0=0 +prof1=1" \
              "z160 +seed=5 +frames=12 +prof0=2 +prof1=3" \
-             "z160 +seed=6 +frames=12 +prof0=0 +prof1=3"
+             "z160 +seed=6 +frames=12 +prof0=0 +prof1=3" \
+             "z160 +seed=8 +frames=12 +prof0=2 +prof1=1"
 
 define run-list
 	@set -e; pass=0; fail=0; \

@@ -1,6 +1,6 @@
 /* ========================================================================== */
 /* tb_enc.c                                                                   */
-/* Encoder testbench stimulus, bench encoder and checks                      */
+/* Encoder testbench stimulus, bench encoder, model and checks              */
 /* ========================================================================== */
 
 #include <stdio.h>
@@ -48,7 +48,6 @@ static int z;
 static bench_prof_t prof[2];
 static bench_lane_t lanes[2][WORDS][16];
 static scw_prof_t model_prof[2];
-static int model_check[2];
 static unsigned long long rng;
 
 /* Stimulus */
@@ -93,20 +92,30 @@ static void fail(const char *what, int pos, int phase)
         fprintf(stderr, "FAIL %s at position %d word %d\n", what, pos, phase);
 }
 
-/* Memory-2 reference profile of the model, B3 empty */
-static int profile_from_model(int rate, bench_prof_t *out, scw_prof_t *model)
+static void profile_from_model(const scw_prof_t *model, bench_prof_t *out)
 {
-    if (scw_ref_prof_reference(rate, z, model) != 0) return -1;
     memset(out, 0, sizeof(*out));
-    out->memory = 2;
+    out->memory = model->memory;
     out->rows = model->rows;
-    for (int m = 0; m < 3; m++)
+    for (int m = 0; m < MATS; m++)
         for (int j = 0; j < ROWS; j++)
             for (int c = 0; c < COLS; c++) {
                 out->nz[m][j][c] = model->nz[m][j][c];
                 out->shift[m][j][c] = model->shift[m][j][c];
             }
-    return 0;
+}
+
+static void profile_to_model(const bench_prof_t *p, scw_prof_t *out)
+{
+    memset(out, 0, sizeof(*out));
+    out->memory = p->memory;
+    out->rows = p->rows;
+    for (int m = 0; m < MATS; m++)
+        for (int j = 0; j < ROWS; j++)
+            for (int c = 0; c < COLS; c++) {
+                out->nz[m][j][c] = p->nz[m][j][c];
+                out->shift[m][j][c] = p->shift[m][j][c];
+            }
 }
 
 /* Random legal memory-3 profile: bidiagonal B0 parity part, column degree 3
@@ -245,8 +254,9 @@ static void shift_history(unsigned char pv[MATS][COLS * MAX_Z], const unsigned c
 /* Setup                                                                      */
 /* -------------------------------------------------------------------------- */
 
-/* Profile choice: 0 and 1 are the model's memory-2 references at rate 5/6 and
-   7/8, 2 and 3 are random legal memory-3 profiles at rate 5/6 and 7/8. */
+/* Profile choice: 0 to 3 are the reference profiles (rate 5/6 and 7/8 at
+   memory 2, then at memory 3), 4 and 5 random legal memory-3 profiles at rate
+   5/6 and 7/8. */
 void tb_enc_init(int zz, int seed, int every, int choice0, int choice1)
 {
     int choice[2] = {choice0, choice1};
@@ -255,18 +265,21 @@ void tb_enc_init(int zz, int seed, int every, int choice0, int choice1)
     rng = 0x9E3779B97F4A7C15ULL ^ (unsigned long long)seed;
     switch_every = every;
     for (int s = 0; s < 2; s++) {
-        model_check[s] = 0;
-        if (choice[s] == 0 || choice[s] == 1) {
-            if (profile_from_model(choice[s], &prof[s], &model_prof[s]) != 0 ||
-                scw_ref_load(&model_prof[s], z, NULL) != SCW_CAUSE_LEGAL) {
-                fprintf(stderr, "FAIL reference profile %d is not legal\n", choice[s]);
+        if (choice[s] >= 0 && choice[s] <= 3) {
+            if (scw_ref_prof_reference(choice[s], z, &model_prof[s]) != 0) {
+                fprintf(stderr, "FAIL no reference profile %d\n", choice[s]);
                 failed++;
             }
-            model_check[s] = 1;
-        } else if (choice[s] == 2 || choice[s] == 3) {
-            profile_random_m3(choice[s] == 2 ? 4 : 3, &prof[s]);
+            profile_from_model(&model_prof[s], &prof[s]);
+        } else if (choice[s] == 4 || choice[s] == 5) {
+            profile_random_m3(choice[s] == 4 ? 4 : 3, &prof[s]);
+            profile_to_model(&prof[s], &model_prof[s]);
         } else {
             fprintf(stderr, "FAIL unknown profile choice %d\n", choice[s]);
+            failed++;
+        }
+        if (scw_ref_load(&model_prof[s], z, NULL) != SCW_CAUSE_LEGAL) {
+            fprintf(stderr, "FAIL profile choice %d is not legal\n", choice[s]);
             failed++;
         }
         derive_lanes(&prof[s], lanes[s]);
@@ -316,12 +329,13 @@ static void begin_position(void)
         for (int i = 0; i < k * z; i++) coded[i] = (unsigned char)(next_random() & 1);
     bench_encode(p, cp, prev, coded);
 
-    /* The memory-2 references are also encoded by the model. */
-    if (model_check[slot]) {
+    /* The model encodes the position too. */
+    {
         static unsigned char again[COLS * MAX_Z];
+        const unsigned char *const before[3] = {prev[0], prev[1], prev[2]};
         memcpy(again, coded, sizeof(coded));
         memset(&again[k * z], 0, (size_t)(COLS - k) * z);
-        scw_ref_encode(&model_prof[slot], z, cp > 2 ? 2 : cp, prev[0], prev[1], again);
+        scw_ref_encode(&model_prof[slot], z, cp, before, again);
         if (memcmp(again, coded, (size_t)COLS * z) != 0)
             fail("bench encoder differs from the model", pos_in_frame, 0);
     }

@@ -6,6 +6,7 @@ ROOT    := ../../..
 BUILD   ?= $(ROOT)/build/tx/txfrm
 RTL     := $(ROOT)/rtl
 MODEL   := $(ROOT)/dv/model
+SW      := $(ROOT)/sw
 PKG     ?= $(RTL)/scw_pkg.sv
 
 SOURCES := $(PKG) $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_if.sv \
@@ -17,7 +18,7 @@ SOURCES := $(PKG) $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_i
            $(RTL)/scw_txfrm_line.sv $(RTL)/scw_txfrm.sv \
            $(ROOT)/dv/sva/scw_enc_sva.sv $(ROOT)/dv/sva/scw_txfrm_sva.sv tb_txfrm.sv
 CSOURCES := $(abspath tb_txfrm.c $(MODEL)/scw_ref.c $(MODEL)/scw_tx.c $(MODEL)/scw_frame.c)
-CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(ROOT)/sw)
+CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(SW))
 
 # The shared package and interfaces carry constants and signals of other
 # units, which this bench leaves unused or undriven. The units themselves
@@ -38,18 +39,20 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 # The full-size run builds for about a minute more, so it is kept out of test.
 build: $(BUILD)/z40/Vtb_txfrm
 
-# A slot of memory 3 turns the line comparison with the model off, and the
-# frame rules of the bench check the framer output.
-RUNS      := "z40 +seed=1 +mem0=2 +mem1=2" \
-             "z40 +seed=2 +mem0=2 +mem1=2" \
-             "z40 +seed=3 +mem0=2 +mem1=3" \
-             "z40 +seed=4 +mem0=3 +mem1=3"
-RUNS_FULL := "z40 +seed=1 +frames=30 +mem0=2 +mem1=2" \
-             "z40 +seed=2 +frames=30 +mem0=2 +mem1=2" \
-             "z40 +seed=3 +frames=30 +mem0=2 +mem1=3" \
-             "z40 +seed=4 +frames=30 +mem0=3 +mem1=3" \
-             "z160 +seed=3 +frames=12 +mem0=2 +mem1=2" \
-             "z160 +seed=5 +frames=12 +mem0=3 +mem1=2"
+# Reference profiles per slot: 0 and 1 are rate 5/6 and 7/8 at memory 2,
+# 2 and 3 the same rates at memory 3.
+RUNS      := "z40 +seed=1 +prof0=0 +prof1=1" \
+             "z40 +seed=2 +prof0=0 +prof1=1" \
+             "z40 +seed=3 +prof0=0 +prof1=3" \
+             "z40 +seed=4 +prof0=2 +prof1=3" \
+             "z40 +seed=5 +prof0=2 +prof1=1"
+RUNS_FULL := "z40 +seed=1 +frames=30 +prof0=0 +prof1=1" \
+             "z40 +seed=2 +frames=30 +prof0=0 +prof1=1" \
+             "z40 +seed=3 +frames=30 +prof0=0 +prof1=3" \
+             "z40 +seed=4 +frames=30 +prof0=2 +prof1=3" \
+             "z40 +seed=5 +frames=30 +prof0=2 +prof1=1" \
+             "z160 +seed=3 +frames=12 +prof0=0 +prof1=1" \
+             "z160 +seed=6 +frames=12 +prof0=2 +prof1=3"
 
 define run-list
 	@set -e; pass=0; fail=0; \

@@ -1,6 +1,6 @@
 /* ========================================================================== */
 /* tb_txfrm.c                                                                 */
-/* Framer testbench checks against the model and the bench's frame rules    */
+/* Framer testbench checks against the model and the frame layout rules     */
 /* ========================================================================== */
 
 #include <stdio.h>
@@ -37,7 +37,6 @@ static int passed, failed, reported;
 static int frame_bad;
 static long long words_checked;
 static long long arm_cycle = -1;
-static int line_check = 1;
 
 static void fail(long long cycle, const char *what)
 {
@@ -45,19 +44,27 @@ static void fail(long long cycle, const char *what)
     if (reported++ < 25) fprintf(stderr, "FAIL cycle %lld: %s\n", cycle, what);
 }
 
-void tb_tx_init(int zz, int compare_line)
+/* Slot s takes reference profile index[s]: rate 5/6 and 7/8 at memory 2,
+   then at memory 3. */
+void tb_tx_init(int zz, int index0, int index1)
 {
+    int index[2] = {index0, index1};
+
     z = zz;
-    line_check = compare_line;
     tx = scw_tx_new(z);
     for (int s = 0; s < 2; s++) {
-        if (scw_ref_prof_reference(s, z, &prof[s]) != 0 ||
+        if (scw_ref_prof_reference(index[s], z, &prof[s]) != 0 ||
             scw_ref_load(&prof[s], z, lanes[s]) != SCW_CAUSE_LEGAL) {
-            fprintf(stderr, "FAIL reference profile %d is not legal\n", s);
+            fprintf(stderr, "FAIL reference profile %d is not legal\n", index[s]);
             failed++;
         }
         scw_tx_set_slot(tx, s, &prof[s], 1);
     }
+}
+
+int tb_tx_memory(int s)
+{
+    return prof[s & 1].memory;
 }
 
 int tb_tx_rows(int s)
@@ -124,9 +131,7 @@ void tb_tx_check(long long cycle, int tx_valid, const svBitVecVal *tx_data, int 
     char text[200];
     int fs_want = running && cycle >= origin - LEAD && (cycle - origin + LEAD) % FRAME_WORDS == 0;
 
-    if (!line_check) {
-        /* Memory-3 runs check the framer output only, by the frame rules */
-    } else if (valid != tx_valid) {
+    if (valid != tx_valid) {
         snprintf(text, sizeof(text), "tx_valid %d, model %d", tx_valid, valid);
         fail(cycle, text);
     } else if (valid) {
@@ -273,7 +278,6 @@ static void check_frame(long long cycle)
         if (n == slots) last_full[frame_memory - 2]++;
     }
 
-    if (!bad && !line_check) passed++;
     if (bad) {
         snprintf(text, sizeof(text),
                  "frame rules (1 overhead, 2 map, 4 blocks, 8 idle, 16 CRC): %d, "

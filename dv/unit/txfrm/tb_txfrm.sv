@@ -7,8 +7,10 @@ module tb_txfrm;
 
   import "DPI-C" function void tb_tx_init(
     input int z,
-    input int compare_line
+    input int index0,
+    input int index1
   );
+  import "DPI-C" function int tb_tx_memory(input int slot);
   import "DPI-C" function void tb_tx_rules_block(input bit [CLIENT_W-1:0] data);
   import "DPI-C" function void tb_tx_rules_reset();
   import "DPI-C" function void tb_tx_rules_word(
@@ -122,11 +124,9 @@ module tb_txfrm;
   // --------------------------------------------------------------------------
   // Profiles
   // --------------------------------------------------------------------------
-  int memory[2];
-
   task automatic load_slots();
     for (int s = 0; s < 2; s++) begin
-      cfg.prof[s].memory    = MEM_W'(memory[s]);
+      cfg.prof[s].memory    = MEM_W'(tb_tx_memory(s));
       cfg.prof[s].rows      = 3'(tb_tx_rows(s));
       cfg.prof[s].num_edges = '0;
       for (int k = 0; k < NUM_PHASES; k++) begin
@@ -303,6 +303,7 @@ module tb_txfrm;
   // --------------------------------------------------------------------------
   int seed;
   int frames;
+  int index0, index1;
   int taken_before;
   int bench_failed;
   int passed, failed;
@@ -311,13 +312,10 @@ module tb_txfrm;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("frames=%d", frames)) frames = 30;
-    if (!$value$plusargs("mem0=%d", memory[0])) memory[0] = MIN_MEMORY;
-    if (!$value$plusargs("mem1=%d", memory[1])) memory[1] = MIN_MEMORY;
+    if (!$value$plusargs("prof0=%d", index0)) index0 = 0;
+    if (!$value$plusargs("prof1=%d", index1)) index1 = 1;
     void'($urandom(seed));
-
-    // The model frames memory-2 profiles only, so a run with a memory-3 slot
-    // checks the framer by the frame rules and the chain state alone.
-    tb_tx_init(Z, int'(memory[0] == MIN_MEMORY && memory[1] == MIN_MEMORY));
+    tb_tx_init(Z, index0, index1);
     if (tb_tx_align_word() != longint'(ALIGN_WORD))
       $display("NOTE ALIGN_WORD of the package differs from the model's alignment word");
     cfg.tx_en         = 1'b0;
@@ -398,7 +396,7 @@ module tb_txfrm;
     wait_cycles(2 * WORDS_PER_FRAME);
 
     tb_tx_report(passed, failed, blocks, checked);
-    failed += bench_failed + tb_tx_rules_report(memory[0], memory[1]);
+    failed += bench_failed + tb_tx_rules_report(tb_tx_memory(0), tb_tx_memory(1));
     $display("%0d blocks framed, %0d line words checked, %0d arms taken, %0d refused", blocks,
              checked, arms_taken, arms_refused);
     $display("%0d cycles of backpressure", held_off);
