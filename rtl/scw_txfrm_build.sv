@@ -33,11 +33,9 @@ module scw_txfrm_build
 
   function automatic int last_slots(int k, int m);
     int count = 0;
-    while (count < frame_slots(
-        k
-    ) && OH_BITS + CLIENT_W * (count + 1) <= (POS_PER_FRAME - m) * k * Z - CRC_W) begin
-      count++;
-    end
+    int all = frame_slots(k);
+    int usable = (POS_PER_FRAME - m) * k * Z - CRC_W;
+    while (count < all && OH_BITS + CLIENT_W * (count + 1) <= usable) count++;
     return count;
   endfunction
 
