@@ -240,6 +240,7 @@ module scw_enc
   scw_enc_solve u_solve (
       .clk          (clk),
       .rst          (path_rst),
+      .prepare      (s2_tag.valid && s2_tag.phase == PHASE_W'(LAST_PHASE)),
       .go           (solve_go),
       .rows         (parity_rows),
       .lanes        (parity_lanes),

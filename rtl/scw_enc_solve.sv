@@ -9,6 +9,7 @@ module scw_enc_solve
 ) (
     input  logic                                     clk,
     input  logic                                     rst,
+    input  logic                                     prepare,
     input  logic                                     go,
     input  logic         [           2:0]            rows,
     input  group_lanes_t                             lanes,
@@ -33,6 +34,8 @@ module scw_enc_solve
   logic [         1:0]              rows_offset;
   logic [MAX_ROWS-1:0][SHIFT_W-1:0] own_inverse;
   logic [MAX_ROWS-1:0][SHIFT_W-1:0] step_shift;
+  logic [MAX_ROWS-1:0][SHIFT_W-1:0] own_inverse_q;
+  logic [MAX_ROWS-1:0][SHIFT_W-1:0] step_shift_q;
 
   assign rows_offset = 2'(GROUP_COLS - int'(rows));
 
@@ -58,6 +61,15 @@ module scw_enc_solve
     end
   end
 
+  // The tables of the position are in place a cycle before the solve, so the
+  // shifts are taken then, off the path through the first rotation.
+  always_ff @(posedge clk) begin
+    if (prepare) begin
+      own_inverse_q <= own_inverse;
+      step_shift_q  <= step_shift;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // First step
   // --------------------------------------------------------------------------
@@ -66,7 +78,7 @@ module scw_enc_solve
   for (genvar j = 0; j < MAX_ROWS; j++) begin : g_unshift
     scw_enc_rot u_rot (
         .din  (sums[j]),
-        .shift(own_inverse[j]),
+        .shift(own_inverse_q[j]),
         .dout (unshifted[j])
     );
   end
@@ -74,18 +86,17 @@ module scw_enc_solve
   // --------------------------------------------------------------------------
   // Recursion, one row per cycle
   // --------------------------------------------------------------------------
-  logic         [     STEPS:0]              stage;
-  logic         [MAX_ROWS-1:0][SHIFT_W-1:0] step_shift_q;
-  logic         [MAX_ROWS-1:0][      Z-1:0] par;
-  logic         [         2:0]              rows_q;
-  logic         [         1:0]              offset_q;
-  logic         [         1:0]              row_block_q;
-  logic                                     term_q;
-  logic         [         1:0]              feedback_room_q;
-  group_lanes_t                             lanes_q;
-  logic         [         1:0]              step_row;
-  logic         [       Z-1:0]              step_in;
-  logic         [       Z-1:0]              step_out;
+  logic         [     STEPS:0]        stage;
+  logic         [MAX_ROWS-1:0][Z-1:0] par;
+  logic         [         2:0]        rows_q;
+  logic         [         1:0]        offset_q;
+  logic         [         1:0]        row_block_q;
+  logic                               term_q;
+  logic         [         1:0]        feedback_room_q;
+  group_lanes_t                       lanes_q;
+  logic         [         1:0]        step_row;
+  logic         [       Z-1:0]        step_in;
+  logic         [       Z-1:0]        step_out;
 
   always_comb begin
     step_row = 2'd1;
@@ -112,7 +123,6 @@ module scw_enc_solve
   always_ff @(posedge clk) begin
     if (go) begin
       par             <= unshifted;
-      step_shift_q    <= step_shift;
       rows_q          <= rows;
       offset_q        <= rows_offset;
       row_block_q     <= row_block;
