@@ -1,5 +1,5 @@
 // ============================================================================
-// scw_txfrm_sva.sv : framer handshake, FIFO, frame, countdown and last-frame checks
+// scw_txfrm_sva.sv : framer FIFO, frame, countdown and last-frame checks
 // ============================================================================
 
 module scw_txfrm_sva

@@ -1,6 +1,6 @@
 /* ========================================================================== */
 /* tb_enc.c                                                                   */
-/* Encoder testbench stimulus, bench encoder, model and checks              */
+/* Encoder testbench stimulus, bench encoder, model and checks                */
 /* ========================================================================== */
 
 #include <stdio.h>

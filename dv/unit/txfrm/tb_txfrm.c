@@ -1,6 +1,6 @@
 /* ========================================================================== */
 /* tb_txfrm.c                                                                 */
-/* Framer testbench checks against the model and the frame layout rules     */
+/* Framer testbench checks against the model and the frame layout rules       */
 /* ========================================================================== */
 
 #include <stdio.h>
