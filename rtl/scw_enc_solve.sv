@@ -9,13 +9,14 @@ module scw_enc_solve
 ) (
     input  logic                                     clk,
     input  logic                                     rst,
+    input  logic                                     prepare,
     input  logic                                     go,
     input  logic         [           2:0]            rows,
     input  group_lanes_t                             lanes,
     input  logic         [  MAX_ROWS-1:0][    Z-1:0] sums,
     input  logic         [           1:0]            row_block,
-    input  logic                                     chain_last,
-    input  logic                                     chain_next_last,
+    input  logic                                     term,
+    input  logic         [           1:0]            feedback_room,
     output logic         [GROUP_COLS-1:0][    Z-1:0] parity,
     output logic         [GROUP_COLS-1:0]            parity_cols,
     output logic         [  FB_LANES-1:0]            fb_en,
@@ -33,6 +34,8 @@ module scw_enc_solve
   logic [         1:0]              rows_offset;
   logic [MAX_ROWS-1:0][SHIFT_W-1:0] own_inverse;
   logic [MAX_ROWS-1:0][SHIFT_W-1:0] step_shift;
+  logic [MAX_ROWS-1:0][SHIFT_W-1:0] own_inverse_q;
+  logic [MAX_ROWS-1:0][SHIFT_W-1:0] step_shift_q;
 
   assign rows_offset = 2'(GROUP_COLS - int'(rows));
 
@@ -58,6 +61,15 @@ module scw_enc_solve
     end
   end
 
+  // The tables of the position are in place a cycle before the solve, so the
+  // shifts are taken then, off the path through the first rotation.
+  always_ff @(posedge clk) begin
+    if (prepare) begin
+      own_inverse_q <= own_inverse;
+      step_shift_q  <= step_shift;
+    end
+  end
+
   // --------------------------------------------------------------------------
   // First step
   // --------------------------------------------------------------------------
@@ -66,7 +78,7 @@ module scw_enc_solve
   for (genvar j = 0; j < MAX_ROWS; j++) begin : g_unshift
     scw_enc_rot u_rot (
         .din  (sums[j]),
-        .shift(own_inverse[j]),
+        .shift(own_inverse_q[j]),
         .dout (unshifted[j])
     );
   end
@@ -74,18 +86,17 @@ module scw_enc_solve
   // --------------------------------------------------------------------------
   // Recursion, one row per cycle
   // --------------------------------------------------------------------------
-  logic         [     STEPS:0]              stage;
-  logic         [MAX_ROWS-1:0][SHIFT_W-1:0] step_shift_q;
-  logic         [MAX_ROWS-1:0][      Z-1:0] par;
-  logic         [         2:0]              rows_q;
-  logic         [         1:0]              offset_q;
-  logic         [         1:0]              row_block_q;
-  logic                                     chain_last_q;
-  logic                                     chain_next_last_q;
-  group_lanes_t                             lanes_q;
-  logic         [         1:0]              step_row;
-  logic         [       Z-1:0]              step_in;
-  logic         [       Z-1:0]              step_out;
+  logic         [     STEPS:0]        stage;
+  logic         [MAX_ROWS-1:0][Z-1:0] par;
+  logic         [         2:0]        rows_q;
+  logic         [         1:0]        offset_q;
+  logic         [         1:0]        row_block_q;
+  logic                               term_q;
+  logic         [         1:0]        feedback_room_q;
+  group_lanes_t                       lanes_q;
+  logic         [         1:0]        step_row;
+  logic         [       Z-1:0]        step_in;
+  logic         [       Z-1:0]        step_out;
 
   always_comb begin
     step_row = 2'd1;
@@ -111,14 +122,13 @@ module scw_enc_solve
 
   always_ff @(posedge clk) begin
     if (go) begin
-      par               <= unshifted;
-      step_shift_q      <= step_shift;
-      rows_q            <= rows;
-      offset_q          <= rows_offset;
-      row_block_q       <= row_block;
-      chain_last_q      <= chain_last;
-      chain_next_last_q <= chain_next_last;
-      lanes_q           <= lanes;
+      par             <= unshifted;
+      rows_q          <= rows;
+      offset_q        <= rows_offset;
+      row_block_q     <= row_block;
+      term_q          <= term;
+      feedback_room_q <= feedback_room;
+      lanes_q         <= lanes;
     end else if (|stage[STEPS-1:0] && int'(step_row) < int'(rows_q)) begin
       par[step_row] <= par[step_row] ^ step_out;
     end
@@ -137,10 +147,12 @@ module scw_enc_solve
   end
 
   // --------------------------------------------------------------------------
-  // Feedback into row blocks t+1 and t+2
+  // Feedback into row blocks t+1 to t+3
   // --------------------------------------------------------------------------
   // The first edge of a parity column is always its own B0 entry, so only
-  // edges 1 to 3 can reach B1 or B2.
+  // edges 1 to 3 can reach B1 to B3. A termination position feeds no row
+  // block past the end of its chain, because the next chain has already
+  // cleared the accumulators when the feedback lands.
   for (genvar col = 0; col < GROUP_COLS; col++) begin : g_fb_col
     for (genvar e = 1; e < MAX_COL_EDGES; e++) begin : g_fb_edge
       localparam int F = col * (MAX_COL_EDGES - 1) + e - 1;
@@ -150,7 +162,7 @@ module scw_enc_solve
 
       assign lane = lanes_q[MAX_COL_EDGES*col+e];
       assign lane_on = lane.valid && lane.mat != 2'd0 && parity_cols[col] &&
-          !chain_last_q && !(chain_next_last_q && lane.mat == 2'd2);
+          !(term_q && lane.mat > feedback_room_q);
 
       scw_enc_rot u_rot (
           .din  (parity[col]),
@@ -165,9 +177,8 @@ module scw_enc_solve
           fb_en[F] <= stage[STEPS] && lane_on;
         end
         fb_data[F] <= rotated;
-        fb_row[F] <= lane.row;
-        fb_acc[F]  <= (int'(row_block_q) + int'(lane.mat) >= 3) ?
-            2'(int'(row_block_q) + int'(lane.mat) - 3) : row_block_q + lane.mat;
+        fb_row[F]  <= lane.row;
+        fb_acc[F]  <= row_block_q + lane.mat;
       end
     end
   end

@@ -6,6 +6,7 @@ ROOT    := ../../..
 BUILD   ?= $(ROOT)/build/tx/txfrm
 RTL     := $(ROOT)/rtl
 MODEL   := $(ROOT)/dv/model
+SW      := $(ROOT)/sw
 PKG     ?= $(RTL)/scw_pkg.sv
 
 SOURCES := $(PKG) $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_if.sv \
@@ -17,7 +18,7 @@ SOURCES := $(PKG) $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_i
            $(RTL)/scw_txfrm_line.sv $(RTL)/scw_txfrm.sv \
            $(ROOT)/dv/sva/scw_enc_sva.sv $(ROOT)/dv/sva/scw_txfrm_sva.sv tb_txfrm.sv
 CSOURCES := $(abspath tb_txfrm.c $(MODEL)/scw_ref.c $(MODEL)/scw_tx.c $(MODEL)/scw_frame.c)
-CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(ROOT)/sw)
+CFLAGS  := -O2 -I$(abspath $(MODEL)) -I$(abspath $(SW))
 
 # The shared package and interfaces carry constants and signals of other
 # units, which this bench leaves unused or undriven. The units themselves
@@ -38,24 +39,38 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 # The full-size run builds for about a minute more, so it is kept out of test.
 build: $(BUILD)/z40/Vtb_txfrm
 
-test: $(BUILD)/z40/Vtb_txfrm
+# Reference profiles per slot: 0 and 1 are rate 5/6 and 7/8 at memory 2,
+# 2 and 3 the same rates at memory 3.
+RUNS      := "z40 +seed=1 +prof0=0 +prof1=1" \
+             "z40 +seed=2 +prof0=0 +prof1=1" \
+             "z40 +seed=3 +prof0=0 +prof1=3" \
+             "z40 +seed=4 +prof0=2 +prof1=3" \
+             "z40 +seed=5 +prof0=2 +prof1=1"
+RUNS_FULL := "z40 +seed=1 +frames=30 +prof0=0 +prof1=1" \
+             "z40 +seed=2 +frames=30 +prof0=0 +prof1=1" \
+             "z40 +seed=3 +frames=30 +prof0=0 +prof1=3" \
+             "z40 +seed=4 +frames=30 +prof0=2 +prof1=3" \
+             "z40 +seed=5 +frames=30 +prof0=2 +prof1=1" \
+             "z160 +seed=3 +frames=12 +prof0=0 +prof1=1" \
+             "z160 +seed=6 +frames=12 +prof0=2 +prof1=3"
+
+define run-list
 	@set -e; pass=0; fail=0; \
-	for seed in 1 2; do \
-	  if $(BUILD)/z40/Vtb_txfrm +verilator+rand+reset+2 +seed=$$seed; then pass=$$((pass+1)); \
+	for run in $(1); do \
+	  set -- $$run; \
+	  echo "== $$run"; \
+	  if $(BUILD)/$$1/Vtb_txfrm +verilator+rand+reset+2 $$2 $$3 $$4 $$5; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+endef
+
+test: $(BUILD)/z40/Vtb_txfrm
+	$(call run-list,$(RUNS))
 
 test-full: $(BUILD)/z40/Vtb_txfrm $(BUILD)/z160/Vtb_txfrm
-	@set -e; pass=0; fail=0; \
-	for run in "z40 +seed=1 +frames=30" "z40 +seed=2 +frames=30" "z160 +seed=3 +frames=12"; do \
-	  set -- $$run; \
-	  if $(BUILD)/$$1/Vtb_txfrm +verilator+rand+reset+2 $$2 $$3; then pass=$$((pass+1)); \
-	  else fail=$$((fail+1)); fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	$(call run-list,$(RUNS_FULL))
 
 $(BUILD)/z%/Vtb_txfrm: $(SOURCES) $(CSOURCES)
 	mkdir -p $(BUILD)

@@ -1,11 +1,32 @@
 // ============================================================================
-// tb_txfrm.sv : framer and encoder testbench against the transmit model
+// tb_txfrm.sv : framer and encoder testbench against the model and frame rules
 // ============================================================================
 
 module tb_txfrm;
   import scw_pkg::*;
 
-  import "DPI-C" function void tb_tx_init(input int z);
+  import "DPI-C" function void tb_tx_init(
+    input int z,
+    input int index0,
+    input int index1
+  );
+  import "DPI-C" function int tb_tx_memory(input int slot);
+  import "DPI-C" function void tb_tx_rules_block(input bit [CLIENT_W-1:0] data);
+  import "DPI-C" function void tb_tx_rules_reset();
+  import "DPI-C" function void tb_tx_rules_word(
+    input longint cycle,
+    input bit [WORD_BITS-1:0] data,
+    input int phase,
+    input int pos,
+    input int slot,
+    input int term,
+    input int rows,
+    input int memory
+  );
+  import "DPI-C" function int tb_tx_rules_report(
+    input int mem0,
+    input int mem1
+  );
   import "DPI-C" function int tb_tx_rows(input int slot);
   import "DPI-C" function void tb_tx_lane(
     input  int slot,
@@ -105,6 +126,7 @@ module tb_txfrm;
   // --------------------------------------------------------------------------
   task automatic load_slots();
     for (int s = 0; s < 2; s++) begin
+      cfg.prof[s].memory    = MEM_W'(tb_tx_memory(s));
       cfg.prof[s].rows      = 3'(tb_tx_rows(s));
       cfg.prof[s].num_edges = '0;
       for (int k = 0; k < NUM_PHASES; k++) begin
@@ -125,7 +147,8 @@ module tb_txfrm;
   // A slot released by a commit is overwritten at once, as a reload would, so
   // the chain that just ended must no longer depend on it.
   task automatic spoil_slot(int s);
-    cfg.prof[s].rows = (cfg.prof[s].rows == 3'd3) ? 3'd4 : 3'd3;
+    cfg.prof[s].rows   = (cfg.prof[s].rows == 3'd3) ? 3'd4 : 3'd3;
+    cfg.prof[s].memory = (cfg.prof[s].memory == MEM_W'(3)) ? MEM_W'(2) : MEM_W'(3);
     for (int k = 0; k < NUM_PHASES; k++) begin
       for (int l = 0; l < LANES; l++) begin
         cfg.prof[s].lanes[k][l].shift = SHIFT_W'($urandom % Z);
@@ -167,6 +190,7 @@ module tb_txfrm;
 
     if (!path_up) begin
       if (started) tb_tx_reset();
+      tb_tx_rules_reset();
       started = 1'b0;
       if (s_axis.tready) tb_tx_fail(cycle, "tready high while the path is held");
     end else begin
@@ -181,7 +205,15 @@ module tb_txfrm;
     commit_seen = ctl.commit;
     committed_slot = int'(ctl.active_slot);
 
-    if (s_axis.tvalid && s_axis.tready) tb_tx_block(cycle, s_axis.tdata);
+    if (s_axis.tvalid && s_axis.tready) begin
+      tb_tx_block(cycle, s_axis.tdata);
+      tb_tx_rules_block(s_axis.tdata);
+    end
+    if (path_up && info_word.valid) begin
+      tb_tx_rules_word(cycle, info_word.data, int'(info_word.phase), int'(info_word.pos),
+                       int'(info_word.slot), int'(info_word.term),
+                       int'(cfg.prof[info_word.slot].rows), int'(cfg.prof[info_word.slot].memory));
+    end
     if (path_up && s_axis.tvalid && !s_axis.tready) held_off++;
 
     tb_tx_check(cycle, int'(tx_valid), tx_data, int'(ctl.running), int'(ctl.active_slot),
@@ -271,6 +303,7 @@ module tb_txfrm;
   // --------------------------------------------------------------------------
   int seed;
   int frames;
+  int index0, index1;
   int taken_before;
   int bench_failed;
   int passed, failed;
@@ -279,8 +312,10 @@ module tb_txfrm;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("frames=%d", frames)) frames = 30;
+    if (!$value$plusargs("prof0=%d", index0)) index0 = 0;
+    if (!$value$plusargs("prof1=%d", index1)) index1 = 1;
     void'($urandom(seed));
-    tb_tx_init(Z);
+    tb_tx_init(Z, index0, index1);
     if (tb_tx_align_word() != longint'(ALIGN_WORD))
       $display("NOTE ALIGN_WORD of the package differs from the model's alignment word");
     cfg.tx_en         = 1'b0;
@@ -334,7 +369,7 @@ module tb_txfrm;
       bench_failed++;
     end
     taken_before = arms_taken;
-    arm_at_frame_start(int'(!ctl.active_slot), 7);
+    arm_at_frame_start(int'(!ctl.active_slot), MIN_LEAD);
     if (arms_taken == taken_before) begin
       $display("FAIL the arm at a frame start was refused");
       bench_failed++;
@@ -361,7 +396,7 @@ module tb_txfrm;
     wait_cycles(2 * WORDS_PER_FRAME);
 
     tb_tx_report(passed, failed, blocks, checked);
-    failed += bench_failed;
+    failed += bench_failed + tb_tx_rules_report(tb_tx_memory(0), tb_tx_memory(1));
     $display("%0d blocks framed, %0d line words checked, %0d arms taken, %0d refused", blocks,
              checked, arms_taken, arms_refused);
     $display("%0d cycles of backpressure", held_off);
