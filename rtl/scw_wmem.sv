@@ -27,6 +27,7 @@ module scw_wmem
 );
 
   localparam int SEGS = N_PROC + 1;
+  localparam int SPACING = 3;
   localparam int CHAN_DEPTH = NUM_PHASES * N_STAGES;
   localparam int CHAN_ADDR_W = $clog2(CHAN_DEPTH);
   localparam int CHUNK = 32;
@@ -34,31 +35,34 @@ module scw_wmem
   localparam int CHUNK_CNT_W = $clog2(CHUNK + 1);
   localparam int WORD_CNT_W = $clog2(WORD_BITS + 1);
   localparam int POS_CNT_W = $clog2(POS_BITS + 1);
-  localparam int EXIT_MARGIN = 4 * NUM_PHASES;
+  localparam int EXIT_MARGIN = 5 * NUM_PHASES;
   localparam int MARGIN_W = $clog2(EXIT_MARGIN + 1);
 
   // ==========================================================================
   // Segment chain
   // ==========================================================================
   post_word_t                 seg_word    [SEGS];
-  post_word_t                 seg_exit    [SEGS];
   pos_tag_t                   seg_tag     [SEGS];
   rb_desc_t                   seg_desc    [SEGS];
   logic        [  HIST_W-1:0] seg_bin     [SEGS];
   logic        [         1:0] seg_busy    [SEGS];
   logic        [ PHASE_W-1:0] seg_phase   [SEGS];
 
-  // Read ports per segment, the last segment has no reader
+  // Read cells per segment, the last segment serves only the B3 read
   logic                       seg_rd_valid[SEGS];
   logic        [ PHASE_W-1:0] seg_rd_phase[SEGS];
-  post_word_t  [NUM_MATS-1:0] seg_rd_post [SEGS];
+  post_word_t  [ SPACING-1:0] seg_rd_post [SEGS];
   rb_desc_t                   seg_rd_desc [SEGS];
 
-  // Write-back ports per segment, segment j takes processor j-1
+  // Write-back ports per segment, segment j takes processor j-1 and the
+  // B3 delta of processor j-2
   logic                       seg_wb_valid[SEGS];
   logic        [ PHASE_W-1:0] seg_wb_phase[SEGS];
   delta_word_t [NUM_MATS-1:0] seg_wb_delta[SEGS];
   logic                       seg_sat     [SEGS];
+  logic                       seg_b3_valid[SEGS];
+  logic        [ PHASE_W-1:0] seg_b3_phase[SEGS];
+  delta_word_t                seg_b3_delta[SEGS];
 
   // Segment 0 takes no write-back, the wide ties are zero fills
   /* verilator lint_off WIDTHCONCAT */
@@ -66,17 +70,32 @@ module scw_wmem
   assign seg_wb_phase[0] = '0;
   assign seg_wb_delta[0] = '0;
   assign seg_sat[0]      = 1'b0;
+  for (genvar j = 0; j < 2 && j < SEGS; j++) begin : g_no_b3
+    assign seg_b3_valid[j] = 1'b0;
+    assign seg_b3_phase[j] = '0;
+    assign seg_b3_delta[j] = '0;
+  end
   /* verilator lint_on WIDTHCONCAT */
 
+  // Processor i reads B0 to B2 in its own segment and B3 from the first read
+  // cell of the next one, the same cell that processor i+1 reads as B0.
   for (genvar i = 0; i < N_PROC; i++) begin : g_proc_ports
-    assign rd_valid[i]       = seg_rd_valid[i];
-    assign rd_phase[i]       = seg_rd_phase[i];
-    assign rd_post[i]        = seg_rd_post[i];
-    assign rd_desc[i]        = seg_rd_desc[i];
-    assign seg_wb_valid[i+1] = wb_valid[i];
-    assign seg_wb_phase[i+1] = wb_phase[i];
-    assign seg_wb_delta[i+1] = wb_delta[i];
-    assign seg_sat[i+1]      = sat[i];
+    assign rd_valid[i] = seg_rd_valid[i];
+    assign rd_phase[i] = seg_rd_phase[i];
+    assign rd_desc[i]  = seg_rd_desc[i];
+    for (genvar m = 0; m < SPACING; m++) begin : g_own
+      assign rd_post[i][m] = seg_rd_post[i][m];
+    end
+    assign rd_post[i][SPACING] = seg_rd_post[i+1][0];
+    assign seg_wb_valid[i+1]   = wb_valid[i];
+    assign seg_wb_phase[i+1]   = wb_phase[i];
+    assign seg_wb_delta[i+1]   = wb_delta[i];
+    assign seg_sat[i+1]        = sat[i];
+    if (i + 2 < SEGS) begin : g_b3
+      assign seg_b3_valid[i+2] = wb_valid[i];
+      assign seg_b3_phase[i+2] = wb_phase[i];
+      assign seg_b3_delta[i+2] = wb_delta[i][SPACING];
+    end
   end
 
   for (genvar j = 0; j < SEGS; j++) begin : g_seg
@@ -109,7 +128,6 @@ module scw_wmem
         .in_desc   (in_desc),
         .in_bin    (in_bin),
         .out_word  (seg_word[j]),
-        .exit_word (seg_exit[j]),
         .out_tag   (seg_tag[j]),
         .out_desc  (seg_desc[j]),
         .out_bin   (seg_bin[j]),
@@ -122,7 +140,10 @@ module scw_wmem
         .wb_valid  (seg_wb_valid[j]),
         .wb_phase  (seg_wb_phase[j]),
         .wb_delta  (seg_wb_delta[j]),
-        .sat       (seg_sat[j])
+        .sat       (seg_sat[j]),
+        .b3_valid  (seg_b3_valid[j]),
+        .b3_phase  (seg_b3_phase[j]),
+        .b3_delta  (seg_b3_delta[j])
     );
   end
 
@@ -142,8 +163,8 @@ module scw_wmem
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < WORD_BITS; b++) begin
-      hard_q[b] <= (seg_exit[SEGS-1][b] < 0);
-      zero_q[b] <= (seg_exit[SEGS-1][b] == '0);
+      hard_q[b] <= (seg_word[SEGS-1][b] < 0);
+      zero_q[b] <= (seg_word[SEGS-1][b] == '0);
     end
   end
 
@@ -280,7 +301,7 @@ module scw_wmem
   // ==========================================================================
   // Slots in use
   // ==========================================================================
-  // A slot stays busy for four slots after its last exit word, until the
+  // A slot stays busy for five slots after its last exit word, until the
   // last client block of that position has left the deframer.
   logic [MARGIN_W-1:0] margin_q [2];
   logic [         1:0] busy_any;

@@ -1,11 +1,12 @@
 // ============================================================================
-// scw_wmem_seg.sv : three conveyor stages of one processor
+// scw_wmem_seg.sv : conveyor stages of one processor
 // ============================================================================
 
 module scw_wmem_seg
   import scw_pkg::*;
 #(
-    parameter int SEG = 0
+    parameter  int SEG     = 0,
+    localparam int SPACING = 3
 ) (
     input logic clk,
     input logic rst,
@@ -20,35 +21,39 @@ module scw_wmem_seg
     input rb_desc_t                in_desc,
     input logic       [HIST_W-1:0] in_bin,
 
-    // Conveyor output
+    // Conveyor output, the exit word in the last segment
     output post_word_t               out_word,
-    output post_word_t               exit_word,
     output pos_tag_t                 out_tag,
     output rb_desc_t                 out_desc,
     output logic       [ HIST_W-1:0] out_bin,
     output logic       [        1:0] busy,
     output logic       [PHASE_W-1:0] phase,
 
-    // Read side of processor SEG
-    output logic                      rd_valid,
-    output logic       [ PHASE_W-1:0] rd_phase,
-    output post_word_t [NUM_MATS-1:0] rd_post,
-    output rb_desc_t                  rd_desc,
+    // Read cells of processor SEG, whose first also serves processor SEG-1
+    output logic                     rd_valid,
+    output logic       [PHASE_W-1:0] rd_phase,
+    output post_word_t [SPACING-1:0] rd_post,
+    output rb_desc_t                 rd_desc,
 
     // Write-back side of processor SEG-1, unused in segment 0
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                       wb_valid,
     input logic        [ PHASE_W-1:0] wb_phase,
     input delta_word_t [NUM_MATS-1:0] wb_delta,
-    input logic                       sat
+    input logic                       sat,
+
+    // B3 write-back of processor SEG-2, used from segment 2 on
+    input logic                      b3_valid,
+    input logic        [PHASE_W-1:0] b3_phase,
+    input delta_word_t               b3_delta
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int STAGES = NUM_MATS;
-  localparam int WB_PROC = SEG - 1;
   localparam bit LAST = (SEG == N_PROC);
-  localparam int EXIT_CELL = (STAGES - 1) * NUM_PHASES + NUM_PHASES - 2;
-  localparam int CELLS = LAST ? EXIT_CELL + 1 : STAGES * NUM_PHASES;
+  localparam bit SHARED_TAP = (SEG >= 2);
+  localparam int WB_PROC = SEG - 1;
+  localparam int STAGES = LAST ? NUM_MATS : SPACING;
+  localparam int CELLS = LAST ? (STAGES - 1) * NUM_PHASES + WB_LAG + 1 : STAGES * NUM_PHASES;
   localparam logic [HIST_W-1:0] BIN_NONE = HIST_W'(N_PROC);
 
   // ==========================================================================
@@ -71,26 +76,33 @@ module scw_wmem_seg
   // ==========================================================================
   // Every cell moves every cycle. Stage m is cells 6m to 6m+5, so reads and
   // write-backs fall on fixed cells and need no select.
-  post_word_t cell_q [CELLS];
-  post_word_t cell_d [CELLS];
-  post_word_t wb_sum [STAGES];
+  post_word_t cell_q[ CELLS];
+  post_word_t cell_d[ CELLS];
+  post_word_t wb_sum[STAGES];
 
   if (SEG == 0) begin : g_no_wb
     always_comb begin
       for (int m = 0; m < STAGES; m++) wb_sum[m] = cell_q[m*NUM_PHASES+WB_LAG-1];
     end
   end else begin : g_wb
-    // Saturating add of the write-back
+    // Saturating add of the write-back. Stage 0 from segment 2 on also takes
+    // the B3 delta of processor SEG-2, and both deltas are added in full
+    // precision before the one limit, as the schedule rule requires.
+    localparam int SUM_W = POST_W + 2;
+
     always_comb begin
       for (int m = 0; m < STAGES; m++) begin
         for (int b = 0; b < WORD_BITS; b++) begin
-          logic signed [POST_W:0] sum;
-          post_t                  word;
-          word = cell_q[m*NUM_PHASES+WB_LAG-1][b];
-          sum  = $signed({word[POST_W-1], word}) + $signed({wb_delta[m][b][DELTA_W-1], wb_delta[m][b]});
-          if (!wb_valid) wb_sum[m][b] = word;
-          else if (sum > (POST_W + 1)'(POST_MAX)) wb_sum[m][b] = post_t'(POST_MAX);
-          else if (sum < -(POST_W + 1)'(POST_MAX)) wb_sum[m][b] = post_t'(-POST_MAX);
+          logic signed [SUM_W-1:0] sum;
+          logic signed [SUM_W-1:0] own;
+          logic signed [SUM_W-1:0] other;
+          post_t                   word;
+          word  = cell_q[m*NUM_PHASES+WB_LAG-1][b];
+          own   = wb_valid ? SUM_W'(wb_delta[m][b]) : '0;
+          other = (SHARED_TAP && m == 0 && b3_valid) ? SUM_W'(b3_delta[b]) : '0;
+          sum   = SUM_W'(word) + own + other;
+          if (sum > SUM_W'(POST_MAX)) wb_sum[m][b] = post_t'(POST_MAX);
+          else if (sum < -SUM_W'(POST_MAX)) wb_sum[m][b] = post_t'(-POST_MAX);
           else wb_sum[m][b] = post_t'(sum);
         end
       end
@@ -112,8 +124,7 @@ module scw_wmem_seg
     end
   end
 
-  assign out_word  = cell_q[CELLS-1];
-  assign exit_word = cell_q[EXIT_CELL];
+  assign out_word = cell_q[CELLS-1];
 
   // ==========================================================================
   // Tags, descriptors and histogram bins
@@ -177,13 +188,8 @@ module scw_wmem_seg
   assign rd_phase = phase;
   assign rd_desc  = desc_q[0];
 
-  // The last segment has no reader and ends at its exit cell
-  for (genvar m = 0; m < STAGES; m++) begin : g_read
-    if (m * NUM_PHASES + NUM_PHASES - 1 < CELLS) begin : g_cell
-      assign rd_post[m] = cell_q[m*NUM_PHASES+NUM_PHASES-1];
-    end else begin : g_none
-      assign rd_post[m] = '0;
-    end
+  for (genvar m = 0; m < SPACING; m++) begin : g_read
+    assign rd_post[m] = cell_q[m*NUM_PHASES+NUM_PHASES-1];
   end
 
 endmodule
