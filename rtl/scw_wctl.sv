@@ -18,9 +18,6 @@ module scw_wctl
 
   localparam int DELAY = ENTRY_DELAY;
 
-  localparam int TERM_POS = POS_PER_FRAME - 2;
-  localparam logic [WORD_IDX_W-1:0] TERM_WORD = WORD_IDX_W'(TERM_POS * NUM_PHASES);
-
   typedef struct packed {
     logic                  valid;
     logic [WORD_IDX_W-1:0] word_idx;
@@ -47,6 +44,17 @@ module scw_wctl
 
   function automatic logic [PHASE_W-1:0] word_phase(logic [WORD_IDX_W-1:0] word_idx);
     return PHASE_W'(word_idx - WORD_IDX_W'(word_pos(word_idx)) * NUM_PHASES[WORD_IDX_W-1:0]);
+  endfunction
+
+  // Coupling memory of a slot. Only an invalid slot can hold a value other
+  // than 2 or 3, and its frames enter invalid, so that value is read as 2.
+  function automatic logic [MEM_W-1:0] slot_memory(logic [MEM_W-1:0] field);
+    return (int'(field) == MAX_MEMORY) ? MEM_W'(MAX_MEMORY) : MEM_W'(MIN_MEMORY);
+  endfunction
+
+  // First termination position of a frame, 12 - M
+  function automatic logic [POS_W-1:0] term_first(logic [MEM_W-1:0] memory);
+    return POS_W'(POS_PER_FRAME) - POS_W'(memory);
   endfunction
 
   function automatic logic [PHASE_W-1:0] phase_add(logic [PHASE_W-1:0] phase,
@@ -105,9 +113,9 @@ module scw_wctl
   // Entry delay
   // ==========================================================================
   // Registers rather than RAM, because each macro port moves at most 64 bits
-  // and a macro would be filled to 12 of its 32 words.
-  side_t     side_q   [DELAY];
-  llr_word_t llr_q    [DELAY];
+  // and a macro would be filled to 18 of its 32 words.
+  side_t     side_q    [DELAY];
+  llr_word_t llr_q     [DELAY];
   llr_word_t delay_llr;
 
   always_ff @(posedge clk) begin
@@ -144,13 +152,14 @@ module scw_wctl
   logic  [PHASE_W-1:0] enter_word;
   logic                frame_start;
   logic                term_point;
+  logic  [  MEM_W-1:0] frame_mem_q;
 
   assign enter       = side_q[DELAY-1];
   assign enter_valid = enter.valid && !flush;
   assign enter_pos   = word_pos(enter.word_idx);
   assign enter_word  = word_phase(enter.word_idx);
   assign frame_start = enter_valid && (enter.word_idx == '0);
-  assign term_point  = enter_valid && (enter.word_idx == TERM_WORD);
+  assign term_point  = enter_valid && (enter_pos == term_first(frame_mem_q)) && (enter_word == '0);
 
   // ==========================================================================
   // Arm
@@ -178,6 +187,7 @@ module scw_wctl
   logic                   new_priming;
   logic                   new_chain;
   logic                   new_announced;
+  logic [      MEM_W-1:0] new_mem;
 
   assign new_idx = enter.lock_start ? '0 : frame_idx_q + 1'b1;
   assign new_arm_hit = arm_seen.valid && (arm_seen.frame_idx == new_idx);
@@ -186,10 +196,13 @@ module scw_wctl
   assign new_priming = enter.lock_start || !frame_valid_q;
   assign new_chain = new_valid && !new_priming && (new_slot != frame_slot_q);
   assign new_announced = new_arm_hit && (arm_seen.slot == new_slot);
+  assign new_mem = slot_memory(cfg.prof[new_slot].memory);
 
-  // Termination, from the rule 1 slot of the next frame, whose word 0 the
-  // aligner delivers as position 10 enters. The AW result goes straight from
-  // the aligner register to the known-zero select of that entering word.
+  // Termination, from the rule 1 slot of the next frame, as position 12 - M
+  // enters. The aligner then delivers word 0 of that frame under memory 3 and
+  // its word 6 under memory 2, and every word carries the frame's AW result.
+  // The AW result goes straight from the aligner register to the known-zero
+  // select of the entering word.
   logic next_arm_hit;
   logic next_slot;
   logic term_new;
@@ -206,6 +219,7 @@ module scw_wctl
       frame_priming_q <= 1'b0;
       frame_chain_q   <= 1'b0;
       frame_term_q    <= 1'b0;
+      frame_mem_q     <= MEM_W'(MIN_MEMORY);
     end else if (flush) begin
       frame_valid_q <= 1'b0;
       frame_term_q  <= 1'b0;
@@ -216,6 +230,7 @@ module scw_wctl
       frame_priming_q <= new_priming;
       frame_chain_q   <= new_chain;
       frame_term_q    <= 1'b0;
+      frame_mem_q     <= new_mem;
     end else if (term_point) begin
       frame_term_q <= term_new;
     end
@@ -234,7 +249,7 @@ module scw_wctl
   // Decoder settings
   // ==========================================================================
   // The DEC values are taken one slot before word 0 enters, because a write
-  // is timed from the closing word of word 0 plus the 12-cycle entry delay,
+  // is timed from the closing word of word 0 plus the 18-cycle entry delay,
   // and the aligner adds one more slot ahead of that delay.
   typedef struct packed {
     logic [ITER_W-1:0]   iters;
@@ -264,6 +279,7 @@ module scw_wctl
   logic                   cur_chain;
   logic [FRAME_IDX_W-1:0] cur_idx;
   logic                   cur_term;
+  logic [      MEM_W-1:0] cur_mem;
   logic [ GROUP_COLS-1:0] info_col;
   logic [            2:0] rows;
 
@@ -272,7 +288,8 @@ module scw_wctl
   assign cur_priming = frame_start ? new_priming : frame_priming_q;
   assign cur_chain   = frame_start ? new_chain : frame_chain_q;
   assign cur_idx     = frame_start ? new_idx : frame_idx_q;
-  assign cur_term    = (int'(enter_pos) >= TERM_POS) && (term_point ? term_new : frame_term_q);
+  assign cur_mem     = frame_start ? new_mem : frame_mem_q;
+  assign cur_term    = (enter_pos >= term_first(cur_mem)) && (term_point ? term_new : frame_term_q);
   assign rows        = cfg.prof[cur_slot].rows;
 
   // Information columns of the entering word, K = 24 - rows
@@ -315,15 +332,17 @@ module scw_wctl
           term: enter_valid && cur_term,
           last_frame: enter_valid && cur_term,
           chain_start: enter_valid && cur_chain && (enter_pos == '0),
+          memory: cur_mem,
           frame_idx: cur_idx,
           pos: enter_pos
       };
       desc_q <= '{
           valid: enter_valid && cur_valid,
           slot: cur_slot,
-          skip: cur_priming && (int'(enter_pos) < 2),
+          skip: cur_priming && (enter_pos < POS_W'(cur_mem)),
           mask_b1: cur_chain && (enter_pos == '0),
           mask_b2: cur_chain && (int'(enter_pos) < 2),
+          mask_b3: cur_chain && (int'(enter_pos) < 3),
           iters: settings_q[NUM_PHASES-1].iters,
           offset: settings_q[NUM_PHASES-1].offset
       };
