@@ -16,6 +16,7 @@ module scw_wctl_sva
     input logic     [    PHASE_W-1:0] enter_word,
     input logic                       frame_start,
     input logic                       term_point,
+    input logic     [      MEM_W-1:0] frame_mem,
     input logic                       rx_valid,
     input logic     [ WORD_IDX_W-1:0] rx_word_idx,
     input logic     [            1:0] claim,
@@ -78,9 +79,32 @@ module scw_wctl_sva
   a_claim_in_use :
   assert property (claim != '0 |=> (in_use & $past(claim)) == $past(claim));
 
-  // The next frame's word 0 is at the aligner when position 10 enters
+  // Rule 5 runs as position 12 - M enters, with word 0 of the next frame at
+  // the aligner under memory 3 and word 6 under memory 2
+  a_term_memory :
+  assert property (term_point |-> frame_mem == MEM_W'(MIN_MEMORY) || frame_mem == MEM_W'(MAX_MEMORY));
   a_term_next :
-  assert property (term_point && rx_valid |-> rx_word_idx == '0);
+  assert property (term_point && rx_valid
+                   |-> int'(rx_word_idx) == (MAX_MEMORY - int'(frame_mem)) * NUM_PHASES);
+
+  // Records carry the memory of their frame, termination from position
+  // 12 - M on, and the skips and masks of the first row blocks
+  a_tag_memory :
+  assert property (tag_q.valid |-> tag_q.memory == MEM_W'(MIN_MEMORY)
+                   || tag_q.memory == MEM_W'(MAX_MEMORY));
+  a_tag_term :
+  assert property (tag_q.valid && tag_q.term
+                   |-> int'(tag_q.pos) >= POS_PER_FRAME - int'(tag_q.memory));
+  a_tag_last :
+  assert property (tag_q.last_frame == tag_q.term);
+  a_desc_skip :
+  assert property (desc_q.valid && desc_q.skip |-> !tag_q.deliver
+                   && int'(tag_q.pos) < int'(tag_q.memory));
+  a_desc_masks :
+  assert property (desc_q.valid |-> (!desc_q.mask_b1 || desc_q.mask_b2)
+                   && (!desc_q.mask_b2 || desc_q.mask_b3)
+                   && (!desc_q.mask_b3 || int'(tag_q.pos) < 3)
+                   && (desc_q.mask_b1 == tag_q.chain_start));
 
   // Loss of lock clears the entry record and the arm
   a_flush_tag :
@@ -106,6 +130,7 @@ bind scw_wctl scw_wctl_sva u_wctl_sva (
     .enter_word   (enter_word),
     .frame_start  (frame_start),
     .term_point   (term_point),
+    .frame_mem    (frame_mem_q),
     .rx_valid     (rx.valid),
     .rx_word_idx  (rx.word_idx),
     .claim        (claim),

@@ -9,6 +9,8 @@ module scw_window_sva
     input logic                   rst,
     input logic                   rx_valid,
     input logic     [        1:0] slot_valid,
+    input logic     [  MEM_W-1:0] memory     [2],
+    input logic                   armed,
     input logic     [PHASE_W-1:0] phase_lead,
     input pos_tag_t               entry_tag,
     input rb_desc_t               entry_desc,
@@ -22,6 +24,8 @@ module scw_window_sva
 
   localparam int WINDOW = N_STAGES;
   localparam logic [PHASE_W-1:0] LAST_PHASE = PHASE_W'(NUM_PHASES - 1);
+  localparam int RELEASE_CYCLES = 5 * NUM_PHASES;
+  localparam int RELEASE_W = $clog2(RELEASE_CYCLES + 1);
 
   typedef struct packed {
     pos_tag_t tag;
@@ -68,6 +72,12 @@ module scw_window_sva
   record_t               leaving;
   record_t               last_q;
   logic    [        1:0] held;
+  logic    [        1:0] held_q;
+  logic                  chain_q;
+  logic    [  MEM_W-1:0] claim_mem_q;
+  logic                  same_frame;
+  logic                  chain_frame;
+  logic    [RELEASE_W-1:0] release_q[2];
 
   always @(posedge clk) phase <= phase_lead;
 
@@ -91,6 +101,27 @@ module scw_window_sva
     if (entry_tag.valid) held[entry_tag.slot] = 1'b1;
     for (int b = 0; b < WINDOW; b++) begin
       if (window_q[b].tag.valid) held[window_q[b].tag.slot] = 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    held_q <= rst ? 2'b00 : held;
+    if (claim[1]) claim_mem_q <= memory[1];
+    else if (claim[0]) claim_mem_q <= memory[0];
+    if (rst || loss) chain_q <= 1'b0;
+    else if (slot_end && entry_tag.valid && entry_tag.pos == '0) chain_q <= entry_tag.chain_start;
+  end
+
+  assign same_frame  = entry_tag.valid && last_q.tag.valid && entry_tag.pos != '0;
+  assign chain_frame = (entry_tag.pos == '0) ? entry_tag.chain_start : chain_q;
+
+  // Cycles left of the hold after the last exit word of a slot
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (rst) release_q[s] <= '0;
+      else if (exit_valid && exit_phase == LAST_PHASE && int'(exit_tag.slot) == s)
+        release_q[s] <= RELEASE_W'(RELEASE_CYCLES);
+      else if (release_q[s] != '0) release_q[s] <= release_q[s] - 1'b1;
     end
   end
 
@@ -122,9 +153,31 @@ module scw_window_sva
                    && (!entry_tag.valid || entry_desc.slot == entry_tag.slot));
   a_entry_pos :
   assert property (ready && entry_tag.valid |-> int'(entry_tag.pos) < POS_PER_FRAME);
+  a_entry_memory :
+  assert property (ready && entry_tag.valid |-> entry_tag.memory == MEM_W'(MIN_MEMORY)
+                   || entry_tag.memory == MEM_W'(MAX_MEMORY));
+  a_entry_claim_memory :
+  assert property (ready && phase == PHASE_W'(1) && entry_tag.valid && entry_tag.pos == '0
+                   && !$past(loss) |-> entry_tag.memory == claim_mem_q);
   a_entry_term :
   assert property (ready && entry_tag.valid && entry_tag.term
-                   |-> int'(entry_tag.pos) >= POS_PER_FRAME - 2);
+                   |-> int'(entry_tag.pos) >= POS_PER_FRAME - int'(entry_tag.memory));
+  a_entry_last :
+  assert property (ready && entry_tag.valid |-> entry_tag.last_frame == entry_tag.term);
+  a_entry_skip :
+  assert property (ready && entry_desc.valid |-> entry_desc.skip == (!entry_tag.deliver
+                   && int'(entry_tag.pos) < int'(entry_tag.memory)));
+  a_entry_frame_memory :
+  assert property (ready && slot_end && same_frame |-> entry_tag.memory == last_q.tag.memory);
+  a_entry_term_span :
+  assert property (ready && slot_end && same_frame
+                   && int'(entry_tag.pos) > POS_PER_FRAME - int'(entry_tag.memory)
+                   |-> entry_tag.term == last_q.tag.term);
+  a_entry_masks :
+  assert property (ready && slot_end && entry_desc.valid && (entry_tag.pos == '0 || same_frame)
+                   |-> entry_desc.mask_b1 == (chain_frame && int'(entry_tag.pos) < 1)
+                   && entry_desc.mask_b2 == (chain_frame && int'(entry_tag.pos) < 2)
+                   && entry_desc.mask_b3 == (chain_frame && int'(entry_tag.pos) < 3));
   a_entry_order :
   assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid
                    |-> follows(last_q.tag, entry_tag));
@@ -147,6 +200,12 @@ module scw_window_sva
                    && !$past(loss) |-> claim_q[entry_tag.slot]);
   a_slot_held :
   assert property (ready |-> (held & ~in_use) == 2'b00);
+  for (genvar s = 0; s < 2; s++) begin : g_release
+    a_release_hold :
+    assert property (ready && release_q[s] != '0 |-> in_use[s]);
+    a_release_free :
+    assert property (ready && in_use[s] |-> held[s] || held_q[s] || release_q[s] != '0 || armed);
+  end
 
 endmodule
 
@@ -155,6 +214,8 @@ bind scw_dec scw_window_sva u_window_sva (
     .rst       (rst),
     .rx_valid  (rx.valid),
     .slot_valid(cfg.slot_valid),
+    .memory    ('{cfg.prof[0].memory, cfg.prof[1].memory}),
+    .armed     (rxctl.armed),
     .phase_lead(entry.phase_lead),
     .entry_tag (entry.tag),
     .entry_desc(entry.desc),

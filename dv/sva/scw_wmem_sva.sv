@@ -7,7 +7,8 @@
 module scw_wmem_seg_sva
   import scw_pkg::*;
 #(
-    parameter int SEG = 0
+    parameter int SEG    = 0,
+    parameter int STAGES = 3
 ) (
     input logic                     clk,
     input logic                     rst,
@@ -17,9 +18,11 @@ module scw_wmem_seg_sva
     /* verilator lint_off UNUSEDSIGNAL */
     input logic                     wb_valid,
     input logic      [ PHASE_W-1:0] wb_phase,
+    input logic                     b3_valid,
+    input logic      [ PHASE_W-1:0] b3_phase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pos_tag_t                 tag_q    [NUM_MATS],
-    input rb_desc_t                 desc_q   [NUM_MATS],
+    input pos_tag_t                 tag_q    [STAGES],
+    input rb_desc_t                 desc_q   [STAGES],
     /* verilator lint_off UNUSEDSIGNAL */
     input rb_desc_t                 in_desc,
     input logic                     sat
@@ -59,17 +62,28 @@ module scw_wmem_seg_sva
     assert property (wb_valid |-> int'(wb_phase) == (int'(phase) + NUM_PHASES - WB_LAG) % NUM_PHASES);
   end
 
+  // The shared tap takes the B3 delta of processor SEG-2 for the same word
+  if (SEG >= 2) begin : g_b3
+    a_b3_phase :
+    assert property (b3_valid |-> int'(b3_phase) == (int'(phase) + NUM_PHASES - WB_LAG) % NUM_PHASES);
+    a_b3_same_word :
+    assert property (b3_valid && wb_valid |-> b3_phase == wb_phase);
+  end
+
   // Words move every cycle and records once per slot, so they stay together
   // only while the timer steps by one
   logic carrying;
 
-  assign carrying = tag_q[0].valid || tag_q[1].valid || tag_q[2].valid;
+  always_comb begin
+    carrying = 1'b0;
+    for (int m = 0; m < STAGES; m++) carrying = carrying || tag_q[m].valid;
+  end
 
   a_step_while_carrying :
   assert property (carrying && $past(carrying) && !$past(rst) |-> phase == next_phase($past(phase)));
 
   // Records clear at once on loss of lock and move only at slot ends
-  for (genvar m = 0; m < NUM_MATS; m++) begin : g_rec
+  for (genvar m = 0; m < STAGES; m++) begin : g_rec
     a_flush :
     assert property (flush |=> !tag_q[m].valid && !desc_q[m].valid);
   end
@@ -93,6 +107,7 @@ module scw_wmem_sva
     input logic               flush,
     input logic               exit_valid,
     input logic [PHASE_W-1:0] exit_phase,
+    input logic               exit_slot,
     input logic               pos_valid_q,
     input logic [        1:0] busy
 );
@@ -115,14 +130,35 @@ module scw_wmem_sva
   a_stat_delay :
   assert property (##3 pos_valid_q == $past(exit_valid && int'(exit_phase) == NUM_PHASES - 1, 3));
 
-  // A valid exit word holds its slot in use
+  // A valid exit word holds its slot in use for five more slots, while its
+  // last client blocks leave the deframer
+  localparam int RELEASE_CYCLES = 5 * NUM_PHASES;
+
+  localparam int RELEASE_W = $clog2(RELEASE_CYCLES + 1);
+
+  logic [RELEASE_W-1:0] release_q[2];
+
+  always @(posedge clk) begin
+    for (int s = 0; s < 2; s++) begin
+      if (rst) release_q[s] <= '0;
+      else if (exit_valid && int'(exit_phase) == NUM_PHASES - 1 && int'(exit_slot) == s)
+        release_q[s] <= RELEASE_W'(RELEASE_CYCLES);
+      else if (release_q[s] != '0) release_q[s] <= release_q[s] - 1'b1;
+    end
+  end
+
   a_exit_busy :
   assert property (exit_valid && int'(exit_phase) == NUM_PHASES - 1 |=> busy != '0);
+  for (genvar s = 0; s < 2; s++) begin : g_release
+    a_release_hold :
+    assert property (release_q[s] != '0 |-> busy[s]);
+  end
 
 endmodule
 
 bind scw_wmem_seg scw_wmem_seg_sva #(
-    .SEG(SEG)
+    .SEG   (SEG),
+    .STAGES(STAGES)
 ) u_seg_sva (
     .clk      (clk),
     .rst      (rst),
@@ -131,6 +167,8 @@ bind scw_wmem_seg scw_wmem_seg_sva #(
     .rec_move (rec_move),
     .wb_valid (wb_valid),
     .wb_phase (wb_phase),
+    .b3_valid (b3_valid),
+    .b3_phase (b3_phase),
     .tag_q    (tag_q),
     .desc_q   (desc_q),
     .in_desc  (in_desc),
@@ -143,6 +181,7 @@ bind scw_wmem scw_wmem_sva u_wmem_sva (
     .flush      (entry.flush),
     .exit_valid (exitp.valid),
     .exit_phase (exit_phase),
+    .exit_slot  (exit_tag.slot),
     .pos_valid_q(pos_valid_q),
     .busy       (entry.busy)
 );

@@ -8,8 +8,9 @@ module tb_wmem;
 
   localparam int MAX_CYCLES = 9000;
   localparam int MAX_POS = 1200;
-  localparam int EXIT_SLOTS = 3 * N_PROC + 3;
-  localparam int MARGIN = 4 * NUM_PHASES;
+  localparam int EXIT_SLOTS = N_STAGES;
+  localparam int MARGIN = 5 * NUM_PHASES;
+  localparam int SLOT_MEMORY[2] = '{MAX_MEMORY, MIN_MEMORY};
   localparam int RESET_CYCLES = 10;
 
   // ==========================================================================
@@ -312,13 +313,15 @@ module tb_wmem;
     end
 
     // Switches by polarity whose termination positions are received as -20
-    // and as other negative LLRs
+    // and as other negative LLRs, from memory 3 to 2 and back
     f = next_frame_cycle();
     add_frame(1, 0, 0);
-    set_llr_src(f + (POS_PER_FRAME - 2) * NUM_PHASES, 2 * NUM_PHASES, LLR_MINUS_20);
+    set_llr_src(f + (POS_PER_FRAME - MAX_MEMORY) * NUM_PHASES, MAX_MEMORY * NUM_PHASES,
+                LLR_MINUS_20);
     f = next_frame_cycle();
     add_frame(1, 1, 0);
-    set_llr_src(f + (POS_PER_FRAME - 2) * NUM_PHASES, 2 * NUM_PHASES, LLR_NEGATIVE);
+    set_llr_src(f + (POS_PER_FRAME - MAX_MEMORY) * NUM_PHASES, MAX_MEMORY * NUM_PHASES,
+                LLR_NEGATIVE);
 
     // Keep the lock while the last checked positions leave
     for (int extra = 0; extra < (EXIT_SLOTS + POS_PER_FRAME - 1) / POS_PER_FRAME + 1; extra++) begin
@@ -358,6 +361,7 @@ module tb_wmem;
   bit             fr_priming;
   bit             fr_chain;
   bit             fr_term;
+  int             fr_mem;
   bit             fr_flushed;
   bit             run_ref;
   bit             rx_slot_ref;
@@ -379,6 +383,12 @@ module tb_wmem;
   int             cnt_resumed;
   int             cnt_flush_phase    [NUM_PHASES];
   int             cnt_term_negative;
+  int             cnt_term_mem     [MAX_MEMORY+1];
+  int             cnt_mem_switch;
+  int             cnt_shared_reads;
+  int             cnt_pair_high;
+  int             cnt_pair_low;
+  int             cnt_pair_order;
 
   int             pos_corr;
   int             exp_corr           [      $];
@@ -460,6 +470,7 @@ module tb_wmem;
             for (int b = 0; b < WORD_BITS; b++) begin
               if (rd_post[i][m][b] != ref_post[q][phase_now][b]) ok = 1'b0;
             end
+            if (m == NUM_MATS - 1 && i + 1 < N_PROC && tracked(q)) cnt_shared_reads++;
             check(ok, $sformatf(
                   "proc %0d read of position %0d word %0d via B%0d: %0d %0d %0d, expected %0d %0d %0d",
                   i,
@@ -481,7 +492,11 @@ module tb_wmem;
     end
   endfunction
 
+  // Write-backs of one slot, summed per posterior and limited once. Only
+  // processor i's B3 and processor i+1's B0 reach the same position.
   function automatic void apply_updates(int s);
+    int sum  [int][NUM_PHASES][WORD_BITS];
+    int count[int];
     for (int i = 0; i < N_PROC; i++) begin
       int r;
       r = s - 3 * i - 1;
@@ -491,22 +506,46 @@ module tb_wmem;
           int q;
           q = r - m;
           if (q >= 0) begin
-            for (int k = 0; k < NUM_PHASES; k++) begin
-              for (int b = 0; b < WORD_BITS; b++) begin
-                int v;
-                v = int'(ref_post[q][k][b]) + delta_value(i, r, m, k, b);
-                if (v > POST_MAX) begin
-                  v = POST_MAX;
-                  cnt_saturated++;
-                end
-                if (v < -POST_MAX) begin
-                  v = -POST_MAX;
-                  cnt_saturated++;
-                end
-                ref_post[q][k][b] = byte'(v);
+            if (!count.exists(q)) begin
+              count[q] = 0;
+              for (int k = 0; k < NUM_PHASES; k++) begin
+                for (int b = 0; b < WORD_BITS; b++) sum[q][k][b] = int'(ref_post[q][k][b]);
               end
             end
+            count[q]++;
+            for (int k = 0; k < NUM_PHASES; k++) begin
+              for (int b = 0; b < WORD_BITS; b++) sum[q][k][b] += delta_value(i, r, m, k, b);
+            end
           end
+        end
+      end
+    end
+    foreach (count[q]) begin
+      for (int k = 0; k < NUM_PHASES; k++) begin
+        for (int b = 0; b < WORD_BITS; b++) begin
+          int v;
+          v = sum[q][k][b];
+          if (count[q] > 1) begin
+            int b3_first;
+            int b0_first;
+            b3_first = int'(ref_post[q][k][b]) + delta_value((s - q - 4) / 3, q + 3, 3, k, b);
+            b0_first = int'(ref_post[q][k][b]) + delta_value((s - q - 1) / 3, q, 0, k, b);
+            if (v > POST_MAX) cnt_pair_high++;
+            if (v < -POST_MAX) cnt_pair_low++;
+            // A limit after either delta alone would give another result
+            if ((b3_first > POST_MAX || b3_first < -POST_MAX || b0_first > POST_MAX ||
+                 b0_first < -POST_MAX) && v <= POST_MAX && v >= -POST_MAX)
+              cnt_pair_order++;
+          end
+          if (v > POST_MAX) begin
+            v = POST_MAX;
+            cnt_saturated++;
+          end
+          if (v < -POST_MAX) begin
+            v = -POST_MAX;
+            cnt_saturated++;
+          end
+          ref_post[q][k][b] = byte'(v);
         end
       end
     end
@@ -695,21 +734,26 @@ module tb_wmem;
         fr_idx      = idx;
         fr_slot     = slot;
         fr_valid    = valid;
+        if (valid && !fr_priming && fr_valid && SLOT_MEMORY[slot] != fr_mem) cnt_mem_switch++;
         fr_term     = 1'b0;
+        fr_mem      = SLOT_MEMORY[slot];
         fr_flushed  = 1'b0;
         run_ref     = valid;
         rx_slot_ref = slot;
       end
 
-      if (word == (POS_PER_FRAME - 2) * NUM_PHASES) begin
+      // Rule 5 at position 12 - M, with the AW result of whichever word of
+      // the next frame the aligner delivers then
+      if (word == (POS_PER_FRAME - fr_mem) * NUM_PHASES) begin
         bit n_arm;
         bit n_slot;
         n_arm   = seen.valid && seen.frame == (fr_idx + 1) % 16;
         n_slot  = s_hit[cycle] ? s_pol[cycle] : (n_arm ? seen.slot : fr_slot);
         fr_term = s_valid[cycle] && (n_slot != fr_slot);
         if (fr_term) cnt_term++;
+        if (fr_term && fr_valid) cnt_term_mem[fr_mem]++;
       end
-      term_now = fr_term && pos >= POS_PER_FRAME - 2;
+      term_now = fr_term && pos >= POS_PER_FRAME - fr_mem;
 
       if (k == 0) begin
         // DEC values of the tag cycle, one slot before entry
@@ -726,15 +770,17 @@ module tb_wmem;
             term: term_now,
             last_frame: term_now,
             chain_start: fr_chain && pos == 0,
+            memory: MEM_W'(fr_mem),
             frame_idx: FRAME_IDX_W'(fr_idx),
             pos: POS_W'(pos)
         };
         exp_desc[p] = '{
             valid: fr_valid,
             slot: fr_slot,
-            skip: fr_priming && pos < 2,
+            skip: fr_priming && pos < fr_mem,
             mask_b1: fr_chain && pos == 0,
             mask_b2: fr_chain && pos < 2,
+            mask_b3: fr_chain && pos < 3,
             iters: ITER_W'(s_iters[tag_cycle]),
             offset: OFFSET_W'(s_offset[tag_cycle])
         };
@@ -866,6 +912,13 @@ module tb_wmem;
     cnt_late_arms = 0;
     cnt_resumed   = 0;
     cnt_term_negative = 0;
+    for (int m = 0; m <= MAX_MEMORY; m++) cnt_term_mem[m] = 0;
+    cnt_mem_switch = 0;
+    cnt_shared_reads = 0;
+    cnt_pair_high = 0;
+    cnt_pair_low = 0;
+    cnt_pair_order = 0;
+    fr_mem        = MIN_MEMORY;
     for (int k = 0; k < NUM_PHASES; k++) cnt_flush_phase[k] = 0;
     in_epoch      = 1'b0;
     top_pos       = -1;
@@ -880,6 +933,8 @@ module tb_wmem;
     cfg.prof = '0;
     cfg.prof[0].rows = 3'd4;
     cfg.prof[1].rows = 3'd3;
+    cfg.prof[0].memory = MEM_W'(SLOT_MEMORY[0]);
+    cfg.prof[1].memory = MEM_W'(SLOT_MEMORY[1]);
     cfg.tx_en = 1'b0;
     cfg.rx_en = 1'b1;
     cfg.tx_start_slot = 1'b0;
@@ -914,12 +969,24 @@ module tb_wmem;
     end
     check(cnt_term_negative >= 4 * (NUM_PHASES - 1),
           "coverage: termination words received with negative information LLRs");
+    check(cnt_term_mem[MIN_MEMORY] >= 1 && cnt_term_mem[MAX_MEMORY] >= 1,
+          "coverage: terminated frames of each memory");
+    check(cnt_mem_switch >= 2, "coverage: chain starts that change the memory");
+    check(N_PROC < 2 || cnt_shared_reads > 0, "coverage: B3 reads of the shared cell");
+    check(N_PROC < 2 || (cnt_pair_high > 0 && cnt_pair_low > 0),
+          "coverage: two-delta taps limited at 127 and at -127");
+    check(N_PROC < 2 || cnt_pair_order > 0,
+          "coverage: two-delta taps that one limit per delta would change");
 
     $display(
         "frames valid %0d, priming %0d, invalid %0d, chain starts %0d, unannounced %0d, terminated %0d",
         cnt_frames_valid, cnt_priming, cnt_invalid, cnt_switch, cnt_unannounced, cnt_term);
     $display("exit words %0d, updates %0d, saturations %0d, late arms %0d, resumed %0d, checks %0d",
              cnt_exit_words, cnt_updates, cnt_saturated, cnt_late_arms, cnt_resumed, checks);
+    $display("terminated by memory 2 %0d, 3 %0d, memory changes %0d, shared reads %0d",
+             cnt_term_mem[MIN_MEMORY], cnt_term_mem[MAX_MEMORY], cnt_mem_switch, cnt_shared_reads);
+    $display("two-delta taps limited high %0d, low %0d, order-sensitive %0d", cnt_pair_high,
+             cnt_pair_low, cnt_pair_order);
     $display("flushes by phase %0d %0d %0d %0d %0d %0d, negative termination words %0d",
              cnt_flush_phase[0], cnt_flush_phase[1], cnt_flush_phase[2], cnt_flush_phase[3],
              cnt_flush_phase[4], cnt_flush_phase[5], cnt_term_negative);
