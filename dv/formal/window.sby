@@ -7,12 +7,12 @@ prove
 cover
 
 [options]
-# The prove task is unbounded, by k-induction over 38 steps. The cover task
-# looks for each cover trace within 64 steps.
+# The prove task is unbounded, by k-induction over 44 steps. The cover task
+# looks for each cover trace within 110 steps.
 prove: mode prove
-prove: depth 38
+prove: depth 44
 cover: mode cover
-cover: depth 64
+cover: depth 110
 
 [engines]
 prove: smtbmc yices
