@@ -25,7 +25,8 @@ DUT = $(RTL)/scw_ram_1r1w.sv \
       $(RTL)/scw_wmem.sv \
       $(RTL)/scw_wctl.sv
 SVA = $(ROOT)/dv/sva/scw_wmem_sva.sv \
-      $(ROOT)/dv/sva/scw_wctl_sva.sv
+      $(ROOT)/dv/sva/scw_wctl_sva.sv \
+      $(ROOT)/dv/sva/scw_window_sva.sv
 TB  = tb_wmem_pkg.sv tb_proc.sv tb_wmem.sv
 
 # Waivers: the shared package and interfaces carry members that only other

@@ -68,6 +68,26 @@ module tb_wmem;
       .ev_exit (ev)
   );
 
+  // Window checker of the decoder, bound here because the bench has no
+  // scw_dec around the two units
+  scw_window_sva u_window_sva (
+      .clk       (clk),
+      .rst       (rst),
+      .rx_valid  (rx.valid),
+      .slot_valid(cfg.slot_valid),
+      .memory    ('{cfg.prof[0].memory, cfg.prof[1].memory}),
+      .armed     (rxctl.armed),
+      .phase_lead(entry.phase_lead),
+      .entry_tag (entry.tag),
+      .entry_desc(entry.desc),
+      .exit_valid(exitp.valid),
+      .exit_phase(exitp.phase),
+      .exit_tag  (exitp.tag),
+      .exit_desc (exitp.desc),
+      .claim     (rxctl.claim),
+      .in_use    (rxctl.in_use)
+  );
+
   for (genvar i = 0; i < N_PROC; i++) begin : g_proc
     tb_proc #(
         .PROC_INDEX(i)
