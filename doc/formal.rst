@@ -37,6 +37,9 @@ The window proof connects to the two units only through their ports, the
 entry interface between them and the exit interface. The processors are left
 out, and their write-back inputs to the window memory are free because they
 carry only data. The register settings and the arm are free in every cycle.
+The coupling memory of each profile is free as well, and is 2 or 3 while its
+slot is valid, because a load validates no other value. Frames of either
+memory and chains that switch between them are therefore covered.
 The aligned words follow the delivery rules of the aligner: the first word
 after a gap is word 0 with the lock-start flag, every later word is the next
 word of the frame without the flag, and the AW result is held within a frame.
@@ -52,42 +55,65 @@ bit of both profiles.
 =================
 
 The harness carries the records of the entering positions through a shift
-register of 3 N_PROC + 3 slots, following the schedule of the Functional
+register of 3 N_PROC + 4 slots, following the schedule of the Functional
 Specification (section 5.2). The record sampled in the last phase of slot p
-must leave in slot p + 3 N_PROC + 3. A loss of lock clears every record. The
-exit is compared with this schedule in every cycle.
+must leave in slot p + 3 N_PROC + 4. A loss of lock clears every record. The
+exit is compared with this schedule in every cycle. The harness also counts
+down the 30 cycles after the last exit word of each slot, over which the slot
+must stay in use.
 
 The window properties are listed below.
 
-=====================  ===================================================================
-Property               Statement
-=====================  ===================================================================
-``exit_phase``         Word k of a leaving position leaves at phase k of the slot timer.
-``exit_valid``         A position leaves exactly when the schedule holds a valid record for
-                       that slot, so none is lost, duplicated or left over after a loss of
-                       lock.
-``exit_record``        The leaving tag and row-block descriptor equal those of the position
-                       as it entered, slot included, so positions leave in order and under
-                       the profile that they entered with.
-``entry_held``         The entering record is held from phase 1 to the end of its slot.
-``entry_desc``         The descriptor of row block p is valid with position p and names
-                       the same slot.
-``entry_pos``          A valid position number is below 12.
-``entry_term``         Only positions 10 and 11 enter as termination positions.
-``entry_order``        Positions entering in consecutive slots are consecutive in frame
-                       order, and the frame index steps after position 11.
-``entry_frame_slot``   Every position of a frame enters under the slot of its position 0.
-``claim_single``       At most one slot is claimed in a cycle.
-``claim_valid``        Only a valid slot is claimed.
-``claim_record``       A claim is followed by a valid position 0 under the claimed slot.
-``record_claimed``     A valid position 0 enters only under a slot claimed for it.
-``slot_held``          A slot is in use from its claim, through every slot in which the
-                       window carries one of its positions, up to its last exit word.
-=====================  ===================================================================
+======================  ==================================================================
+Property                Statement
+======================  ==================================================================
+``exit_phase``          Word k of a leaving position leaves at phase k of the slot timer.
+``exit_valid``          A position leaves exactly when the schedule holds a valid record
+                        for that slot, so none is lost, duplicated or left over after a
+                        loss of lock.
+``exit_record``         The leaving tag and row-block descriptor equal those of the
+                        position as it entered, slot included, so positions leave in order
+                        and under the profile that they entered with.
+``entry_held``          The entering record is held from phase 1 to the end of its slot.
+``entry_desc``          The descriptor of row block p is valid with position p and names
+                        the same slot.
+``entry_pos``           A valid position number is below 12.
+``entry_memory``        A valid position carries memory 2 or 3.
+``entry_claim_memory``  Position 0 carries the memory of the profile of its slot in the
+                        cycle of the claim.
+``entry_frame_memory``  Every position of a frame carries the memory of its position 0.
+``entry_term``          Only positions 12 - M to 11 enter as termination positions, with M
+                        the memory of the frame.
+``entry_term_span``     Positions 12 - M to 11 of a frame all enter as termination
+                        positions, or none of them does.
+``entry_last``          The last-frame flag of a position equals its termination flag.
+``entry_skip``          Row block p is skipped exactly when its frame is not delivered
+                        (a priming frame) and p is below the memory of the frame.
+``entry_masks``         Row block p masks B1 when p is position 0 of a chain, B2 when p is
+                        position 0 or 1, and B3 when p is position 0, 1 or 2.
+``entry_order``         Positions entering in consecutive slots are consecutive in frame
+                        order, and the frame index steps after position 11.
+``entry_frame_slot``    Every position of a frame enters under the slot of its position 0.
+``claim_single``        At most one slot is claimed in a cycle.
+``claim_valid``         Only a valid slot is claimed.
+``claim_record``        A claim is followed by a valid position 0 under the claimed slot.
+``record_claimed``      A valid position 0 enters only under a slot claimed for it.
+``slot_held``           A slot is in use from its claim, through every slot in which the
+                        window carries one of its positions, up to its last exit word.
+``release_hold``        A slot stays in use for 30 cycles after the last cycle E of the
+                        slot in which its last valid position leaves, that is up to cycle
+                        E + 30.
+``release_free``        A slot in use is held by a claim, a position in the window or in
+                        the cycle before, the 30 cycles after its last exit word, or the
+                        arm, so without them it leaves use in cycle E + 31.
+======================  ==================================================================
 
-Every position therefore leaves 6 (3 N_PROC + 3) cycles after it enters, word
-for word. This is 36 cycles in the proof build and 234 cycles at N_PROC = 12.
-The bound is exact.
+Every position therefore leaves 6 (3 N_PROC + 4) cycles after it enters, word
+for word. This is 42 cycles in the proof build and 240 cycles at N_PROC = 12.
+The bound is exact. The proof does not check which frame rule 5 marks for
+termination against the slot of the next frame, because that depends on the
+AW result and an arm that can arrive between rule 5 and the next frame. The
+window testbench checks it against its own model of the rules.
 
 3 Slot ownership
 ================
@@ -220,22 +246,31 @@ that the assumptions leave the assertions something to check.
 =========  ===========  ======================  ========================  =====  ======  =======
 Proof      Task         Properties              Kind                      Depth  Result  Seconds
 =========  ===========  ======================  ========================  =====  ======  =======
-window     ``prove``    all of section 2        unbounded, k-induction    38     pass    84
-window     ``cover``    4 events                cover                     64     pass    88
-slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    97
-slots      ``profile``  held_profile            unbounded, k-induction    4      pass    60
-slots      ``cover``    3 events                cover                     12     pass    63
+window     ``prove``    all of section 2        unbounded, k-induction    44     pass    299
+window     ``cover``    7 events                cover                     110    pass    262
+slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    240
+slots      ``profile``  held_profile            unbounded, k-induction    4      pass    154
+slots      ``cover``    3 events                cover                     12     pass    123
 order      ``prove``    all of section 4        unbounded, k-induction    3      pass    108
 order      ``bmc``      all of section 4        bounded                   76     pass    257
 order      ``cover``    2 events                cover                     70     pass    130
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an
-order check between two valid positions and a loss of lock with a valid
-record in the window. The slot events are a refused write to a slot that the
+order check between two valid positions, a loss of lock with a valid record
+in the window, position 9 entering as a termination position of a memory-3
+frame (reached at step 79), and a chain start that changes the memory from 2
+to 3 and one from 3 to 2 (both at step 97). The slot events are a refused write to a slot that the
 TX path uses, an accepted slot write and an accepted load. The order events
 are a clear while the watched block waits (reached at step 49) and the
 watched block leaving (step 69).
+
+The two window tasks were run again after the window grew to 3 N_PROC + 4
+stages and took the memory of each profile, and the three slot tasks after
+the profile slots took the memory field and the B3 entries. Each ran through
+``dv/formal/run.sh`` as ``make formal`` calls it, with at most two proofs at
+once on the shared machine, and their times are from those runs, not from
+the CI run above.
 
 The three order tasks were run again after the order prove task and
 ``block_slot_time`` were added, each through ``dv/formal/run.sh`` as
@@ -344,18 +379,28 @@ end delay of 21 cycles failed ``a_block_slot_time`` there. With
 checker compared the same numbers of blocks. A copy of the window
 memory whose tags survive a loss of lock failed the window proof.
 
+The runs above were made before the window grew to 3 N_PROC + 4 stages. The
+checkers ``scw_window_sva``, ``scw_wctl_sva`` and ``scw_wmem_sva`` now hold the
+memory, termination, skip, mask and slot-hold properties of section 2. They
+pass in the window testbench, which instantiates ``scw_window_sva`` itself
+because it has no ``scw_dec``, at N_PROC = 3 and 12. The four top-level runs
+have not been repeated against the memory-3 window.
+
 7 Limits
 ========
 
 The proofs leave out the following, which are listed as known issues:
 
 * The window proof runs with one processor, which gives two conveyor
-  segments and one hand-over between them. Builds with more processors are
-  checked by the simulation runs only.
-* The window memory keeps a slot in use for four slots after its last exit
-  word, and that part of the slot-use bound is not proved. The deframer's
-  part is proved by ``block_slot_time`` at Z = 40, and the whole bound is
-  checked by ``block_slot_in_use`` in the simulation runs.
+  segments and one hand-over between them, no tap that takes two
+  write-backs and no check of posterior values. Builds with more processors
+  are checked by the simulation runs only, and the shared read cell and the
+  two-delta tap by the window testbench only.
+* The slot-use bound is proved in two parts. The window proof proves the hold
+  of five slots after the last exit word (``release_hold`` and
+  ``release_free``), and ``block_slot_time`` proves the deframer's part at
+  Z = 40. That the two parts meet is checked by ``block_slot_in_use`` in the
+  simulation runs only.
 * The unbounded order proof runs at Z = 40, where no two blocks end in one
   position. Positions in which several blocks end, as at Z = 160, are
   checked to 72 cycles from reset only, by the ``full`` task outside
