@@ -379,12 +379,25 @@ end delay of 21 cycles failed ``a_block_slot_time`` there. With
 checker compared the same numbers of blocks. A copy of the window
 memory whose tags survive a loss of lock failed the window proof.
 
-The runs above were made before the window grew to 3 N_PROC + 4 stages. The
-checkers ``scw_window_sva``, ``scw_wctl_sva`` and ``scw_wmem_sva`` now hold the
-memory, termination, skip, mask and slot-hold properties of section 2. They
-pass in the window testbench, which instantiates ``scw_window_sva`` itself
-because it has no ``scw_dec``, at N_PROC = 3 and 12. The four top-level runs
-have not been repeated against the memory-3 window.
+The checkers ``scw_window_sva``, ``scw_wctl_sva`` and ``scw_wmem_sva`` hold
+the memory, termination, skip, mask and slot-hold properties of section 2.
+They pass in the window testbench, which instantiates ``scw_window_sva``
+itself because it has no ``scw_dec``, at N_PROC = 3 and 12. After the window
+grew to 3 N_PROC + 4 stages, the four runs above passed again with the
+memory-3 versions of every unit, with the same block counts, and two more
+runs of the same target under memory 3 passed as well. They are listed below.
+
+===============================  =====  ==========================================  ======
+Run                              Seed   Exercises                                   Result
+===============================  =====  ==========================================  ======
+``switch`` (+prof=0 +prof2=2)    311    three switches between memory 2 and 3 at   pass
+                                        the minimum spacing, 602 blocks compared
+``relock`` (+prof=2)             329    loss of lock and relock under memory 3, 98  pass
+                                        blocks compared and 3 cleared
+===============================  =====  ==========================================  ======
+
+Both runs were made by overriding the arguments of ``make formal-sim-switch``
+and ``make formal-sim-relock``, and neither is part of ``make formal``.
 
 7 Limits
 ========
