@@ -384,8 +384,10 @@ the memory, termination, skip, mask and slot-hold properties of section 2.
 They pass in the window testbench, which instantiates ``scw_window_sva``
 itself because it has no ``scw_dec``, at N_PROC = 3 and 12. After the window
 grew to 3 N_PROC + 4 stages, the four runs above passed again with the
-memory-3 versions of every unit, with the same block counts, and two more
-runs of the same target under memory 3 passed as well. They are listed below.
+memory-3 versions of every unit. The order checker compared 213 blocks in
+the ``switch`` run and 63 in the ``exit_latency`` run, as before, and 98 in
+the ``relock`` run, where the clear dropped 3. Two more runs of the same
+target under memory 3 passed as well. They are listed below.
 
 ===============================  =====  ==========================================  ======
 Run                              Seed   Exercises                                   Result
