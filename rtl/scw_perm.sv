@@ -55,37 +55,48 @@ module scw_perm
     return lane_post_t'(value);
   endfunction
 
-  // The clamped circulants are the narrowest point of the read side, so the
-  // read register sits in front of the shifters.
-  lane_post_t                        clamped_q[NUM_MATS][GROUP_COLS][Z];
-  logic       [LANES-1:0][MAT_W-1:0] mat_q;
+  // The four-to-one matrix select is made ahead of the read register, where
+  // the words come straight from the conveyor registers. The shifters and the
+  // Q stage behind the register then start from one lane word, and the
+  // register holds as many bits as four clamped words would.
+  lane_post_t                        clamped [NUM_MATS][GROUP_COLS] [Z];
+  lane_post_t                        picked  [   LANES][         Z];
+  lane_post_t                        picked_q[   LANES][         Z];
   logic       [LANES-1:0][ROT_W-1:0] shift_q;
-  lane_post_t                        level    [   LANES][   ROT_W+1][Z];
+  lane_post_t                        level   [   LANES][   ROT_W+1] [Z];
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     /*verilator unroll_disable*/
     for (int m = 0; m < NUM_MATS; m++) begin
       for (int a = 0; a < GROUP_COLS; a++) begin
         /*verilator unroll_disable*/
-        for (int z = 0; z < Z; z++) clamped_q[m][a][z] <= clamp(rd_post[m][a*Z+z]);
+        for (int z = 0; z < Z; z++) clamped[m][a][z] = clamp(rd_post[m][a*Z+z]);
       end
     end
-    mat_q   <= rd_mat;
+    /*verilator unroll_disable*/
+    for (int l = 0; l < LANES; l++) begin
+      /*verilator unroll_disable*/
+      for (int z = 0; z < Z; z++) begin
+        case (rd_mat[l])
+          MAT_W'(0): picked[l][z] = clamped[0][l/MAX_COL_EDGES][z];
+          MAT_W'(1): picked[l][z] = clamped[1][l/MAX_COL_EDGES][z];
+          MAT_W'(2): picked[l][z] = clamped[2][l/MAX_COL_EDGES][z];
+          default:   picked[l][z] = clamped[3][l/MAX_COL_EDGES][z];
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    /*verilator unroll_disable*/
+    for (int l = 0; l < LANES; l++) picked_q[l] <= picked[l];
     shift_q <= rd_shift;
   end
 
   always_comb begin
     /*verilator unroll_disable*/
     for (int l = 0; l < LANES; l++) begin
-      /*verilator unroll_disable*/
-      for (int z = 0; z < Z; z++) begin
-        case (mat_q[l])
-          MAT_W'(0): level[l][0][z] = clamped_q[0][l/MAX_COL_EDGES][z];
-          MAT_W'(1): level[l][0][z] = clamped_q[1][l/MAX_COL_EDGES][z];
-          MAT_W'(2): level[l][0][z] = clamped_q[2][l/MAX_COL_EDGES][z];
-          default:   level[l][0][z] = '0;
-        endcase
-      end
+      level[l][0] = picked_q[l];
       for (int b = 0; b < ROT_W; b++) begin
         /*verilator unroll_disable*/
         for (int z = 0; z < Z; z++) begin

@@ -36,15 +36,14 @@ module scw_proc
     return valid && !skip && (iters > ITER_W'(PROC_INDEX));
   endfunction
 
-  // Edges of masked matrices leave the lane table
-  function automatic proc_lanes_t active_lanes(input group_lanes_t lanes, input logic mask_b1,
-                                               input logic mask_b2);
+  // Edges of masked matrices leave the lane table, mask bit m for Bm
+  function automatic proc_lanes_t active_lanes(input group_lanes_t lanes,
+                                               input logic [NUM_MATS-1:0] mask);
     proc_lanes_t result;
     for (int l = 0; l < LANES; l++) begin
-      result[l].valid = lanes[l].valid && !(mask_b1 && lanes[l].mat == MAT_W'(1))
-                        && !(mask_b2 && lanes[l].mat == MAT_W'(2));
-      result[l].mat = lanes[l].mat;
-      result[l].row = lanes[l].row;
+      result[l].valid = lanes[l].valid && !mask[lanes[l].mat];
+      result[l].mat   = lanes[l].mat;
+      result[l].row   = lanes[l].row;
       result[l].shift = lanes[l].shift[ROT_W-1:0];
     end
     return result;
@@ -101,24 +100,30 @@ module scw_proc
   // Lane tables
   // --------------------------------------------------------------------------
   // Phases 6 and 7 never occur and read an empty table
-  group_lanes_t [1:0][(1 << PHASE_W)-1:0] padded;
-  proc_lanes_t                            rd_lanes;
-  proc_lanes_t                            look_lanes;
-  proc_lanes_t                            msg_lanes;
-  proc_lanes_t                            delta_lanes;
+  group_lanes_t [         1:0][(1 << PHASE_W)-1:0] padded;
+  proc_lanes_t                                     rd_lanes;
+  proc_lanes_t                                     look_lanes;
+  proc_lanes_t                                     msg_lanes;
+  proc_lanes_t                                     delta_lanes;
+  logic         [NUM_MATS-1:0]                     rd_mask;
+  logic         [NUM_MATS-1:0]                     look_mask;
+
+  assign rd_mask = {port.rd_desc.mask_b3, port.rd_desc.mask_b2, port.rd_desc.mask_b1, 1'b0};
+  assign look_mask = {
+    tag_desc[LOOKUP_STAGE].mask_b3,
+    tag_desc[LOOKUP_STAGE].mask_b2,
+    tag_desc[LOOKUP_STAGE].mask_b1,
+    1'b0
+  };
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
       padded[s] = '0;
       for (int k = 0; k < NUM_PHASES; k++) padded[s][k] = cfg.prof[s].lanes[k];
     end
-    rd_lanes = active_lanes(padded[port.rd_desc.slot][port.rd_phase], port.rd_desc.mask_b1,
-                            port.rd_desc.mask_b2);
-    look_lanes = active_lanes(
-      padded[tag_desc[LOOKUP_STAGE].slot][tag_phase[LOOKUP_STAGE]],
-      tag_desc[LOOKUP_STAGE].mask_b1,
-      tag_desc[LOOKUP_STAGE].mask_b2
-    );
+    rd_lanes = active_lanes(padded[port.rd_desc.slot][port.rd_phase], rd_mask);
+    look_lanes =
+        active_lanes(padded[tag_desc[LOOKUP_STAGE].slot][tag_phase[LOOKUP_STAGE]], look_mask);
     for (int l = 0; l < LANES; l++) look_lanes[l].valid = look_lanes[l].valid && msg_enable;
   end
 

@@ -5,7 +5,7 @@
 interface scw_proc_if;
   import scw_pkg::*;
 
-  // Read side, phase k of slot s: word k of positions r, r-1 and r-2
+  // Read side, phase k of slot s: word k of positions r to r-3
   logic                       rd_valid;
   logic        [ PHASE_W-1:0] rd_phase;
   post_word_t  [NUM_MATS-1:0] rd_post;
