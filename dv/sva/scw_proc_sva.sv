@@ -27,6 +27,7 @@ module scw_proc_sva
   localparam int OUT_STAGE = 2 * NUM_PHASES;
   localparam int LINK_STAGE = 3 * NUM_PHASES;
   localparam int LINK_LOAD_STAGE = 2 * NUM_PHASES + 1;
+  localparam logic [NUM_MATS-1:0] MASK_B3_ALONE = 4'b1000;
 
   function automatic logic update(input logic valid, input logic skip,
                                   input logic [ITER_W-1:0] iters);
@@ -58,12 +59,16 @@ module scw_proc_sva
   // --------------------------------------------------------------------------
   // Read history
   // --------------------------------------------------------------------------
-  logic [LINK_STAGE:1]              valid_line;
-  logic [LINK_STAGE:1]              update_line;
-  logic [LINK_STAGE:1][PHASE_W-1:0] phase_line;
+  logic [LINK_STAGE:1]               valid_line;
+  logic [LINK_STAGE:1]               update_line;
+  logic [LINK_STAGE:1][ PHASE_W-1:0] phase_line;
+  logic [  WB_STAGE:1][NUM_MATS-1:0] mask_line;
 
   always_ff @(posedge clk) begin
     valid_line <= {valid_line[LINK_STAGE-1:1], rd_valid};
+    mask_line <= {
+      mask_line[WB_STAGE-1:1], {rd_desc.mask_b3, rd_desc.mask_b2, rd_desc.mask_b1, 1'b0}
+    };
     update_line <= {
       update_line[LINK_STAGE-1:1], update(rd_desc.valid, rd_desc.skip, rd_desc.iters)
     };
@@ -141,6 +146,13 @@ module scw_proc_sva
   assert property (@(posedge clk) disable iff (rst)
       settled >= WB_STAGE && !wb_valid |-> ~|wb_delta);
 
+  // A masked matrix reaches no position, so its write-back word stays zero.
+  for (genvar m = 1; m < NUM_MATS; m++) begin : g_masked
+    a_masked_quiet :
+    assert property (@(posedge clk) disable iff (rst)
+        settled >= WB_STAGE && wb_valid && mask_line[WB_STAGE][m] |-> ~|wb_delta[m]);
+  end
+
   // --------------------------------------------------------------------------
   // Outgoing state
   // --------------------------------------------------------------------------
@@ -184,6 +196,11 @@ module scw_proc_sva
   cover property (@(posedge clk) disable iff (rst) wb_valid && wb_phase == '0);
   c_passthrough :
   cover property (@(posedge clk) disable iff (rst) passthrough && rd_phase == '0);
+  c_b3_write_back :
+  cover property (@(posedge clk) disable iff (rst) wb_valid && |wb_delta[3]);
+  c_b3_masked_alone :
+  cover property (@(posedge clk) disable iff (rst)
+      wb_valid && mask_line[WB_STAGE] == MASK_B3_ALONE);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (rst) wb_valid && wb_phase == PHASE_W'(LAST_PHASE) ##1 wb_valid);
 

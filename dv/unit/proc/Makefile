@@ -5,6 +5,7 @@
 ROOT   := $(abspath ../../..)
 BUILD  ?= $(ROOT)/build/proc
 SEED   ?= 1
+MODE   ?= 0
 
 RTL := $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/macros/fakeregfile_64x64.sv \
@@ -20,18 +21,16 @@ RTL := $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/scw_proc.sv
 
 SVA   := $(ROOT)/dv/sva/scw_proc_sva.sv
-MODEL := $(ROOT)/dv/model/scw_ref.c
 HERE  := $(abspath .)
 
 # Slots per run at each circulant size
 SLOTS_40  := 240
-SLOTS_160 := 40
+SLOTS_160 := 64
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall \
                    --x-assign unique --x-initial unique \
                    -O1 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0 \
-                   -CFLAGS -O1 -CFLAGS -I$(ROOT)/dv/model -CFLAGS -I$(ROOT)/sw \
-                   --top-module tb_proc
+                   -CFLAGS -O1 --top-module tb_proc
 
 include $(ROOT)/dv/coverage/bench.mk
 VERILATOR_FLAGS += $(SCW_BENCH_FLAGS)
@@ -39,29 +38,36 @@ VERILATOR_FLAGS += $(SCW_BENCH_FLAGS)
 # ----------------------------------------------------------------------------
 # Targets
 # ----------------------------------------------------------------------------
-.PHONY: build test run lint clean
+.PHONY: build test run run-built lint clean
 
 build:
 	$(MAKE) --no-print-directory $(BUILD)/z40/Vtb_proc Z=40 SLOTS=$(SLOTS_40)
 	$(MAKE) --no-print-directory $(BUILD)/z160/Vtb_proc Z=160 SLOTS=$(SLOTS_160)
 
 # A mutant run lints its copy before the test, and passes LINTED so that the
-# same lint does not run twice.
+# same lint does not run twice. Each size is built once, before its runs, and
+# mode 0 and mode 1 put memory 3 in one slot and memory 2 in the other.
 test:
 	bash $(ROOT)/dv/suite.sh \
 	  $(if $(LINTED),,"lint_z40:$(MAKE) --no-print-directory lint Z=40") \
 	  $(if $(LINTED),,"lint_z160:$(MAKE) --no-print-directory lint Z=160") \
-	  "proc_z40:$(MAKE) --no-print-directory run Z=40 SLOTS=$(SLOTS_40)" \
-	  "proc_z160:$(MAKE) --no-print-directory run Z=160 SLOTS=$(SLOTS_160)"
+	  "build_z40:$(MAKE) --no-print-directory $(BUILD)/z40/Vtb_proc Z=40 SLOTS=$(SLOTS_40)" \
+	  "build_z160:$(MAKE) --no-print-directory $(BUILD)/z160/Vtb_proc Z=160 SLOTS=$(SLOTS_160)" \
+	  "proc_z40_m0@build_z40:$(MAKE) --no-print-directory run-built Z=40 MODE=0" \
+	  "proc_z40_m1@build_z40:$(MAKE) --no-print-directory run-built Z=40 MODE=1" \
+	  "proc_z160_m0@build_z160:$(MAKE) --no-print-directory run-built Z=160 MODE=0" \
+	  "proc_z160_m1@build_z160:$(MAKE) --no-print-directory run-built Z=160 MODE=1"
 
-run: $(BUILD)/z$(Z)/Vtb_proc
-	$(BUILD)/z$(Z)/Vtb_proc +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED)
+run: $(BUILD)/z$(Z)/Vtb_proc run-built
 
-$(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(SVA) $(MODEL) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(HERE)/lint.vlt
+run-built:
+	$(BUILD)/z$(Z)/Vtb_proc +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +mode=$(MODE)
+
+$(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(HERE)/lint.vlt
 	mkdir -p $(BUILD)/z$(Z)
 	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/z$(Z) -j 2 \
 	  +define+SCW_Z=$(Z) +define+SCW_N_PROC=12 +define+TB_SLOTS=$(SLOTS) \
-	  $(HERE)/lint.vlt $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(MODEL)
+	  $(HERE)/lint.vlt $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c
 
 # Lint the processor alone through its flat-port shell
 lint:

@@ -25,14 +25,16 @@ module tb_proc;
   localparam int RESET_END = RESET_START + 3;
 
   // --------------------------------------------------------------------------
-  // Reference model glue
+  // Reference glue
   // --------------------------------------------------------------------------
   import "DPI-C" function int glue_init(
     input int seed,
     input int z,
-    input int second_proc
+    input int second_proc,
+    input int mode
   );
   import "DPI-C" function int glue_prof_rows(input int slot);
+  import "DPI-C" function int glue_prof_memory(input int slot);
   import "DPI-C" function int glue_prof_edges(input int slot);
   import "DPI-C" function int glue_lane(
     input int slot,
@@ -124,6 +126,7 @@ module tb_proc;
   // Results
   // --------------------------------------------------------------------------
   int seed;
+  int mode;
   int passed;
   int failed;
   int reports;
@@ -151,6 +154,7 @@ module tb_proc;
   // --------------------------------------------------------------------------
   task automatic load_profiles();
     for (int s = 0; s < 2; s++) begin
+      cfg.prof[s].memory    = MEM_W'(glue_prof_memory(s));
       cfg.prof[s].rows      = 3'(glue_prof_rows(s));
       cfg.prof[s].num_edges = EDGE_W'(glue_prof_edges(s));
       for (int k = 0; k < NUM_PHASES; k++) begin
@@ -204,6 +208,7 @@ module tb_proc;
       desc_now.skip    = glue_desc(u, 2) != 0;
       desc_now.mask_b1 = glue_desc(u, 3) != 0;
       desc_now.mask_b2 = glue_desc(u, 4) != 0;
+      desc_now.mask_b3 = glue_desc(u, 7) != 0;
       desc_now.iters   = ITER_W'(glue_desc(u, 5));
       desc_now.offset  = OFFSET_W'(glue_desc(u, 6));
       for (int z = 0; z < Z; z++) begin
@@ -428,8 +433,9 @@ module tb_proc;
     passthroughs   = 0;
     satisfied      = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (glue_init(seed, Z, SECOND_PROC) != 0) begin
-      $display("FAIL reference model setup");
+    if (!$value$plusargs("mode=%d", mode)) mode = 0;
+    if (glue_init(seed, Z, SECOND_PROC, mode) != 0) begin
+      $display("FAIL reference setup");
       $display("0 passed, 1 failed");
       $fatal(1);
     end
@@ -457,7 +463,7 @@ module tb_proc;
     end
 
     if (reports > MAX_REPORTS) $display("%0d further failures not shown", reports - MAX_REPORTS);
-    $display("Z %0d, %0d slots, seed %0d", Z, NUM_SLOTS, seed);
+    $display("Z %0d, %0d slots, seed %0d, mode %0d", Z, NUM_SLOTS, seed, mode);
     $display("%0d updates, %0d passthroughs, %0d satisfied, %0d nonzero deltas", updates,
              passthroughs, satisfied, nonzero_deltas);
     if (glue_summary() != 0 || updates == 0 || passthroughs == 0 || satisfied == 0) begin
