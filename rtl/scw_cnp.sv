@@ -86,12 +86,11 @@ module scw_cnp
   // --------------------------------------------------------------------------
   // Processor 0 reads the zero state, whose messages are all zero. A lane
   // that does not update passes the received sign on instead.
-  mag_t                                   mag          [Z] [LANES];
-  logic         [   LANES-1:0]            post_sign    [Z];
-  mag_t                                   mag_q2       [Z] [LANES];
-  logic         [   LANES-1:0]            post_sign_q2 [Z];
-  logic         [MAX_ROWS-1:0][LANES-1:0] row_lanes_q2;
-  phase_signs_t                           sign_now;
+  mag_t                     mag         [Z] [LANES];
+  logic         [LANES-1:0] post_sign   [Z];
+  mag_t                     mag_q2      [Z] [LANES];
+  logic         [LANES-1:0] post_sign_q2[Z];
+  phase_signs_t             sign_now;
 
   always_comb begin
     /*verilator unroll_disable*/
@@ -132,9 +131,23 @@ module scw_cnp
     mag_q2       <= mag;
     form_signs   <= sign_now;
     post_sign_q2 <= post_sign;
-    for (int j = 0; j < MAX_ROWS; j++) begin
-      for (int l = 0; l < LANES; l++) begin
-        row_lanes_q2[j][l] <= lane_valid[l] && (lane_row[l] == ROW_W'(j));
+  end
+
+  // The lane-row flags are registered once for every ROW_GROUP checks. A
+  // single copy would drive the leaves of all Z minimum trees and start the
+  // worst path of the processor with a deep buffer tree. The copies are
+  // equal, so they carry keep to stop synthesis from joining them again.
+  localparam int ROW_GROUP = 8;
+  localparam int ROW_COPIES = (Z + ROW_GROUP - 1) / ROW_GROUP;
+
+  (* keep *) logic [MAX_ROWS-1:0][LANES-1:0] row_lanes_q2[ROW_COPIES];
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < ROW_COPIES; c++) begin
+      for (int j = 0; j < MAX_ROWS; j++) begin
+        for (int l = 0; l < LANES; l++) begin
+          row_lanes_q2[c][j][l] <= lane_valid[l] && (lane_row[l] == ROW_W'(j));
+        end
       end
     end
   end
@@ -161,7 +174,7 @@ module scw_cnp
         for (int l = 0; l < LANES; l++) begin
           level[l]     = NODE_INIT;
           level[l].idx = LANE_W'(l);
-          if (row_lanes_q2[j][l]) level[l].min1 = mag_q2[z][l];
+          if (row_lanes_q2[z/ROW_GROUP][j][l]) level[l].min1 = mag_q2[z][l];
         end
         for (int n = 0; n < LANES - 1; n++) level[LANES+n] = merge(level[2*n], level[2*n+1]);
         phase_row = '{
@@ -171,8 +184,8 @@ module scw_cnp
         };
         acc_next[z].rows[j] = merge_row(acc_first ? ROW_INIT : acc[z].rows[j], phase_row);
         acc_next[z].parity[j] = (acc_first ? 1'b0 : acc[z].parity[j])
-                                ^ (^(form_signs[z] & row_lanes_q2[j]));
-        post_parity[z][j] = ^(post_sign_q2[z] & row_lanes_q2[j]);
+                                ^ (^(form_signs[z] & row_lanes_q2[z/ROW_GROUP][j]));
+        post_parity[z][j] = ^(post_sign_q2[z] & row_lanes_q2[z/ROW_GROUP][j]);
       end
       unsatisfied[z] = |read_parity[z];
     end
