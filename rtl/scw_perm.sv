@@ -55,10 +55,10 @@ module scw_perm
     return lane_post_t'(value);
   endfunction
 
-  // The four-to-one matrix select is made ahead of the read register, where
-  // the words come straight from the conveyor registers. The shifters and the
-  // Q stage behind the register then start from one lane word, and the
-  // register holds as many bits as four clamped words would.
+  // Each lane selects its matrix ahead of the read register, where the words
+  // arrive straight from conveyor registers, so that no four-to-one select
+  // sits in front of the shifters and the Q stage. The lane register holds as
+  // many bits as four clamped words.
   lane_post_t                        clamped [NUM_MATS][GROUP_COLS] [Z];
   lane_post_t                        picked  [   LANES][         Z];
   lane_post_t                        picked_q[   LANES][         Z];
