@@ -58,7 +58,8 @@ test:
 	  "proc_z160_m0@build_z160:$(MAKE) --no-print-directory run-built Z=160 MODE=0" \
 	  "proc_z160_m1@build_z160:$(MAKE) --no-print-directory run-built Z=160 MODE=1"
 
-run: $(BUILD)/z$(Z)/Vtb_proc run-built
+run: $(BUILD)/z$(Z)/Vtb_proc
+	$(MAKE) --no-print-directory run-built
 
 run-built:
 	$(BUILD)/z$(Z)/Vtb_proc +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +mode=$(MODE)
