@@ -18,8 +18,9 @@ module scw_ohp
   localparam int SEQ_W = 5;
   localparam int SLOT_CNT_W = 4;
   localparam int TRUST_W = 2;
-  localparam logic [POS_W-1:0] CRC_POS_FIRST = POS_W'(8);
-  localparam logic [POS_W-1:0] CRC_POS_LAST = POS_W'(9);
+  localparam logic [MEM_W-1:0] MEMORY_M3 = MEM_W'(MAX_MEMORY);
+  localparam logic [POS_W-1:0] CRC_LAST_M2 = POS_W'(POS_PER_FRAME - 1 - MIN_MEMORY);
+  localparam logic [POS_W-1:0] CRC_LAST_M3 = POS_W'(POS_PER_FRAME - 1 - MAX_MEMORY);
   localparam logic [SLOT_CNT_W-1:0] ARM_LEAD_ENDS = SLOT_CNT_W'(ARM_DELAY_SLOTS - 2);
   localparam logic [COL_W-1:0] ALL_COLS = COL_W'(NUM_COLS);
   localparam logic [COL_W-1:0] WORD_COLS = COL_W'(GROUP_COLS);
@@ -37,7 +38,7 @@ module scw_ohp
   // --------------------------------------------------------------------------
   // Exit slot and position count
   // --------------------------------------------------------------------------
-  // Every exit slot counts, valid or not, so that a position is judged two
+  // Every exit slot counts, valid or not, so that a position is judged three
   // slots after it leaves whatever follows it.
   logic                  slot_end;
   logic [SLOT_CNT_W-1:0] slot_count;
@@ -67,6 +68,7 @@ module scw_ohp
   logic                           word_checked;
   logic                           word_mask_b1;
   logic                           word_mask_b2;
+  logic                           word_mask_b3;
   group_lanes_t                   word_lanes;
   logic         [  WORD_BITS-1:0] word_hard;
   logic         [  WORD_BITS-1:0] word_info;
@@ -104,6 +106,8 @@ module scw_ohp
     word_checked    <= exitp.desc.valid && !exitp.desc.skip;
     word_mask_b1    <= exitp.desc.mask_b1;
     word_mask_b2    <= exitp.desc.mask_b2;
+    // A memory-2 row block has no B3 edges, whatever its descriptor says.
+    word_mask_b3    <= exitp.desc.mask_b3 || exitp.tag.memory != MEMORY_M3;
     word_lanes      <= lanes;
     word_hard       <= exitp.hard;
     word_info       <= exitp.hard & info_mask;
@@ -150,6 +154,7 @@ module scw_ohp
       .hard      (word_hard),
       .mask_b1   (word_mask_b1),
       .mask_b2   (word_mask_b2),
+      .mask_b3   (word_mask_b3),
       .done      (syn_done),
       .nonzero   (syn_nonzero)
   );
@@ -161,6 +166,7 @@ module scw_ohp
       .word_first(word_first),
       .word_last (word_last),
       .pos       (word_tag.pos),
+      .memory    (word_tag.memory),
       .info_cols (word_cols),
       .hard      (word_info),
       .crc_ok    (crc_ok)
@@ -176,6 +182,7 @@ module scw_ohp
     logic                  fail;
     logic                  cover1;
     logic                  cover2;
+    logic                  cover3;
     logic [SEQ_W-1:0]      seq;
     logic [SLOT_CNT_W-1:0] slot_count;
   } pos_record_t;
@@ -189,6 +196,7 @@ module scw_ohp
   logic                      pending_checked;
   logic                      pending_mask_b1;
   logic                      pending_mask_b2;
+  logic                      pending_mask_b3;
 
   // An invalid slot leaves a record too. Its row block is not checked, so it
   // covers nothing.
@@ -202,6 +210,7 @@ module scw_ohp
       pending_checked    <= word_checked;
       pending_mask_b1    <= word_mask_b1;
       pending_mask_b2    <= word_mask_b2;
+      pending_mask_b3    <= word_mask_b3;
     end
   end
 
@@ -213,11 +222,12 @@ module scw_ohp
     end
   end
 
-  // Row block t closes as position t leaves and judges positions t, t-1, t-2.
+  // Row block t closes as position t leaves and judges positions t to t-3.
   // Records shift whole, although the older ones need only some fields.
   pos_record_t current;
   /* verilator lint_off UNUSEDSIGNAL */
   pos_record_t previous;
+  pos_record_t older;
   pos_record_t oldest;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -230,6 +240,7 @@ module scw_ohp
     current.fail       = checked;
     current.cover1     = checked && !pending_mask_b1;
     current.cover2     = checked && !pending_mask_b2;
+    current.cover3     = checked && !pending_mask_b3;
     current.seq        = pending_seq;
     current.slot_count = pending_slot_count;
   end
@@ -237,10 +248,12 @@ module scw_ohp
   always_ff @(posedge clk) begin
     if (syn_done) begin
       previous <= current;
-      oldest   <= previous;
+      older    <= previous;
+      oldest   <= older;
     end
     if (rst || flush) begin
       previous.valid <= 1'b0;
+      older.valid    <= 1'b0;
       oldest.valid   <= 1'b0;
     end
   end
@@ -248,8 +261,8 @@ module scw_ohp
   // --------------------------------------------------------------------------
   // Verdict
   // --------------------------------------------------------------------------
-  // In a last frame positions 8 and 9 are judged by the CRC instead of row
-  // blocks 10 and 11, which hold the termination.
+  // In a last frame of memory M positions 12-2M to 11-M are judged by the
+  // CRC and the row blocks up to 11-M, which leaves out the termination.
   logic               verdict_valid;
   logic               verdict_uncorrectable;
   logic [  SEQ_W-1:0] verdict_seq;
@@ -259,16 +272,30 @@ module scw_ohp
   logic               uncorrectable;
 
   always_comb begin
-    logic last_frame;
-    judge = syn_done && oldest.valid && oldest.tag.valid && previous.valid && current.valid;
-    last_frame = current.tag.term &&
-        (oldest.tag.pos == CRC_POS_FIRST || oldest.tag.pos == CRC_POS_LAST);
+    logic [POS_W-1:0] crc_last;
+    logic [POS_W-1:0] distance;
+    logic             crc_position;
+    logic             last_frame;
+    judge = syn_done && oldest.valid && oldest.tag.valid && older.valid && previous.valid &&
+        current.valid;
+
+    // Distance from the judged position to the last CRC position
+    crc_last = (oldest.tag.memory == MEMORY_M3) ? CRC_LAST_M3 : CRC_LAST_M2;
+    distance = crc_last - oldest.tag.pos;
+    crc_position = oldest.tag.pos <= crc_last && distance < POS_W'(oldest.tag.memory);
+    case (distance)
+      POS_W'(0): last_frame = older.tag.term;
+      POS_W'(1): last_frame = previous.tag.term;
+      default:   last_frame = current.tag.term;
+    endcase
+    last_frame &= crc_position;
+
     uncorrectable = oldest.zero || oldest.fail;
     if (last_frame) begin
-      uncorrectable |= !crc_ok;
-      if (oldest.tag.pos == CRC_POS_FIRST) uncorrectable |= previous.cover1;
+      uncorrectable |= !crc_ok || (distance != '0 && older.cover1) ||
+          (distance > POS_W'(1) && previous.cover2);
     end else begin
-      uncorrectable |= previous.cover1 || current.cover2;
+      uncorrectable |= older.cover1 || previous.cover2 || current.cover3;
     end
   end
 
@@ -313,7 +340,7 @@ module scw_ohp
   // --------------------------------------------------------------------------
   // Vote
   // --------------------------------------------------------------------------
-  // Position 2 of the voting frame is the current record when position 0 is
+  // Position 3 of the voting frame is the current record when position 0 is
   // judged. Its slot count already includes its own exit slot.
   logic                   announce;
   logic                   announce_slot;

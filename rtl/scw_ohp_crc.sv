@@ -1,5 +1,5 @@
 // ============================================================================
-// scw_ohp_crc.sv : last-frame CRC over positions 8 and 9
+// scw_ohp_crc.sv : last-frame CRC check per coupling memory
 // ============================================================================
 
 module scw_ohp_crc
@@ -11,14 +11,24 @@ module scw_ohp_crc
     input  logic                 word_first,
     input  logic                 word_last,
     input  logic [    POS_W-1:0] pos,
+    input  logic [    MEM_W-1:0] memory,
     input  logic [          2:0] info_cols,
     input  logic [WORD_BITS-1:0] hard,
-    // Residue of positions 8 and 9 is zero, held until the next position 9
+    // Residue of the CRC positions is zero, held until the next last one
     output logic                 crc_ok
 );
 
-  localparam logic [POS_W-1:0] FIRST_POS = POS_W'(8);
-  localparam logic [POS_W-1:0] LAST_POS = POS_W'(9);
+  // The CRC positions of a memory-M frame are 12 - 2M to 11 - M.
+  localparam logic [POS_W-1:0] FIRST_POS_M2 = POS_W'(POS_PER_FRAME - 2 * MIN_MEMORY);
+  localparam logic [POS_W-1:0] LAST_POS_M2 = POS_W'(POS_PER_FRAME - 1 - MIN_MEMORY);
+  localparam logic [POS_W-1:0] FIRST_POS_M3 = POS_W'(POS_PER_FRAME - 2 * MAX_MEMORY);
+  localparam logic [POS_W-1:0] LAST_POS_M3 = POS_W'(POS_PER_FRAME - 1 - MAX_MEMORY);
+
+  logic [POS_W-1:0] first_pos;
+  logic [POS_W-1:0] last_pos;
+
+  assign first_pos = (memory == MEM_W'(MAX_MEMORY)) ? FIRST_POS_M3 : FIRST_POS_M2;
+  assign last_pos  = (memory == MEM_W'(MAX_MEMORY)) ? LAST_POS_M3 : LAST_POS_M2;
 
   typedef logic [CRC_W-1:0] crc_t;
   typedef crc_t [CRC_W-1:0] matrix_t;
@@ -28,7 +38,7 @@ module scw_ohp_crc
   // Transfer matrices
   // --------------------------------------------------------------------------
   // The CRC of the message with its own CRC appended leaves a zero register,
-  // so the check runs over every information bit of both positions.
+  // so the check runs over every information bit of the CRC positions.
   function automatic crc_t zero_step(input crc_t value);
     return {value[CRC_W-2:0], 1'b0} ^ (value[CRC_W-1] ? CRC_POLY : '0);
   endfunction
@@ -90,9 +100,9 @@ module scw_ohp_crc
       column_ctl <= '0;
     end else begin
       column_ctl <= {
-        word_valid && word_last && pos == LAST_POS,
-        word_valid && word_first && pos == FIRST_POS,
-        word_valid && (pos == FIRST_POS || pos == LAST_POS)
+        word_valid && word_last && pos == last_pos,
+        word_valid && word_first && pos == first_pos,
+        word_valid && pos >= first_pos && pos <= last_pos
       };
     end
   end

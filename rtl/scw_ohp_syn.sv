@@ -17,6 +17,7 @@ module scw_ohp_syn
     input  logic         [WORD_BITS-1:0] hard,
     input  logic                         mask_b1,
     input  logic                         mask_b2,
+    input  logic                         mask_b3,
     // Row block of the slot, four cycles after its last cycle
     output logic                         done,
     output logic                         nonzero
@@ -39,8 +40,8 @@ module scw_ohp_syn
   lane_t                   rotated_lane [LANES];
   logic  [            3:0] coarse_ctl;
   logic  [            3:0] rotated_ctl;
-  logic  [            1:0] coarse_mask;
-  logic  [            1:0] rotated_mask;
+  logic  [            2:0] coarse_mask;
+  logic  [            2:0] rotated_mask;
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < LANES; l++) begin
@@ -51,7 +52,7 @@ module scw_ohp_syn
       rotated[l] <= Z'(coarse[l] >> coarse_lane[l].shift[COARSE_W-1:0]);
       rotated_lane[l] <= coarse_lane[l];
     end
-    coarse_mask  <= {mask_b2, mask_b1};
+    coarse_mask  <= {mask_b3, mask_b2, mask_b1};
     rotated_mask <= coarse_mask;
   end
 
@@ -87,16 +88,20 @@ module scw_ohp_syn
   // --------------------------------------------------------------------------
   // Accumulators
   // --------------------------------------------------------------------------
-  // Position t adds to row block t through B0, t+1 through B1 and t+2
-  // through B2. The B1 and B2 parts wait here until their row block closes.
+  // Position t adds to row block t through B0 and to row block t+m through
+  // Bm. The B1 to B3 parts wait here until their row block closes.
+  localparam int HOLD_B3 = 3;
+
   rows_t acc_b0;
   rows_t acc_b1;
   rows_t acc_b2;
+  rows_t acc_b3;
   rows_t next_b1;
   rows_t next_b2;
   rows_t later_b2;
+  rows_t held_b3[HOLD_B3];
   rows_t syndrome;
-  logic  syndrome_done;
+  logic syndrome_done;
 
   always_ff @(posedge clk) begin
     if (rotated_ctl[0]) begin
@@ -104,18 +109,24 @@ module scw_ohp_syn
         circ_t sum_b0;
         circ_t sum_b1;
         circ_t sum_b2;
+        circ_t sum_b3;
         sum_b0 = (rotated_ctl[1] ? '0 : acc_b0[j]) ^ contribution[0][j];
         sum_b1 = (rotated_ctl[1] ? '0 : acc_b1[j]) ^ contribution[1][j];
         sum_b2 = (rotated_ctl[1] ? '0 : acc_b2[j]) ^ contribution[2][j];
+        sum_b3 = (rotated_ctl[1] ? '0 : acc_b3[j]) ^ contribution[3][j];
         acc_b0[j] <= sum_b0;
         acc_b1[j] <= sum_b1;
         acc_b2[j] <= sum_b2;
+        acc_b3[j] <= sum_b3;
         if (rotated_ctl[2]) begin
           syndrome[j] <= sum_b0 ^ (rotated_mask[0] ? '0 : next_b1[j]) ^
-                         (rotated_mask[1] ? '0 : later_b2[j]);
+                         (rotated_mask[1] ? '0 : later_b2[j]) ^
+                         (rotated_mask[2] ? '0 : held_b3[HOLD_B3-1][j]);
           next_b1[j] <= sum_b1;
           next_b2[j] <= sum_b2;
           later_b2[j] <= next_b2[j];
+          held_b3[0][j] <= sum_b3;
+          for (int d = 1; d < HOLD_B3; d++) held_b3[d][j] <= held_b3[d-1][j];
         end
       end
     end
