@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_ohp.cpp : deframer stimulus from the model encoder, rule reference
+// tb_ohp.cpp : deframer stimulus, bench encoder and rule reference
 // ============================================================================
 
 #include <svdpi.h>
@@ -7,6 +7,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <random>
 #include <string>
@@ -32,29 +33,166 @@ constexpr int kPhases = 6;
 constexpr int kBlockBits = 1024;
 constexpr int kOverheadBits = 512;
 constexpr int kLatencyLimit = 80;
+constexpr int kMatrices = 4;
+constexpr int kRowsMax = 4;
+constexpr int kLanes = 16;
 constexpr int kArmDelayWords = 4 * kPhases;
-// UNCORR_POS of position p counts 18 cycles after its last exit word, as
-// row block p + 2 leaves and its syndrome is known.
-constexpr int kVerdictDelay = 2 * kPhases + 6;
+// UNCORR_POS of position p counts 24 cycles after its last exit word, as
+// row block p + 3 leaves and its syndrome is known.
+constexpr int kVerdictDelay = 3 * kPhases + 6;
 constexpr int kResetCycles = 3;
 
 // ----------------------------------------------------------------------------
-// Profiles: slot 0 rate 5/6, slot 1 rate 7/8
+// Profiles: slot 0 rate 5/6, slot 1 rate 7/8, each of memory 2 or 3
 // ----------------------------------------------------------------------------
-scw_prof_t profiles[2];
-scw_lane_t lanes[2][6][16];
+struct Profile {
+  int memory = 2;
+  int rows = 0;
+  int nz[kMatrices][kRowsMax][kCols] = {};
+  int shift[kMatrices][kRowsMax][kCols] = {};
+};
+
+struct Lane {
+  int valid = 0, mat = 0, row = 0, shift = 0;
+};
+
+// The memory-2 profiles are the reference profiles of the model. Each
+// memory-3 profile is made here from them by moving one B1 or B2 entry of
+// two columns in three to B3 with a new shift, so every column keeps its
+// degree and B0 keeps its bidiagonal parity part.
+Profile base_profiles[2][2];  // [memory - 2][rate]
+Profile profiles[2];
+Lane lanes[2][kPhases][kLanes];
 bool profiles_ready = false;
+
+// Lane l = 4a + e of group k carries the e-th edge of column 4k + a, with
+// edges of a column in the order of matrix, then row.
+void BuildLanes(const Profile &p, Lane out[kPhases][kLanes]) {
+  for (int k = 0; k < kPhases; k++) {
+    for (int l = 0; l < kLanes; l++) out[k][l] = Lane{};
+    for (int a = 0; a < 4; a++) {
+      const int c = 4 * k + a;
+      int e = 0;
+      for (int m = 0; m < kMatrices; m++) {
+        for (int j = 0; j < p.rows; j++) {
+          if (!p.nz[m][j][c]) continue;
+          if (e == 4) {
+            std::printf("bench profile: column %d has more than 4 edges\n", c);
+            std::exit(2);
+          }
+          out[k][4 * a + e] = Lane{1, m, j, p.shift[m][j][c]};
+          e++;
+        }
+      }
+    }
+  }
+}
+
+void MakeBaseProfiles() {
+  for (int rate = 0; rate < 2; rate++) {
+    scw_prof_t model;
+    scw_ref_prof_reference(rate, kZ, &model);
+    Profile &p2 = base_profiles[0][rate];
+    p2.memory = 2;
+    p2.rows = model.rows;
+    for (int m = 0; m < 3; m++) {
+      for (int j = 0; j < kRowsMax; j++) {
+        for (int c = 0; c < kCols; c++) {
+          p2.nz[m][j][c] = model.nz[m][j][c] && j < model.rows;
+          p2.shift[m][j][c] = p2.nz[m][j][c] ? model.shift[m][j][c] : 0;
+        }
+      }
+    }
+    Profile p3 = p2;
+    p3.memory = 3;
+    for (int c = 0; c < kCols; c++) {
+      if (c % 3 == 2) continue;
+      const int from = (c % 3 == 0) ? 2 : 1;
+      for (int j = p3.rows - 1; j >= 0; j--) {
+        if (!p3.nz[from][j][c] || p3.nz[3][j][c]) continue;
+        p3.nz[from][j][c] = 0;
+        p3.nz[3][j][c] = 1;
+        p3.shift[3][j][c] = (p3.shift[from][j][c] * 7 + 11 * c + 3) % kZ;
+        p3.shift[from][j][c] = 0;
+        break;
+      }
+    }
+    base_profiles[1][rate] = p3;
+  }
+}
+
+void SelectProfiles(const int memory[2]) {
+  for (int s = 0; s < 2; s++) {
+    profiles[s] = base_profiles[memory[s] - 2][s];
+    BuildLanes(profiles[s], lanes[s]);
+  }
+}
 
 void LoadProfiles() {
   if (profiles_ready) return;
-  for (int s = 0; s < 2; s++) {
-    scw_ref_prof_reference(s, kZ, &profiles[s]);
-    scw_ref_load(&profiles[s], kZ, lanes[s]);
-  }
+  MakeBaseProfiles();
+  const int memory[2] = {2, 2};
+  SelectProfiles(memory);
   profiles_ready = true;
 }
 
 int InfoCols(int slot) { return kCols - profiles[slot].rows; }
+
+// Block slots of a frame, and of a last frame, which end at or before the
+// CRC of memory M in the last 32 information bits of position 11 - M
+int LastSlots(int slot) {
+  const int k = InfoCols(slot);
+  const int limit = (kPositions - profiles[slot].memory) * k * kZ - 32;
+  int slots = 0;
+  while (slots < scw_frame_slots(k, kZ) && kOverheadBits + kBlockBits * (slots + 1) <= limit) slots++;
+  return slots;
+}
+
+// ----------------------------------------------------------------------------
+// Bench encoder
+// ----------------------------------------------------------------------------
+// Row block t is B0 v(t) + B1 v(t-1) + ... + BM v(t-M) = 0 with Bm masked for
+// m > chain position. The parity circulants of position t follow the
+// bidiagonal B0 recursion from the sum of every other edge of row block t.
+using Bits = std::vector<uint8_t>;  // [col][bit]
+
+Bits RowSums(const Profile &p, int chain_pos, const Bits *history[kMatrices], const Bits &own, int k,
+             bool with_parity) {
+  Bits sums(kRowsMax * kZ, 0);
+  for (int m = 0; m <= p.memory && m <= chain_pos; m++) {
+    const Bits &src = m == 0 ? own : *history[m];
+    for (int j = 0; j < p.rows; j++) {
+      for (int c = 0; c < kCols; c++) {
+        if (!p.nz[m][j][c]) continue;
+        if (m == 0 && c >= k && !with_parity) continue;
+        for (int z = 0; z < kZ; z++) sums[j * kZ + z] ^= src[c * kZ + (z + p.shift[m][j][c]) % kZ];
+      }
+    }
+  }
+  return sums;
+}
+
+void Encode(const Profile &p, int chain_pos, const Bits *history[kMatrices], Bits &pos) {
+  const int k = kCols - p.rows;
+  Bits sums = RowSums(p, chain_pos, history, pos, k, false);
+  for (int j = 0; j < p.rows; j++) {
+    const int own = p.shift[0][j][k + j];
+    for (int z = 0; z < kZ; z++) {
+      uint8_t bit = sums[j * kZ + z];
+      if (j > 0) bit ^= pos[(k + j - 1) * kZ + (z + p.shift[0][j][k + j - 1]) % kZ];
+      pos[(k + j) * kZ + (z + own) % kZ] = bit;
+    }
+  }
+
+  // The bench checks its own codeword, so that a clean stream is known clean.
+  Bits check = RowSums(p, chain_pos, history, pos, k, true);
+  for (uint8_t bit : check) {
+    if (bit) {
+      std::printf("bench encoder: row block not satisfied\n");
+      std::exit(2);
+    }
+  }
+}
 
 // ----------------------------------------------------------------------------
 // Scenario description
@@ -88,6 +226,7 @@ struct Scenario {
   std::string name;
   std::vector<FrameSpec> frames;
   bool count_uncorrectable = true;
+  int memory[2] = {2, 2};
 };
 
 // ----------------------------------------------------------------------------
@@ -101,7 +240,8 @@ struct Position {
   int slot = 0;
   bool tag_valid = false, deliver = false, term = false, last = false, chain_start = false;
   int frame_idx = 0;
-  bool desc_valid = false, skip = false, mask_b1 = false, mask_b2 = false;
+  int memory = 2;
+  bool desc_valid = false, skip = false, mask_b1 = false, mask_b2 = false, mask_b3 = false;
   bool clear_before = false;
   bool reset_before = false;
   long long exit_drive = -1;  // drive index of word 5
@@ -123,16 +263,18 @@ struct ExpectedArm {
 
 std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
   std::vector<Position> stream;
-  std::vector<uint8_t> prev1(kCols * kZ, 0), prev2(kCols * kZ, 0);
+  std::vector<Bits> previous(kMatrices, Bits(kCols * kZ, 0));
   int chain_pos = 0;
   int frame_idx = 0;
 
   for (size_t f = 0; f < s.frames.size(); f++) {
     const FrameSpec &spec = s.frames[f];
+    const Profile &prof = profiles[spec.slot];
+    const int memory = prof.memory;
     const int k = InfoCols(spec.slot);
     const int info_bits = kPositions * k * kZ;
     const int slots = scw_frame_slots(k, kZ);
-    const int usable = spec.last ? scw_frame_last_slots(k, kZ) : slots;
+    const int usable = spec.last ? LastSlots(spec.slot) : slots;
     std::vector<uint8_t> info(info_bits, 0);
 
     // Overhead
@@ -150,10 +292,10 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       for (int i = 0; i < kBlockBits; i++) info[kOverheadBits + kBlockBits * b + i] = rng() & 1;
     }
 
-    // Last-frame CRC
+    // Last-frame CRC over positions 12 - 2M to 11 - M
     if (spec.last) {
-      const int first = 8 * k * kZ;
-      const int count = 2 * k * kZ - 32;
+      const int first = (kPositions - 2 * memory) * k * kZ;
+      const int count = memory * k * kZ - 32;
       uint32_t crc = scw_frame_crc(&info[first], count);
       if (spec.crc_bad) crc ^= 1u << (rng() % 32);
       for (int i = 0; i < 32; i++) info[first + count + i] = static_cast<uint8_t>((crc >> (31 - i)) & 1u);
@@ -166,10 +308,10 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       for (int c = 0; c < k; c++) {
         for (int b = 0; b < kZ; b++) pos.hard[c * kZ + b] = info[(p * k + c) * kZ + b];
       }
-      scw_ref_encode(&profiles[spec.slot], kZ, std::min(chain_pos, 2), prev1.data(), prev2.data(),
-                     pos.hard.data());
-      prev2 = prev1;
-      prev1 = pos.hard;
+      const Bits *history[kMatrices] = {nullptr, &previous[0], &previous[1], &previous[2]};
+      Encode(prof, chain_pos, history, pos.hard);
+      for (int m = kMatrices - 1; m > 0; m--) previous[m] = previous[m - 1];
+      previous[0] = pos.hard;
       chain_pos++;
       if (!spec.valid) {
         for (auto &bit : pos.hard) bit = rng() & 1;
@@ -194,16 +336,18 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       pos.frame = static_cast<int>(f);
       pos.pos = p;
       pos.slot = spec.slot;
+      pos.memory = memory;
       pos.tag_valid = spec.valid;
       pos.deliver = spec.valid && !spec.priming;
-      pos.term = (spec.last || spec.restart_after) && p >= 10;
-      pos.last = spec.last || spec.restart_after;
+      pos.term = (spec.last || spec.restart_after) && p >= kPositions - memory;
+      pos.last = pos.term;
       pos.chain_start = spec.chain_start;
       pos.frame_idx = frame_idx;
       pos.desc_valid = spec.valid;
-      pos.skip = spec.priming && p < 2;
-      pos.mask_b1 = spec.chain_start && p == 0;
+      pos.skip = spec.priming && p < memory;
+      pos.mask_b1 = spec.chain_start && p < 1;
       pos.mask_b2 = spec.chain_start && p < 2;
+      pos.mask_b3 = spec.chain_start && p < 3;
       pos.clear_before = (spec.clear_before && p == 0) || p == spec.clear_at;
       pos.reset_before = spec.reset_before && p == 0;
       stream.push_back(pos);
@@ -232,13 +376,14 @@ bool Cut(const Position &p) { return p.clear_before || p.reset_before; }
 bool RowBlockFails(const std::vector<Position> &stream, int r) {
   const Position &row = stream[r];
   if (!row.desc_valid || row.skip) return false;
-  const scw_prof_t &p = profiles[row.slot];
+  const Profile &p = profiles[row.slot];
   for (int j = 0; j < p.rows; j++) {
     for (int z = 0; z < kZ; z++) {
       int parity = 0;
-      for (int m = 0; m < 3; m++) {
+      for (int m = 0; m <= p.memory; m++) {
         if (m == 1 && row.mask_b1) continue;
         if (m == 2 && row.mask_b2) continue;
+        if (m == 3 && row.mask_b3) continue;
         if (r - m < 0) continue;
         const Position &src = stream[r - m];
         for (int c = 0; c < kCols; c++) {
@@ -252,12 +397,13 @@ bool RowBlockFails(const std::vector<Position> &stream, int r) {
   return false;
 }
 
-bool CrcOk(const std::vector<Position> &stream, int pos8) {
-  const int k = InfoCols(stream[pos8].slot);
+// The CRC positions of a memory-M last frame start at stream index first
+bool CrcOk(const std::vector<Position> &stream, int first) {
+  const int k = InfoCols(stream[first].slot);
   std::vector<uint8_t> bits;
-  for (int q = 0; q < 2; q++) {
+  for (int q = 0; q < stream[first].memory; q++) {
     for (int c = 0; c < k; c++) {
-      for (int b = 0; b < kZ; b++) bits.push_back(stream[pos8 + q].hard[c * kZ + b]);
+      for (int b = 0; b < kZ; b++) bits.push_back(stream[first + q].hard[c * kZ + b]);
     }
   }
   const int count = static_cast<int>(bits.size()) - 32;
@@ -271,25 +417,27 @@ bool CrcOk(const std::vector<Position> &stream, int pos8) {
 Reference Judge(const std::vector<Position> &stream) {
   Reference ref;
   const int n = static_cast<int>(stream.size());
-  std::vector<bool> fails(n), cover1(n), cover2(n);
+  std::vector<bool> fails(n), cover1(n), cover2(n), cover3(n);
   for (int r = 0; r < n; r++) {
     fails[r] = RowBlockFails(stream, r);
     cover1[r] = fails[r] && !stream[r].mask_b1;
     cover2[r] = fails[r] && !stream[r].mask_b2;
+    cover3[r] = fails[r] && !stream[r].mask_b3 && profiles[stream[r].slot].memory == 3;
   }
 
-  // A position is judged two slots after it leaves, valid slots or not,
+  // A position is judged three slots after it leaves, valid slots or not,
   // unless a clear comes before the slot after them. Slots past the stream
   // are invalid and cover nothing.
   auto cut_at = [&](int g) { return g < n && Cut(stream[g]); };
   auto term_at = [&](int g) { return g < n && stream[g].term; };
   auto cover1_at = [&](int g) { return g < n && cover1[g]; };
   auto cover2_at = [&](int g) { return g < n && cover2[g]; };
+  auto cover3_at = [&](int g) { return g < n && cover3[g]; };
   ref.judged.assign(n, false);
   ref.uncorrectable.assign(n, false);
   for (int g = 0; g < n; g++) {
     if (!stream[g].tag_valid) continue;
-    if (cut_at(g + 1) || cut_at(g + 2) || cut_at(g + 3)) continue;
+    if (cut_at(g + 1) || cut_at(g + 2) || cut_at(g + 3) || cut_at(g + 4)) continue;
     const Position &pos = stream[g];
     const int k = InfoCols(pos.slot);
     bool zero = false;
@@ -297,13 +445,18 @@ Reference Judge(const std::vector<Position> &stream) {
       for (int b = 0; b < kZ; b++) zero = zero || pos.zero[c * kZ + b];
     }
     bool bad = zero || fails[g];
-    bool last_frame = term_at(g + 2) && (pos.pos == 8 || pos.pos == 9);
+    // In a last frame the CRC positions 12 - 2M to 11 - M are judged by the
+    // CRC and by the row blocks up to 11 - M.
+    const int crc_first = kPositions - 2 * pos.memory;
+    const int crc_last = kPositions - 1 - pos.memory;
+    const int to_last = crc_last - pos.pos;
+    const bool last_frame = pos.pos >= crc_first && pos.pos <= crc_last && term_at(g + to_last + 1);
     if (last_frame) {
-      int pos8 = pos.pos == 8 ? g : g - 1;
-      bad = bad || !CrcOk(stream, pos8);
-      if (pos.pos == 8) bad = bad || cover1_at(g + 1);
+      bad = bad || !CrcOk(stream, g - (pos.pos - crc_first));
+      if (to_last >= 1) bad = bad || cover1_at(g + 1);
+      if (to_last >= 2) bad = bad || cover2_at(g + 2);
     } else {
-      bad = bad || cover1_at(g + 1) || cover2_at(g + 2);
+      bad = bad || cover1_at(g + 1) || cover2_at(g + 2) || cover3_at(g + 3);
     }
     ref.judged[g] = true;
     ref.uncorrectable[g] = bad;
@@ -318,7 +471,7 @@ Reference Judge(const std::vector<Position> &stream) {
   std::vector<bool> risky(frames, false);
   for (int g = 0; g < n; g++) {
     if (!Cut(stream[g])) continue;
-    for (int d = 0; d <= 3 && g - d >= 0; d++) risky[(g - d) / kPositions] = true;
+    for (int d = 0; d <= 4 && g - d >= 0; d++) risky[(g - d) / kPositions] = true;
   }
   for (int f = 0; f < frames; f++) {
     const int base = f * kPositions;
@@ -362,7 +515,7 @@ Reference Judge(const std::vector<Position> &stream) {
   int scanned = 0;
   for (int f = 0; f < frames; f++) {
     const int base = f * kPositions;
-    for (; scanned <= base + 3 && scanned < n; scanned++) {
+    for (; scanned <= base + 4 && scanned < n; scanned++) {
       if (Cut(stream[scanned])) votes = 0;
     }
     if (!ref.judged[base] || ref.uncorrectable[base] || !stream[base].deliver) continue;
@@ -377,9 +530,9 @@ Reference Judge(const std::vector<Position> &stream) {
         votes++;
         if (votes == 3) {
           // A clear while the arm waits out its delay cancels it
-          long long cycle = stream[base + 2].first_drive + kArmDelayWords;
+          long long cycle = stream[base + 3].first_drive + kArmDelayWords;
           bool cancelled = false;
-          for (int g = base + 4; g < n && stream[g].first_drive < cycle; g++) {
+          for (int g = base + 5; g < n && stream[g].first_drive < cycle; g++) {
             cancelled = cancelled || Cut(stream[g]);
           }
           if (!cancelled) ref.arms.push_back({cycle, slot, target});
@@ -779,6 +932,158 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
     s.frames.push_back(Plain(0));
     list.push_back(s);
   }
+
+  // Memory 3 at both rates: a priming frame that skips three row blocks,
+  // bit errors whose row blocks reach back three positions, and zero bits
+  for (int slot = 0; slot < 2; slot++) {
+    Scenario s;
+    s.name = "memory 3 errors slot " + std::to_string(slot);
+    s.memory[0] = s.memory[1] = 3;
+    const int k = kCols - base_profiles[1][slot].rows;
+    FrameSpec first = Plain(slot);
+    first.chain_start = true;
+    first.priming = true;
+    first.flips = {BitSpot{1, 0, 3}, BitSpot{2, k, 5}};
+    s.frames.push_back(first);
+    for (int f = 0; f < 6; f++) {
+      FrameSpec frame = Plain(slot);
+      if (f == 0) frame.flips = {random_spot(5, k)};
+      if (f == 1) frame.flips = {random_spot(0, k), BitSpot{8, kCols - 1, 7}};
+      if (f == 2) frame.zeros = {random_spot(3, k)};
+      if (f == 3) frame.flips = {BitSpot{11, kCols - 2, 0}, random_spot(9, k)};
+      if (f == 4) frame.idle = {1, 2};
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(slot));
+    list.push_back(s);
+  }
+
+  // Last frames of memory 3: a good CRC with an error in a termination
+  // position, which the CRC positions 6 to 8 must not see, then an error in
+  // position 8, which fails the CRC and so positions 6 to 8, then a bad CRC
+  {
+    Scenario s;
+    s.name = "memory 3 last frame crc";
+    s.memory[0] = s.memory[1] = 3;
+    FrameSpec first = Plain(1);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    FrameSpec good = Plain(1);
+    good.last = true;
+    good.flips = {BitSpot{9, kCols - 1, 2}};
+    s.frames.push_back(good);
+    FrameSpec hit = Plain(0);
+    hit.chain_start = true;
+    s.frames.push_back(hit);
+    FrameSpec broken = Plain(0);
+    broken.last = true;
+    broken.flips = {BitSpot{8, 2, 17}};
+    s.frames.push_back(broken);
+    FrameSpec bad = Plain(1);
+    bad.chain_start = true;
+    bad.last = true;
+    bad.crc_bad = true;
+    s.frames.push_back(bad);
+    FrameSpec next = Plain(0);
+    next.chain_start = true;
+    s.frames.push_back(next);
+    s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // Switches between memories, slot 0 of memory 2 and slot 1 of memory 3,
+  // with errors next to each chain boundary
+  {
+    Scenario s;
+    s.name = "memory 2 to 3 and back";
+    s.memory[0] = 2;
+    s.memory[1] = 3;
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 4; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 5 - f;
+      frame.last = f == 4;
+      if (f == 4) frame.flips = {BitSpot{7, 3, 9}, BitSpot{11, 20, 1}};
+      s.frames.push_back(frame);
+    }
+    for (int f = 5; f <= 9; f++) {
+      FrameSpec frame = Plain(1);
+      frame.chain_start = f == 5;
+      frame.announce = f >= 6;
+      frame.announce_slot = 0;
+      frame.countdown = 10 - f;
+      frame.last = f == 9;
+      if (f == 5) frame.flips = {BitSpot{0, 4, 4}, BitSpot{2, 22, 30}};
+      if (f == 9) frame.flips = {BitSpot{5, 1, 1}, BitSpot{10, 0, 0}};
+      s.frames.push_back(frame);
+    }
+    FrameSpec back = Plain(0);
+    back.chain_start = true;
+    back.flips = {BitSpot{1, 21, 8}};
+    s.frames.push_back(back);
+    s.frames.push_back(Plain(0));
+    s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // A memory-3 chain restarted after a full frame, whose positions 9 to 11
+  // enter as termination positions while blocks fill them
+  {
+    Scenario s;
+    s.name = "memory 3 restart";
+    s.memory[0] = 2;
+    s.memory[1] = 3;
+    FrameSpec first = Plain(1);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    s.frames.push_back(Plain(1));
+    FrameSpec full = Plain(1);
+    full.restart_after = true;
+    s.frames.push_back(full);
+    FrameSpec next = Plain(0);
+    next.chain_start = true;
+    s.frames.push_back(next);
+    s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // Random errors over long memory-3 chains, with a vote and a clear
+  for (int slot = 0; slot < 2; slot++) {
+    Scenario s;
+    s.name = "memory 3 random " + std::to_string(slot);
+    s.memory[0] = s.memory[1] = 3;
+    s.count_uncorrectable = slot == 0;
+    FrameSpec first = Plain(slot);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 0; f < 10; f++) {
+      FrameSpec frame = Plain(slot);
+      int errors = static_cast<int>(rng() % 3);
+      for (int e = 0; e < errors; e++) {
+        frame.flips.push_back(BitSpot{static_cast<int>(rng() % 12), static_cast<int>(rng() % kCols),
+                                      static_cast<int>(rng() % kZ)});
+      }
+      if (rng() % 4 == 0) {
+        frame.zeros.push_back(BitSpot{static_cast<int>(rng() % 12), static_cast<int>(rng() % kCols),
+                                      static_cast<int>(rng() % kZ)});
+      }
+      frame.announce = f >= 2;
+      frame.announce_slot = 1 - slot;
+      frame.countdown = 13 - f;
+      if (slot == 1 && f == 7) frame.clear_at = 2;
+      s.frames.push_back(frame);
+    }
+    s.frames.push_back(Plain(slot));
+    list.push_back(s);
+  }
   return list;
 }
 
@@ -803,6 +1108,7 @@ struct Run {
   int mismatches = 0;
   int max_latency = 0;
   int passed = 0, failed = 0;
+  bool reload = false;
 };
 
 Run run;
@@ -817,6 +1123,8 @@ void Fail(const std::string &what) {
 
 void OpenScenario() {
   const Scenario &s = run.scenarios[run.scenario];
+  SelectProfiles(s.memory);
+  run.reload = true;
   run.stream = BuildStream(s, run.rng);
   run.scenario_start = run.drive;
   const long long body = kResetCycles;
@@ -847,7 +1155,7 @@ void CloseScenario() {
          std::to_string(run.ref.uncorrectable_count));
   }
   int delivered = static_cast<int>(run.ref.blocks.size());
-  std::printf("%-20s %3d blocks, %2d uncorrectable positions, %zu arms: %s\n", s.name.c_str(), delivered,
+  std::printf("%-28s %3d blocks, %2d uncorrectable positions, %zu arms: %s\n", s.name.c_str(), delivered,
               run.ref.uncorrectable_count, run.ref.arms.size(), run.mismatches ? "FAIL" : "pass");
   if (run.mismatches == 0) {
     run.passed++;
@@ -873,23 +1181,31 @@ extern "C" int tb_rows(int slot) {
   return profiles[slot].rows;
 }
 
+extern "C" int tb_memory(int slot) {
+  LoadProfiles();
+  return profiles[slot].memory;
+}
+
 extern "C" void tb_lane(int slot, int group, int lane, int *valid, int *mat, int *row, int *shift) {
   LoadProfiles();
-  const scw_lane_t &l = lanes[slot][group][lane];
+  const Lane &l = lanes[slot][group][lane];
   *valid = l.valid;
   *mat = l.mat;
   *row = l.row;
   *shift = l.shift;
 }
 
-extern "C" int tb_drive(svBit *rst, svBit *clear, svBit *valid, int *phase, int *tag, int *desc,
-                        svBitVecVal *hard, svBitVecVal *zero) {
+extern "C" int tb_drive(svBit *reload, svBit *rst, svBit *clear, svBit *valid, int *phase, int *tag,
+                        int *desc, svBitVecVal *hard, svBitVecVal *zero) {
   if (!run.started) Start();
   if (run.drive >= run.scenario_end) {
     CloseScenario();
     if (++run.scenario == run.scenarios.size()) return 0;
     OpenScenario();
   }
+  // New profiles are loaded in the first reset cycle of their scenario
+  *reload = run.reload;
+  run.reload = false;
   const long long d = run.drive++;
   const long long offset = d - run.scenario_start - kResetCycles;
   const int words32 = (kWordBits + 31) / 32;
@@ -910,10 +1226,10 @@ extern "C" int tb_drive(svBit *rst, svBit *clear, svBit *valid, int *phase, int 
   *phase = k;
   *clear = p.clear_before && k == 0;
   *rst = p.reset_before && k == 0;
-  *tag = (p.tag_valid << 13) | (p.slot << 12) | (p.deliver << 11) | (p.term << 10) | (p.last << 9) |
-         (p.chain_start << 8) | (p.frame_idx << 4) | p.pos;
-  *desc = (p.desc_valid << 10) | (p.slot << 9) | (p.skip << 8) | (p.mask_b1 << 7) | (p.mask_b2 << 6) |
-          (12 << 2) | 1;
+  *tag = (p.tag_valid << 15) | (p.slot << 14) | (p.deliver << 13) | (p.term << 12) | (p.last << 11) |
+         (p.chain_start << 10) | (p.memory << 8) | (p.frame_idx << 4) | p.pos;
+  *desc = (p.desc_valid << 11) | (p.slot << 10) | (p.skip << 9) | (p.mask_b1 << 8) | (p.mask_b2 << 7) |
+          (p.mask_b3 << 6) | (12 << 2) | 1;
   for (int i = 0; i < kWordBits; i++) {
     const int index = (4 * k + i / kZ) * kZ + i % kZ;
     hard[i / 32] |= static_cast<uint32_t>(p.hard[index]) << (i % 32);

@@ -17,7 +17,10 @@ module tb_ohp;
 
   import "DPI-C" function int tb_rows(input int slot);
 
+  import "DPI-C" function int tb_memory(input int slot);
+
   import "DPI-C" function int tb_drive(
+    output bit reload,
     output bit rst,
     output bit clear,
     output bit valid,
@@ -76,21 +79,26 @@ module tb_ohp;
   // --------------------------------------------------------------------------
   // Profiles
   // --------------------------------------------------------------------------
-  initial begin
+  task automatic load_profiles();
     for (int s = 0; s < 2; s++) begin
       cfg.prof[s] = '0;
+      cfg.prof[s].memory = MEM_W'(tb_memory(s));
       cfg.prof[s].rows = 3'(tb_rows(s));
       for (int k = 0; k < NUM_PHASES; k++) begin
         for (int l = 0; l < LANES; l++) begin
           int valid, mat, row, shift;
           tb_lane(s, k, l, valid, mat, row, shift);
           cfg.prof[s].lanes[k][l].valid = valid[0];
-          cfg.prof[s].lanes[k][l].mat = MAT_W'(mat);
-          cfg.prof[s].lanes[k][l].row = ROW_W'(row);
+          cfg.prof[s].lanes[k][l].mat   = MAT_W'(mat);
+          cfg.prof[s].lanes[k][l].row   = ROW_W'(row);
           cfg.prof[s].lanes[k][l].shift = SHIFT_W'(shift);
         end
       end
     end
+  endtask
+
+  initial begin
+    load_profiles();
     cfg.slot_valid = 2'b11;
   end
 
@@ -99,6 +107,7 @@ module tb_ohp;
   // --------------------------------------------------------------------------
   initial begin
     bit                 done;
+    bit                 next_reload;
     bit                 next_rst;
     bit                 next_clear;
     bit                 next_valid;
@@ -117,6 +126,7 @@ module tb_ohp;
                  int'(arm_port.frame_idx), rxctl.uncorrectable, ev.uncorr_pos, ev.rx_block,
                  ev.rx_marked);
       if (tb_drive(
+              next_reload,
               next_rst,
               next_clear,
               next_valid,
@@ -128,6 +138,7 @@ module tb_ohp;
           ) == 0) begin
         done = 1'b1;
       end else begin
+        if (next_reload) load_profiles();
         rst            = next_rst;
         arm_port.clear = next_clear;
         exitp.valid    = next_valid;
