@@ -11,21 +11,21 @@ full_cover
 
 [options]
 # The prove task is unbounded, by k-induction over 3 steps with the lemmas of
-# the harness. The bmc task is bounded, at 76 steps from reset, and checks the
+# the harness. The bmc task is bounded, at 88 steps from reset, and checks the
 # unprimed case that the prove task leaves out. The cover task looks for each
-# cover trace within 70 steps. The full and full_cover tasks repeat bmc and
-# cover at Z = 160, where several blocks end in one position, to 72 and 66
+# cover trace within 82 steps. The full and full_cover tasks repeat bmc and
+# cover at Z = 160, where several blocks end in one position, to 84 and 78
 # steps. They take several minutes each and are run by make formal-full only.
 prove: mode prove
 prove: depth 3
 bmc: mode bmc
-bmc: depth 76
+bmc: depth 88
 cover: mode cover
-cover: depth 70
+cover: depth 82
 full: mode bmc
-full: depth 72
+full: depth 84
 full_cover: mode cover
-full_cover: depth 66
+full_cover: depth 78
 # A trace at Z = 160 takes minutes to write as VCD, so only its witness file is written
 full_cover: vcd off
 

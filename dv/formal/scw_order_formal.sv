@@ -5,9 +5,9 @@
 module scw_order_formal
   import scw_pkg::*;
 #(
-    parameter int LEAVE_BOUND = 25,
-    parameter int SLOT_END_DELAY = 20,
-    parameter int QUEUE_MAX   = 6,
+    parameter int LEAVE_BOUND = 31,
+    parameter int SLOT_END_DELAY = 26,
+    parameter int QUEUE_MAX   = 7,
     parameter bit PRIMED      = 1'b1
 ) (
     input logic clk,
@@ -208,11 +208,11 @@ module scw_order_formal
     return running ? position_bits + word_bits : frame_all;
   endfunction
 
-  // A position takes at least 6 (3 N_PROC + 3) cycles through the window, 36
-  // at N_PROC = 1, and the timer can only jump as the first word of a lock
-  // enters, so the exit stays empty that long after a jump, a reset or a
-  // clear.
-  localparam int CALM_CYCLES = NUM_PHASES * 6;
+  // A position takes at least 7 (3 N_PROC + 4) slots through the window, 42
+  // cycles at N_PROC = 1, and the timer can only jump as the first word of a
+  // lock enters, so the exit stays empty that long after a jump, a reset or
+  // a clear.
+  localparam int CALM_CYCLES = NUM_PHASES * 7;
 
   logic [5:0] calm_q;
   logic       stepped;
@@ -455,7 +455,7 @@ module scw_order_formal
     hist_run = 3'd7;
     for (int k = 6; k >= 0; k--) if (!valid_hist_q[k]) hist_run = 3'(k);
     newest_judged = 5'(HIST_SLOTS - 1);
-    for (int k = HIST_SLOTS - 1; k >= 3; k--) if (valid_hist_q[k]) newest_judged = 5'(k);
+    for (int k = HIST_SLOTS - 1; k >= 4; k--) if (valid_hist_q[k]) newest_judged = 5'(k);
   end
 
   // History bits of the slots after the one that is age slots old
@@ -561,6 +561,7 @@ module scw_order_formal
                 && !u_ohp.u_asm.any_done && !u_ohp.verdict_valid
                 && !(u_ohp.pending_valid && u_ohp.pending_tag.valid)
                 && !(u_ohp.previous.valid && u_ohp.previous.tag.valid)
+                && !(u_ohp.older.valid && u_ohp.older.tag.valid)
                 && !(u_ohp.oldest.valid && u_ohp.oldest.tag.valid));
       end
       if (rst_q || rst_q2) begin
@@ -675,18 +676,24 @@ module scw_order_formal
                 && u_ohp.previous.seq == u_ohp.seq - ((since_shift == 0) ? 5'd1 : 5'd2));
       end
       if (int'(calm_q) >= since_shift + 2 * NUM_PHASES) begin
-        lemma_oldest :
-        assert (u_ohp.oldest.valid && u_ohp.oldest.seq == u_ohp.previous.seq - 5'd1);
+        lemma_older :
+        assert (u_ohp.older.valid && u_ohp.older.seq == u_ohp.previous.seq - 5'd1);
       end
-      if (stepped && int'(calm_q) >= 3 * NUM_PHASES) begin
+      if (int'(calm_q) >= since_shift + 3 * NUM_PHASES) begin
+        lemma_oldest :
+        assert (u_ohp.oldest.valid && u_ohp.oldest.seq == u_ohp.older.seq - 5'd1);
+      end
+      if (stepped && int'(calm_q) >= 4 * NUM_PHASES) begin
         lemma_chain_tags :
         assert ((int'(valid_run_q) < ((exit_phase == '0) ? 2 : 1) || u_ohp.pending_tag.valid)
                 && (int'(valid_run_q) < ((int'(exit_phase) == LAST_PHASE) ? 1 : 2)
                     || u_ohp.previous.tag.valid)
                 && (int'(valid_run_q) < ((int'(exit_phase) == LAST_PHASE) ? 2 : 3)
+                    || u_ohp.older.tag.valid)
+                && (int'(valid_run_q) < ((int'(exit_phase) == LAST_PHASE) ? 3 : 4)
                     || u_ohp.oldest.tag.valid));
-        if (int'(calm_q) > 3 * NUM_PHASES) begin
-          lemma_verdict_seq : assert (!u_ohp.verdict_valid || u_ohp.verdict_seq == u_ohp.seq - 5'd3);
+        if (int'(calm_q) > 4 * NUM_PHASES) begin
+          lemma_verdict_seq : assert (!u_ohp.verdict_valid || u_ohp.verdict_seq == u_ohp.seq - 5'd4);
         end
       end
       if (u_ohp.pending_valid) begin
@@ -697,9 +704,13 @@ module scw_order_formal
         lemma_previous_tag :
         assert (u_ohp.previous.tag.valid == ((phase_q == 3'd4) ? valid_hist_q[0] : valid_hist_q[1]));
       end
+      if (u_ohp.older.valid) begin
+        lemma_older_tag :
+        assert (u_ohp.older.tag.valid == ((phase_q == 3'd4) ? valid_hist_q[1] : valid_hist_q[2]));
+      end
       if (u_ohp.oldest.valid) begin
         lemma_oldest_tag :
-        assert (u_ohp.oldest.tag.valid == ((phase_q == 3'd4) ? valid_hist_q[1] : valid_hist_q[2]));
+        assert (u_ohp.oldest.tag.valid == ((phase_q == 3'd4) ? valid_hist_q[2] : valid_hist_q[3]));
       end
 
       // Verdicts against the slot history
@@ -709,15 +720,15 @@ module scw_order_formal
       end
       if (PRIMED && word_q && frame_deliver_q) lemma_deliver_hist : assert (&valid_hist_q);
       if (!rst_q) begin
-        lemma_verdict_hist : assert (u_ohp.verdict_valid == (phase_q == 3'd4 && valid_hist_q[2]));
+        lemma_verdict_hist : assert (u_ohp.verdict_valid == (phase_q == 3'd4 && valid_hist_q[3]));
       end
-      if (u_ohp.verdict_valid) lemma_verdict_hist_seq : assert (u_ohp.verdict_seq == u_ohp.seq - 5'd3);
-      if (int'(valid_run_q) >= 4) begin
+      if (u_ohp.verdict_valid) lemma_verdict_hist_seq : assert (u_ohp.verdict_seq == u_ohp.seq - 5'd4);
+      if (int'(valid_run_q) >= 5) begin
         lemma_done_fresh :
-        assert (u_ohp.u_asm.any_done && u_ohp.u_asm.done_seq == u_ohp.seq - 5'd4);
+        assert (u_ohp.u_asm.any_done && u_ohp.u_asm.done_seq == u_ohp.seq - 5'd5);
       end
-      // The newest judged position is the newest valid one at least four slots back
-      if (|valid_hist_q[HIST_SLOTS-1:3]) begin
+      // The newest judged position is the newest valid one at least five slots back
+      if (|valid_hist_q[HIST_SLOTS-1:4]) begin
         lemma_done_hist :
         assert (u_ohp.u_asm.any_done && u_ohp.u_asm.done_seq == u_ohp.seq - 5'd1 - newest_judged);
       end
@@ -728,7 +739,7 @@ module scw_order_formal
   for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_entry
     always @(posedge clk) begin
       if (!init_q && QUEUE_W'(QUEUE_W'(i) - u_ohp.u_asm.read_ptr[QUEUE_W-1:0]) < used) begin
-        lemma_record : assert (5'(u_ohp.seq - u_ohp.u_asm.records[i].seq_last) <= 5'd4);
+        lemma_record : assert (5'(u_ohp.seq - u_ohp.u_asm.records[i].seq_last) <= 5'd5);
         lemma_record_slot :
         assert (u_ohp.u_asm.records[i].seq_last != u_ohp.seq
                 || (finished_q && finished_seq_q == u_ohp.seq));
@@ -736,6 +747,7 @@ module scw_order_formal
         assert ((u_ohp.u_asm.any_done && 5'(u_ohp.u_asm.done_seq - u_ohp.u_asm.records[i].seq_last) <= 5'd3)
                 || (u_ohp.verdict_valid && u_ohp.verdict_seq == u_ohp.u_asm.records[i].seq_last)
                 || (u_ohp.oldest.seq == u_ohp.u_asm.records[i].seq_last && u_ohp.oldest.tag.valid)
+                || (u_ohp.older.seq == u_ohp.u_asm.records[i].seq_last && u_ohp.older.tag.valid)
                 || (u_ohp.previous.seq == u_ohp.u_asm.records[i].seq_last && u_ohp.previous.tag.valid)
                 || (u_ohp.pending_seq == u_ohp.u_asm.records[i].seq_last && u_ohp.pending_tag.valid)
                 || (u_ohp.word_seq == u_ohp.u_asm.records[i].seq_last && u_ohp.word_valid));

@@ -5,8 +5,8 @@
 module scw_order_sva
   import scw_pkg::*;
 #(
-    parameter int LEAVE_BOUND    = 25,
-    parameter int SLOT_END_DELAY = 20
+    parameter int LEAVE_BOUND    = 31,
+    parameter int SLOT_END_DELAY = 26
 ) (
     input logic                     clk,
     input logic                     rst,
@@ -85,7 +85,7 @@ module scw_order_sva
   a_exit_phase_steps :
   assert property (!quiet_q |-> exit_phase == ((int'(phase_q) == LAST_PHASE) ? '0 : phase_q + 1'b1));
   a_exit_calm :
-  assert property (word |-> calm_q >= NUM_PHASES * 6 && stepped);
+  assert property (word |-> calm_q >= NUM_PHASES * 7 && stepped);
   a_exit_primed :
   assert property (word && exit_phase == '0 && exit_tag.pos == '0 && exit_tag.deliver |-> word_q);
   a_exit_run_start :
