@@ -142,8 +142,9 @@ window proof shows or what the Functional Specification (sections 5.2 and
 
 * The slot timer steps one phase a cycle. It can jump only while the exit
   has been empty since a reset or a clear, as it does at a lock start.
-* After a reset, a clear or a jump the exit stays empty for at least 36
-  cycles, the shortest transit of the window (N_PROC = 1).
+* After a reset, a clear or a jump the exit stays empty for at least 42
+  cycles, the shortest transit of the window (3 N_PROC + 4 slots at
+  N_PROC = 1).
 * The valid bit of a word is its tag's valid bit. A tag is held for the six
   words of its slot. A valid slot is followed by the next position of the
   same frame with the same slot and delivery flag, and position 11 by
@@ -176,35 +177,37 @@ Property               Statement
                        that is not delivered.
 ``block_in_order``     The n-th block to leave carries the data of the n-th selected
                        block.
-``block_in_time``      A selected block leaves within 25 cycles of the exit word that holds
+``block_in_time``      A selected block leaves within 31 cycles of the exit word that holds
                        its last bit, unless a reset or a clear comes first.
-``block_slot_time``    A selected block leaves exactly 20 cycles after the last cycle of
+``block_slot_time``    A selected block leaves exactly 26 cycles after the last cycle of
                        the exit slot that holds its last bit, and one cycle later for each
                        selected block that ended earlier in that slot.
 =====================  ===================================================================
 
-The bound of 25 cycles follows from the release rule. A block whose last bit
-leaves at phase 0 of slot u is released 24 cycles later, once row block
-u + 2 has left and its syndrome is done, and it reaches the client port one
-cycle after that.
+The bound of 31 cycles follows from the release rule. A block whose last bit
+leaves at phase 0 of slot u is released 30 cycles later, once row block
+u + 3 has left and its syndrome is done, and it reaches the client port one
+cycle after that. The verdict waits for row block u + 3 under every coupling
+memory, so the bound and the delay below hold for memory-2 and memory-3
+frames alike.
 
 The last property is the deframer's part of the slot-use bound of the
-Interface Specification (section 2.5), cycle E + 20 for the first block that
+Interface Specification (section 2.5), cycle E + 26 for the first block that
 ends in a position and one cycle later for each further one. A position
 holds at most 21 Z information bits, which is 840 at Z = 40 and less than a
 block, so at Z = 40 every block is the first one to end in its position. At
 Z = 160 up to four blocks end in one position. The ``full`` task checks the
-properties there to 72 steps from reset, and the ``full_cover`` task shows
+properties there to 84 steps from reset, and the ``full_cover`` task shows
 that this depth reaches a block that leaves after another one of its slot
-(step 64).
+(step 76).
 
-The harness also holds 70 named lemmas that tie the deframer's state to the
+The harness also holds 72 named lemmas that tie the deframer's state to the
 counts. They cover the queue pointers, the queue records and bit 0 of each
 queued block, the word register, the fill and block count, the shift stage,
-the record chain of the verdicts and a history of the validity of the last
-eight exit slots, from which the newest judged position follows. The prove
-task asserts them with the properties, and with them the induction closes in
-3 steps. The bmc task leaves them out to save time.
+the four position records that a verdict reads, and a history of the
+validity of the last eight exit slots, from which the newest judged position
+follows. The prove task asserts them with the properties, and with them the
+induction closes in 3 steps. The bmc task leaves them out to save time.
 
 5 Results
 =========
@@ -225,36 +228,37 @@ window     ``cover``    4 events                cover                     64    
 slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    97
 slots      ``profile``  held_profile            unbounded, k-induction    4      pass    60
 slots      ``cover``    3 events                cover                     12     pass    63
-order      ``prove``    all of section 4        unbounded, k-induction    3      pass    108
-order      ``bmc``      all of section 4        bounded                   76     pass    257
-order      ``cover``    2 events                cover                     70     pass    130
+order      ``prove``    all of section 4        unbounded, k-induction    3      pass    188
+order      ``bmc``      all of section 4        bounded                   88     pass    377
+order      ``cover``    2 events                cover                     82     pass    206
 =========  ===========  ======================  ========================  =====  ======  =======
 
 The window events are a valid position at the exit, a claim of slot 1, an
 order check between two valid positions and a loss of lock with a valid
 record in the window. The slot events are a refused write to a slot that the
 TX path uses, an accepted slot write and an accepted load. The order events
-are a clear while the watched block waits (reached at step 49) and the
-watched block leaving (step 69).
+are a clear while the watched block waits (reached at step 55) and the
+watched block leaving (step 81).
 
-The three order tasks were run again after the order prove task and
-``block_slot_time`` were added, each through ``dv/formal/run.sh`` as
-``make formal`` calls it, with at most two proofs at once on the shared
-machine. Their times are from those runs, not from the CI run above.
+The three order tasks were run again once the verdict had moved to row block
+p+3, each through ``dv/formal/run.sh`` as ``make formal`` calls it, with at
+most two proofs at once on the shared machine. Their times are from those
+runs, not from the CI run above.
 
-The tasks at Z = 160 run with ``make formal-full``, not in CI. Their results
-in one run of that target, both tasks at once, are listed below.
+The tasks at Z = 160 run with ``make formal-full``, not in CI. Their results,
+each run once through ``dv/formal/run.sh`` as that target calls it and partly
+at the same time, are listed below.
 
 =========  ==============  ======================  ========  =====  ======  =======
 Proof      Task            Properties              Kind      Depth  Result  Seconds
 =========  ==============  ======================  ========  =====  ======  =======
-order      ``full``        all of section 4        bounded   72     pass    331
-order      ``full_cover``  3 events                cover     66     pass    143
+order      ``full``        all of section 4        bounded   84     pass    503
+order      ``full_cover``  3 events                cover     78     pass    267
 =========  ==============  ======================  ========  =====  ======  =======
 
 The ``full_cover`` events are the two order events above, reached at steps
-41 and 63, and a watched block leaving one cycle after another block of its
-exit slot (step 64). Both tasks leave the lemmas out, because some of them
+47 and 75, and a watched block leaving one cycle after another block of its
+exit slot (step 76). Both tasks leave the lemmas out, because some of them
 hold only where no two blocks end in one position.
 
 Before the load engine lemmas the slot profile task needed 34 steps. It took
@@ -293,7 +297,10 @@ from its block selection, so that blocks of idle slots leave, failed
 induction step of the prove task in 23 s, at ``lemma_keep``, which ties the
 deframer's choice of the blocks it keeps to the selected count. A copy of the
 harness that expects a slot end delay of 21 cycles failed ``block_slot_time``
-in a bmc run to 70 steps, at step 69.
+in a bmc run to 70 steps, at step 69. Both copies were run before the verdict
+moved to row block p+3. With the verdict there, a copy of the harness that
+expects a slot end delay of 25 cycles failed ``block_slot_time`` in the bmc
+task at step 81.
 
 6 Simulation runs
 =================
@@ -307,7 +314,7 @@ block is watched. The order checker gathers each selected block from the
 exit words, queues it and compares the data, the count and the time of every
 block at the client port with the head of that queue (``a_block_once``,
 ``a_block_in_order``, ``a_block_in_time`` and ``a_block_slot_time``). Each
-queued block carries the cycle in which it must leave, 20 cycles after the
+queued block carries the cycle in which it must leave, 26 cycles after the
 last cycle of the exit slot of its last bit plus one cycle for each earlier
 block that ended in the same slot. A fourth checker,
 ``scw_rxuse_sva`` (bound to ``scw_top``), has no proof of its own. It follows
@@ -344,6 +351,11 @@ end delay of 21 cycles failed ``a_block_slot_time`` there. With
 checker compared the same numbers of blocks. A copy of the window
 memory whose tags survive a loss of lock failed the window proof.
 
+The runs above were made before the verdict moved to row block p+3, with a
+delay of 20 cycles and a bound of 25 in the order checker. They have not
+been repeated with the delay of 26 cycles and the bound of 31, because they
+need every unit of the receive path at the new timing.
+
 7 Limits
 ========
 
@@ -358,10 +370,10 @@ The proofs leave out the following, which are listed as known issues:
   checked by ``block_slot_in_use`` in the simulation runs.
 * The unbounded order proof runs at Z = 40, where no two blocks end in one
   position. Positions in which several blocks end, as at Z = 160, are
-  checked to 72 cycles from reset only, by the ``full`` task outside
+  checked to 84 cycles from reset only, by the ``full`` task outside
   ``make formal``. The simulation runs of ``make formal`` use the reduced
   build and do not reach them.
 * The unbounded order proof takes the priming rule of the Functional
   Specification (section 5.2) as given. Without that rule, a delivered first
-  frame after a reset is checked by the bmc task to 76 cycles from reset
+  frame after a reset is checked by the bmc task to 88 cycles from reset
   only, which reaches the first block of that frame.
