@@ -364,7 +364,7 @@ The proofs leave out the following, which are listed as known issues:
 * The window proof runs with one processor, which gives two conveyor
   segments and one hand-over between them. Builds with more processors are
   checked by the simulation runs only.
-* The window memory keeps a slot in use for four slots after its last exit
+* The window memory keeps a slot in use for five slots after its last exit
   word, and that part of the slot-use bound is not proved. The deframer's
   part is proved by ``block_slot_time`` at Z = 40, and the whole bound is
   checked by ``block_slot_in_use`` in the simulation runs.
