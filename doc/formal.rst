@@ -351,10 +351,12 @@ end delay of 21 cycles failed ``a_block_slot_time`` there. With
 checker compared the same numbers of blocks. A copy of the window
 memory whose tags survive a loss of lock failed the window proof.
 
-The runs above were made before the verdict moved to row block p+3, with a
-delay of 20 cycles and a bound of 25 in the order checker. They have not
-been repeated with the delay of 26 cycles and the bound of 31, because they
-need every unit of the receive path at the new timing.
+The runs above were first made before the verdict moved to row block p+3,
+with a delay of 20 cycles and a bound of 25 in the order checker. With every
+unit at the new timing and the checker at 26 and 31 cycles, the four runs
+passed again. The order checker then compared 213 blocks in the ``switch``
+run, 98 in the ``relock`` run, where the clear dropped 3, and 63 in the
+``exit_latency`` run.
 
 7 Limits
 ========
