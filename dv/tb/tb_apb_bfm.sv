@@ -123,6 +123,8 @@ interface tb_apb_bfm (
 
     apb_write(slot_base(slot) + SLOT_ROWS, 32'(scw_dpi_prof_rows(id)), err);
     refused |= err;
+    apb_write(slot_base(slot) + SLOT_MEMORY, 32'(scw_dpi_prof_memory(id)), err);
+    refused |= err;
     for (int m = 0; m < NUM_MATS; m++) begin
       for (int j = 0; j < MAX_ROWS; j++) begin
         for (int c = 0; c < NUM_COLS; c++) begin

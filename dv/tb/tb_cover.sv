@@ -92,6 +92,22 @@ module tb_cover
     rows_cp: coverpoint rows_arg {bins rate_5_6 = {4}; bins rate_7_8 = {3};}
   endgroup
 
+  covergroup cg_memory with function sample (int rows_arg, int memory_arg);
+    rows_cp: coverpoint rows_arg {bins rate_5_6 = {4}; bins rate_7_8 = {3};}
+    memory_cp: coverpoint memory_arg {bins memory_2 = {2}; bins memory_3 = {3};}
+    rows_x_memory: cross rows_cp, memory_cp;
+  endgroup
+
+  // Memory of the old chain in tens and of the new chain in units
+  covergroup cg_switch_memory with function sample (int direction_arg);
+    direction_cp: coverpoint direction_arg {
+      bins m2_to_m2 = {22};
+      bins m2_to_m3 = {23};
+      bins m3_to_m2 = {32};
+      bins m3_to_m3 = {33};
+    }
+  endgroup
+
   covergroup cg_fifo with function sample (int fill_arg);
     fill_cp: coverpoint fill_arg {bins empty = {FIFO_EMPTY}; bins full = {FIFO_FULL};}
   endgroup
@@ -127,12 +143,17 @@ module tb_cover
   cg_burst      burst_cover = new();
   cg_zero_burst zero_burst_cover = new();
   cg_chain_end  chain_end_cover = new();
+  cg_memory     memory_cover = new();
+  cg_switch_memory tx_switch_cover = new();
+  cg_switch_memory rx_switch_cover = new();
 
   // ==========================================================================
   // Register view from the APB port
   // ==========================================================================
   logic            [DATA_W-1:0] ctrl = '0;
   int                           rows                                             [2] = '{0, 0};
+  int                           memory                                           [2] = '{2, 2};
+  int                           last_tx_slot = -1;
   logic            [DATA_W-1:0] status = '0;
   logic            [DATA_W-1:0] status_before = '0;
   longint unsigned              status_age = 1 << 30;
@@ -189,6 +210,8 @@ module tb_cover
       end
       ctrl         = '0;
       rows         = '{0, 0};
+      memory       = '{MIN_MEMORY, MIN_MEMORY};
+      last_tx_slot = -1;
       status_valid = 0;
     end
     rst_n_q = rst_n;
@@ -215,6 +238,9 @@ module tb_cover
         end
         REG_SLOT_BASE + SLOT_ROWS: if (pstrb[0]) rows[0] = int'(pwdata[2:0]);
         REG_SLOT_BASE + REG_SLOT_STRIDE + SLOT_ROWS: if (pstrb[0]) rows[1] = int'(pwdata[2:0]);
+        REG_SLOT_BASE + SLOT_MEMORY: if (pstrb[0]) memory[0] = int'(pwdata[MEM_W-1:0]);
+        REG_SLOT_BASE + REG_SLOT_STRIDE + SLOT_MEMORY:
+        if (pstrb[0]) memory[1] = int'(pwdata[MEM_W-1:0]);
         default: ;
       endcase
     end
@@ -227,8 +253,13 @@ module tb_cover
         if (status_valid && !status_before[ST_RX_LOCK] && status[ST_RX_LOCK])
           align_cover.sample(int'(line_offset));
         if (status_valid && status_before[ST_RX_LOCK] && status[ST_RX_LOCK] &&
-            status_before[ST_RX_SLOT] != status[ST_RX_SLOT])
+            status_before[ST_RX_SLOT] != status[ST_RX_SLOT]) begin
           chain_end_cover.sample(int'(status[ST_RX_SLOT]));
+          rx_switch_cover.sample(10 * memory[status_before[ST_RX_SLOT]] +
+                                 memory[status[ST_RX_SLOT]]);
+        end
+        if (status[ST_RX_RUN] && rows[status[ST_RX_SLOT]] != 0)
+          memory_cover.sample(rows[status[ST_RX_SLOT]], memory[status[ST_RX_SLOT]]);
         status_valid = 1;
         status_age   = 0;
       end
@@ -248,6 +279,7 @@ module tb_cover
     // empty after its frame start.
     if (!rst_n || !tx_valid) begin
       tx_word = 0;
+      if (!rst_n || ctrl[CTRL_TX_SRST] || !ctrl[CTRL_TX_EN]) last_tx_slot = -1;
     end else begin
       if (tx_word == 0) begin
         logic [WORD_BITS-1:0] plain;
@@ -259,6 +291,10 @@ module tb_cover
         for (int b = 0; b < MAX_BLOCKS; b++) if (plain[OH_MAP_LSB+b]) blocks++;
         if (rows[slot] != 0) begin
           profile_cover.sample(rows[slot]);
+          memory_cover.sample(rows[slot], memory[slot]);
+          if (last_tx_slot >= 0 && last_tx_slot != slot)
+            tx_switch_cover.sample(10 * memory[last_tx_slot] + memory[slot]);
+          last_tx_slot = slot;
           if (!plain[OH_LAST_BIT] && blocks < frame_slots(rows[slot]))
             fifo_cover.sample(FIFO_EMPTY);
         end

@@ -28,7 +28,7 @@ endtask
 task automatic start_injection(int prof, int unsigned load_ppm);
   line.gen = scw_dpi_tx_new(Z);
   scw_dpi_tx_set_slot(line.gen, 0, prof, 1);
-  scw_dpi_tx_set_slot(line.gen, 1, other_prof(prof), 1);
+  scw_dpi_tx_set_slot(line.gen, 1, partner_prof(prof), 1);
   scw_dpi_tx_start(line.gen, 0, 0);
   line.set_generator_load(load_ppm, slots_of(prof));
   line.mode = MODE_INJECT;
@@ -137,7 +137,8 @@ function automatic latency_t frame_latency(longint base, longint take[$], int fr
     start = base + longint'(frame) * WORDS_PER_FRAME - TX_MAP_LEAD;
     prof  = (last_frame >= 0 && frame > last_frame) ? prof_after : prof_before;
     k     = info_columns(prof);
-    slots = frame == last_frame && last_short ? scw_frame_last_slots(k, Z) : slots_of(prof);
+    slots = frame == last_frame && last_short ? tb_last_slots(rows_of(prof), memory_of(prof), Z) :
+        slots_of(prof);
     while (seq + ready < take.size() && take[seq+ready] < start) ready++;
     blocks = ready < slots ? ready : slots;
     if (seq >= first_seq && blocks > 0) begin
@@ -404,7 +405,8 @@ endtask
 // arm_commit
 // ============================================================================
 // Arms are placed with their setup cycle on exact cycles around two frame
-// starts: the one at which CHAIN_FRAMES + LEAD reaches 20, and the commit
+// starts: the one at which CHAIN_FRAMES + LEAD reaches the chain limit of
+// the chain's memory (20 or 28 frames), and the commit
 // that starts the next chain. The rules are checked in the setup cycle,
 // after a frame start in that cycle. The model's answer for every arm is
 // compared by the monitor in tb_top.
@@ -432,15 +434,16 @@ task automatic test_arm_commit();
     int target;
     target   = 1 - slot;
 
-    // CHAIN_FRAMES becomes MIN_CHAIN_FRAMES - MAX_LEAD at this frame start
-    boundary = chain_start + longint'(MIN_CHAIN_FRAMES - MAX_LEAD - 1) * WORDS_PER_FRAME;
+    // CHAIN_FRAMES becomes the chain limit less MAX_LEAD at this frame
+    // start, the limit being that of the memory of the chain's slot
+    boundary = chain_start + longint'(chain_limit(slot) - MAX_LEAD - 1) * WORDS_PER_FRAME;
     if (round == 0) begin
-      arm_on(boundary - 2, target, 0, "two cycles before the 20-frame limit");
-      arm_on(boundary, target, 1, "in the cycle of the 20-frame limit");
+      arm_on(boundary - 2, target, 0, "two cycles before the chain limit");
+      arm_on(boundary, target, 1, "in the cycle of the chain limit");
       accepted_at = boundary + 1;
     end else begin
-      arm_on(boundary - 1, target, 0, "one cycle before the 20-frame limit");
-      arm_on(boundary + 1, target, 1, "one cycle after the 20-frame limit");
+      arm_on(boundary - 1, target, 0, "one cycle before the chain limit");
+      arm_on(boundary + 1, target, 1, "one cycle after the chain limit");
       accepted_at = boundary + 2;
     end
 
@@ -613,12 +616,12 @@ task automatic test_status_fields();
       fail($sformatf("old slot still in use: STATUS 0x%08h", data));
   end
   apb.apb_write(apb.entry_addr(1 - target, 0, 0, 0),
-                32'(tb_prof_entry(target == 1 ? arg_prof : other_prof(arg_prof), 0, 0, 0)), err);
+                32'(tb_prof_entry(target == 1 ? arg_prof : partner_prof(arg_prof), 0, 0, 0)), err);
   if (err) fail("write to the released slot refused");
   read_status(data);
   if (data[ST_SLOT_VALID+:2] != 2'(1 << target))
     fail($sformatf("SLOT_VALID %b after a write to slot %0d", data[ST_SLOT_VALID+:2], 1 - target));
-  load_slot(1 - target, target == 1 ? arg_prof : other_prof(arg_prof));
+  load_slot(1 - target, target == 1 ? arg_prof : partner_prof(arg_prof));
   read_status(data);
   if (data[ST_SLOT_VALID+:2] != 2'b11) fail("SLOT_VALID not 11 after the reload");
 
@@ -855,7 +858,7 @@ task automatic test_err_irq();
     apb.ctrl_write(0, 0, 0, 0, 0);
     expect_error(ERR_TX_SLOT_INV, "a TX start under an invalid slot");
   end
-  load_slot(1, other_prof(arg_prof));
+  load_slot(1, partner_prof(arg_prof));
 
   if (TX_PATH != 0) begin
     apb.ctrl_write(1, 0, 0, 0, 0);
@@ -1210,7 +1213,7 @@ task automatic rst_n_pulse(int tx_state, int rx_state, string what);
   dut_q.delete();
   tb_synd_init(Z);
   load_slot(0, arg_prof);
-  load_slot(1, other_prof(arg_prof));
+  load_slot(1, partner_prof(arg_prof));
   if (arg_iters != N_PROC) apb.scw_set_iters(arg_iters, err);
 endtask
 
@@ -1302,8 +1305,8 @@ task automatic test_exit_latency();
   announced = arg_mode != "unannounced";
 
   bring_up(arg_prof, arg_ebn0, arg_iters);
-  apb.write_ok(apb.entry_addr(1, 0, 0, 0), 32'(tb_prof_entry(other_prof(arg_prof), 0, 0, 0)));
-  scw_dpi_rx_set_slot(rx_model, 1, other_prof(arg_prof), 0);
+  apb.write_ok(apb.entry_addr(1, 0, 0, 0), 32'(tb_prof_entry(partner_prof(arg_prof), 0, 0, 0)));
+  scw_dpi_rx_set_slot(rx_model, 1, partner_prof(arg_prof), 0);
   start_injection(arg_prof, arg_load);
   record_tags = 1;
   apb.ctrl_write(0, 1, 0, 0, 0);
@@ -1336,7 +1339,7 @@ task automatic test_exit_latency();
   apb.read_ok(REG_ERR, data);
   if (!data[ERR_RX_SLOT_INV]) fail("frames under the invalid slot did not set ERR.RX_SLOT_INV");
   figures = frame_latency(0, line.gen_block_cycle, last_frame + 1, last_frame, announced,
-                          arg_prof, other_prof(arg_prof));
+                          arg_prof, partner_prof(arg_prof));
   report_latency("exit", figures);
   if (figures.worst_last < 0) fail("no position of the last valid frame left");
   check_rx_figures(4 * slots_of(arg_prof));
@@ -1438,7 +1441,7 @@ task automatic test_perf_switch();
   drain();
   foreach (source.take_cycle[i]) take.push_back(longint'(source.take_cycle[i]));
   figures = frame_latency(longint'(tx_first_word), take, int'(tb_synd_count(0)), last_frame, 1,
-                          arg_prof, other_prof(arg_prof));
+                          arg_prof, partner_prof(arg_prof));
   report_latency("switch", figures);
   check_tx_figures();
   check_rx_figures(8 * slots_of(arg_prof));

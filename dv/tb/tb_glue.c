@@ -17,6 +17,8 @@
 extern "C" {
 #endif
 
+int scw_dpi_prof_memory(int id);
+
 /* -------------------------------------------------------------------------- */
 /* Profile words for the slot windows                                         */
 /* -------------------------------------------------------------------------- */
@@ -30,11 +32,22 @@ int tb_prof_entry(int id, int m, int j, int c)
     return (nz ? 1 << 16 : 0) | (shift & 0xFF);
 }
 
-static void prof_from_table(int id, scw_prof_t *p)
+/* Profile as the syndrome checker uses it, copied through the DPI calls */
+#define TB_MATS 4
+
+typedef struct {
+    int rows;
+    int memory;
+    int nz[TB_MATS][SCW_ROWS_MAX][SCW_COLS];
+    int shift[TB_MATS][SCW_ROWS_MAX][SCW_COLS];
+} tb_prof_t;
+
+static void prof_from_table(int id, tb_prof_t *p)
 {
     memset(p, 0, sizeof(*p));
     p->rows = scw_dpi_prof_rows(id);
-    for (int m = 0; m < SCW_MATS; m++)
+    p->memory = scw_dpi_prof_memory(id);
+    for (int m = 0; m < TB_MATS; m++)
         for (int j = 0; j < SCW_ROWS_MAX; j++)
             for (int c = 0; c < SCW_COLS; c++)
                 scw_dpi_prof_get(id, m, j, c, &p->nz[m][j][c], &p->shift[m][j][c]);
@@ -54,13 +67,11 @@ long long tb_align_word(void)
    frame with the last-frame flag. */
 typedef struct {
     int            z;
-    scw_prof_t     prof[2];
+    tb_prof_t      prof[2];
     int            have[2];
     unsigned char *prbs;
     unsigned char *line;
-    unsigned char *pos;
-    unsigned char *prev1;
-    unsigned char *prev2;
+    unsigned char *pos[TB_MATS];
     int            word;
     int            new_chain;
     long long      chain_pos;
@@ -70,6 +81,7 @@ typedef struct {
     long long      bad_positions;
     long long      aw_errors;
     long long      chains;
+    long long      term_bits;
 } synd_t;
 
 static synd_t synd;
@@ -80,16 +92,14 @@ void tb_synd_init(int z)
 
     free(synd.prbs);
     free(synd.line);
-    free(synd.pos);
-    free(synd.prev1);
-    free(synd.prev2);
+    for (int m = 0; m < TB_MATS; m++)
+        free(synd.pos[m]);
     memset(&synd, 0, sizeof(synd));
     synd.z = z;
     synd.prbs = (unsigned char *)malloc((size_t)frame_bits);
     synd.line = (unsigned char *)calloc((size_t)frame_bits, 1);
-    synd.pos = (unsigned char *)calloc((size_t)SCW_COLS * z, 1);
-    synd.prev1 = (unsigned char *)calloc((size_t)SCW_COLS * z, 1);
-    synd.prev2 = (unsigned char *)calloc((size_t)SCW_COLS * z, 1);
+    for (int m = 0; m < TB_MATS; m++)
+        synd.pos[m] = (unsigned char *)calloc((size_t)SCW_COLS * z, 1);
     scw_frame_prbs(synd.prbs, frame_bits);
     synd.new_chain = 1;
 }
@@ -107,13 +117,32 @@ void tb_synd_restart(void)
     synd.new_chain = 1;
 }
 
+/* Failing checks of row block t, pos[m] holding position t-m. Check i of
+   row j reads bit (i + shift) mod z of every column with an entry in Bm,
+   for m up to the memory and no further back than the chain start. */
+static int synd_row_block(const tb_prof_t *p, int z, long long chain_pos)
+{
+    int fails = 0;
+
+    for (int j = 0; j < p->rows; j++)
+        for (int i = 0; i < z; i++) {
+            int parity = 0;
+            for (int m = 0; m <= p->memory && m < TB_MATS && m <= chain_pos; m++)
+                for (int c = 0; c < SCW_COLS; c++)
+                    if (p->nz[m][j][c])
+                        parity ^= synd.pos[m][c * z + (i + p->shift[m][j][c]) % z];
+            fails += parity;
+        }
+    return fails;
+}
+
 static void synd_frame(void)
 {
     int z = synd.z;
     int wbits = 4 * z;
     int slot, last;
     unsigned long long aw = scw_ref_align_word();
-    const scw_prof_t *p;
+    const tb_prof_t *p;
 
     /* Descramble, AW bits excepted */
     for (int n = SCW_AW_BITS; n < SCW_WORDS_PER_FRAME * wbits; n++)
@@ -138,21 +167,38 @@ static void synd_frame(void)
     if (synd.new_chain) {
         synd.chain_pos = 0;
         synd.chains++;
-        memset(synd.prev1, 0, (size_t)SCW_COLS * z);
-        memset(synd.prev2, 0, (size_t)SCW_COLS * z);
+        for (int m = 0; m < TB_MATS; m++)
+            memset(synd.pos[m], 0, (size_t)SCW_COLS * z);
     }
     synd.new_chain = last;
 
     /* Row block of every position */
     for (int pos = 0; pos < SCW_POS_PER_FRAME; pos++) {
         int fails;
+        unsigned char *oldest = synd.pos[TB_MATS - 1];
+
+        for (int m = TB_MATS - 1; m > 0; m--)
+            synd.pos[m] = synd.pos[m - 1];
+        synd.pos[0] = oldest;
         for (int c = 0; c < SCW_COLS; c++)
             for (int b = 0; b < z; b++) {
                 int n = (6 * pos + c / 4) * wbits + (c % 4) * z + b;
-                synd.pos[c * z + b] = synd.line[n];
+                synd.pos[0][c * z + b] = synd.line[n];
             }
-        fails = scw_ref_syndrome(p, z, synd.chain_pos > 2 ? 2 : (int)synd.chain_pos,
-                                 synd.prev1, synd.prev2, synd.pos);
+
+        /* Termination positions of a last frame carry zero information */
+        if (last && pos >= SCW_POS_PER_FRAME - p->memory) {
+            for (int c = 0; c < SCW_COLS - p->rows; c++)
+                for (int b = 0; b < z; b++)
+                    if (synd.pos[0][c * z + b]) {
+                        synd.term_bits++;
+                        if (synd.term_bits <= 8)
+                            fprintf(stderr, "synd: frame %lld termination position %d has a one "
+                                    "in column %d\n", synd.frames, pos, c);
+                    }
+        }
+
+        fails = synd_row_block(p, z, synd.chain_pos);
         if (fails) {
             synd.bad_positions++;
             if (synd.bad_positions <= 8)
@@ -162,8 +208,6 @@ static void synd_frame(void)
         synd.fails += fails;
         synd.positions++;
         synd.chain_pos++;
-        memcpy(synd.prev2, synd.prev1, (size_t)SCW_COLS * z);
-        memcpy(synd.prev1, synd.pos, (size_t)SCW_COLS * z);
     }
     synd.frames++;
 }
@@ -183,7 +227,7 @@ void tb_synd_word(const svBitVecVal *data)
 }
 
 /* which: 0 frames, 1 positions, 2 failing checks, 3 failing positions,
-   4 AW errors, 5 chains */
+   4 AW errors, 5 chains, 6 ones in termination information bits */
 long long tb_synd_count(int which)
 {
     switch (which) {
@@ -193,6 +237,7 @@ long long tb_synd_count(int which)
     case 3: return synd.bad_positions;
     case 4: return synd.aw_errors;
     case 5: return synd.chains;
+    case 6: return synd.term_bits;
     default: return -1;
     }
 }
@@ -204,6 +249,18 @@ long long tb_synd_count(int which)
 int tb_frame_slots(int rows, int z)
 {
     return scw_frame_slots(SCW_COLS - rows, z);
+}
+
+/* Block slots of a chain's last frame: a slot is usable when it ends at or
+   before the CRC, which fills the last 32 information bits of position
+   11 - memory */
+int tb_last_slots(int rows, int memory, int z)
+{
+    int k = SCW_COLS - rows;
+    int usable = ((SCW_POS_PER_FRAME - memory) * k * z - 32 - SCW_OH_BITS) / SCW_BLOCK_BITS;
+    int slots = tb_frame_slots(rows, z);
+
+    return usable < slots ? usable : slots;
 }
 
 #ifdef __cplusplus

@@ -43,6 +43,12 @@ module tb_line
   bit                              burst_done = 0;
   int unsigned                     bursts = 0;
 
+  // LLRs 0 to erase_llrs - 1 of the word of source tag erase_tag are set to
+  // zero after the channel, to erase an alignment word alone
+  longint                          erase_tag = -1;
+  int                              erase_llrs = 0;
+  int unsigned                     erases = 0;
+
   // Generator of model-made line streams
   int                              gen = -1;
   int unsigned                     gen_num = 0;
@@ -155,6 +161,10 @@ module tb_line
         entry.valid = 1;
       end else begin
         entry.valid = scw_dpi_chan_word(chan, line_word, entry.llr) != 0;
+      end
+      if (tag == erase_tag && erase_llrs > 0) begin
+        for (int i = 0; i < erase_llrs && i < WORD_BITS; i++) entry.llr[LLR_W*i+:LLR_W] = '0;
+        erases++;
       end
     end
     previous = word_valid ? word : '0;

@@ -43,6 +43,11 @@ package tb_pkg;
     output int shift
   );
   import "DPI-C" function int scw_dpi_prof_rows(input int id);
+  import "DPI-C" function void scw_dpi_prof_set_memory(
+    input int id,
+    input int memory
+  );
+  import "DPI-C" function int scw_dpi_prof_memory(input int id);
   import "DPI-C" function int scw_dpi_prof_cause(
     input int id,
     input int z
@@ -96,10 +101,6 @@ package tb_pkg;
   import "DPI-C" function int scw_dpi_tx_in_use(
     input int     h,
     input longint cycle
-  );
-  import "DPI-C" function int scw_frame_last_slots(
-    input int k,
-    input int z
   );
 
   import "DPI-C" function int scw_dpi_chan_new(
@@ -266,6 +267,11 @@ package tb_pkg;
   import "DPI-C" function longint tb_synd_count(input int which);
   import "DPI-C" function int tb_frame_slots(
     input int rows,
+    input int z
+  );
+  import "DPI-C" function int tb_last_slots(
+    input int rows,
+    input int memory,
     input int z
   );
 

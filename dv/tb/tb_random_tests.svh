@@ -87,9 +87,12 @@ endfunction
 // ============================================================================
 // Run state
 // ============================================================================
-// Profile ids 3 to 6 hold the shift variants that a reload may write
-localparam int PROF_VARIANT = 3;
+// Profile ids 5 to 8 hold the shift variants that a reload may write. With
+// +m3=1 the variants and reloads take memory-3 profiles too.
+localparam int PROF_VARIANT = PROF_WORK + 1;
 localparam int NUM_VARIANTS = 4;
+
+int              random_m3 = 0;
 
 int              slot_prof          [2];
 int              restart_latency = -1;
@@ -104,7 +107,7 @@ int unsigned     tx_resets_aligned = 0;
 task automatic make_variants();
   for (int n = 0; n < NUM_VARIANTS; n++) begin
     int id = PROF_VARIANT + n;
-    void'(scw_dpi_prof_reference(id, n % 2 == 0 ? RATE_5_6 : RATE_7_8, Z));
+    void'(scw_dpi_prof_reference(id, random_m3 != 0 ? n % 4 : n % 2, Z));
     for (int m = 0; m < NUM_MATS; m++) begin
       for (int j = 0; j < MAX_ROWS; j++) begin
         for (int c = 0; c < NUM_COLS; c++) begin
@@ -125,11 +128,13 @@ endtask
 // ============================================================================
 // Operations
 // ============================================================================
-// Profile switch with a random lead, waiting for the 20-frame rule most of
-// the time. The model judges every arm, also those drawn to be refused.
+// Profile switch with a random lead, waiting for the chain limit of the
+// active slot's memory most of the time. The model judges every arm, also
+// those drawn to be refused.
 task automatic random_switch();
   logic [31:0] data;
   int          lead;
+  int          limit;
   int          target;
   bit          err;
   longint unsigned deadline;
@@ -152,9 +157,10 @@ task automatic random_switch();
     end
     return;
   end
-  if (int'(data[ST_CHAIN_FRAMES+:8]) + lead < MIN_CHAIN_FRAMES && random_chance(75)) begin
-    deadline = cycle + longint'(MIN_CHAIN_FRAMES + 2) * WORDS_PER_FRAME;
-    while (int'(data[ST_CHAIN_FRAMES+:8]) + lead < MIN_CHAIN_FRAMES && cycle < deadline) begin
+  limit = chain_limit(int'(data[ST_TX_SLOT]));
+  if (int'(data[ST_CHAIN_FRAMES+:8]) + lead < limit && random_chance(75)) begin
+    deadline = cycle + longint'(limit + 2) * WORDS_PER_FRAME;
+    while (int'(data[ST_CHAIN_FRAMES+:8]) + lead < limit && cycle < deadline) begin
       wait_cycles(random_range(1, WORDS_PER_FRAME));
       read_status(data);
     end
@@ -357,8 +363,8 @@ task automatic random_reload();
   // A running TX path ignores TX_SLOT, which only names the slot of a restart
   if (int'(ctrl_q[CTRL_TX_SLOT]) == slot) apb.ctrl_write(1, 1, 1 - slot, 0, 0);
   case (random_below(3))
-    0: id = PROF_5_6;
-    1: id = PROF_7_8;
+    0: id = random_m3 != 0 ? PROF_5_6_M3 : PROF_5_6;
+    1: id = random_m3 != 0 ? PROF_7_8_M3 : PROF_7_8;
     default: id = PROF_VARIANT + int'(random_below(NUM_VARIANTS));
   endcase
   load_slot(slot, id);
@@ -393,6 +399,7 @@ task automatic test_random_ops();
 
   void'($value$plusargs("ebn0_low=%f", random_ebn0_low));
   void'($value$plusargs("iters_low=%d", iters_low));
+  void'($value$plusargs("m3=%d", random_m3));
   random_state ^= 64'(seed) * 64'h9E37_79B9_7F4A_7C15;
   void'(random_below(1));
   read_weights();
@@ -400,7 +407,7 @@ task automatic test_random_ops();
   bring_up(arg_prof, arg_ebn0, arg_iters);
   make_variants();
   slot_prof[0] = arg_prof;
-  slot_prof[1] = other_prof(arg_prof);
+  slot_prof[1] = partner_prof(arg_prof);
   record_tx_status = 1;
   start_loopback(arg_prof, arg_load);
   wait_status(ST_RX_LOCK, 1, 8);

@@ -10,6 +10,7 @@ localparam int MODE_LOOP = 1;
 localparam int MODE_INJECT = 2;
 
 int arg_prof = 0;
+int arg_prof2 = -1;
 int arg_iters = N_PROC;
 int arg_load = 950_000;
 int arg_frames = 12;
@@ -18,6 +19,7 @@ string arg_mode = "";
 
 task automatic read_args();
   void'($value$plusargs("prof=%d", arg_prof));
+  void'($value$plusargs("prof2=%d", arg_prof2));
   void'($value$plusargs("iters=%d", arg_iters));
   void'($value$plusargs("load=%d", arg_load));
   void'($value$plusargs("frames=%d", arg_frames));
@@ -26,17 +28,30 @@ task automatic read_args();
   void'($value$plusargs("line_delay=%d", line.delay));
 endtask
 
+// The other rate of the same memory
 function automatic int other_prof(int id);
-  return id == PROF_5_6 ? PROF_7_8 : PROF_5_6;
+  case (id)
+    PROF_5_6:    return PROF_7_8;
+    PROF_7_8:    return PROF_5_6;
+    PROF_5_6_M3: return PROF_7_8_M3;
+    default:     return PROF_5_6_M3;
+  endcase
+endfunction
+
+// Profile of slot 1 beside prof in slot 0, from +prof2 when given
+function automatic int partner_prof(int id);
+  if (arg_prof2 >= 0 && id == arg_prof) return arg_prof2;
+  if (arg_prof2 >= 0 && id == arg_prof2) return arg_prof;
+  return other_prof(id);
 endfunction
 
 // Reset, models and both reference profiles, slot 0 holding prof
 task automatic bring_up(int prof, real ebn0, int iters);
   bit err;
-  setup_models(ebn0, prof == PROF_5_6 ? RATE_5_6 : RATE_7_8);
+  setup_models(ebn0, prof);
   reset_block();
   load_slot(0, prof);
-  load_slot(1, other_prof(prof));
+  load_slot(1, partner_prof(prof));
   if (iters != N_PROC) begin
     apb.scw_set_iters(iters, err);
     if (err) fail($sformatf("iters %0d refused", iters));
@@ -110,7 +125,7 @@ task automatic test_regs_basic();
   logic [31:0] build;
   logic [15:0] unlisted[6] = '{16'h001C, 16'h0028, 16'h0080, 16'h0800, 16'h3000, 16'hFFFC};
 
-  setup_models(-1.0, RATE_5_6);
+  setup_models(-1.0, PROF_5_6);
 
   // pready low in reset, checked by the port rules
   rst_n <= 1'b0;
@@ -138,6 +153,10 @@ task automatic test_regs_basic();
   apb.read_ok(REG_PROF_STATUS, data);
   if (data[PST_VALID+:2] !== 2'b00 || data[PST_BUSY])
     fail($sformatf("PROF_STATUS reset value 0x%08h", data));
+  for (int slot = 0; slot < 2; slot++) begin
+    apb.read_ok(apb.slot_base(slot) + SLOT_MEMORY, data);
+    if (data !== 32'(MIN_MEMORY)) fail($sformatf("slot %0d MEMORY reset value 0x%08h", slot, data));
+  end
 
   // Unlisted addresses and read-only registers
   foreach (unlisted[i]) begin
@@ -272,13 +291,13 @@ task automatic test_regs_basic();
     apb.scw_prof_arm(0, 8, err);
     if (!err) fail("arm to the active slot accepted");
 
-    // Lead below 7, then a chain that would end before its 20th frame
+    // Lead below 8, then a chain that would end before its 20th frame
     load_slot(1, PROF_7_8);
     apb.scw_prof_arm(1, MIN_LEAD - 1, err);
-    if (!err) fail("arm with a lead below 7 accepted");
+    if (!err) fail("arm with a lead below 8 accepted");
     apb.read_ok(REG_STATUS, data);
-    if (int'(data[ST_CHAIN_FRAMES+:8]) + 8 < MIN_CHAIN_FRAMES) begin
-      apb.scw_prof_arm(1, 8, err);
+    if (int'(data[ST_CHAIN_FRAMES+:8]) + MIN_LEAD < chain_limit(0)) begin
+      apb.scw_prof_arm(1, MIN_LEAD, err);
       if (!err) fail("arm ending the chain before its 20th frame accepted");
     end
     apb.read_ok(REG_ERR, data);
@@ -356,7 +375,7 @@ task automatic test_align_offsets();
   bring_up(arg_prof, arg_ebn0, arg_iters);
   line.gen = scw_dpi_tx_new(Z);
   scw_dpi_tx_set_slot(line.gen, 0, arg_prof, 1);
-  scw_dpi_tx_set_slot(line.gen, 1, other_prof(arg_prof), 1);
+  scw_dpi_tx_set_slot(line.gen, 1, partner_prof(arg_prof), 1);
   scw_dpi_tx_start(line.gen, 0, 0);
   line.set_generator_load(arg_load, slots_of(arg_prof));
   line.mode = MODE_INJECT;
@@ -519,7 +538,7 @@ task automatic test_resets();
     dut_q.delete();
     tb_synd_init(Z);
     load_slot(0, arg_prof);
-    load_slot(1, other_prof(arg_prof));
+    load_slot(1, partner_prof(arg_prof));
     if (arg_iters != N_PROC) apb.scw_set_iters(arg_iters, err);
     source.enable = 1;
     apb.ctrl_write(1, 1, 0, 0, 0);
@@ -569,13 +588,15 @@ endfunction
 // ============================================================================
 // switch, switch_min and switch_lost_lock
 // ============================================================================
-// Arms a switch to the other slot once the chain is long enough for lead
+// Arms a switch to the other slot once the chain is long enough for lead,
+// by the chain limit of the memory of the active TX slot
 task automatic arm_when_allowed(int lead, output int target);
   bit err;
+  int limit;
   do begin
     apb.read_ok(REG_STATUS, apb.status);
-  end while (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead < MIN_CHAIN_FRAMES ||
-             apb.status[ST_TX_PENDING]);
+    limit = chain_limit(int'(apb.status[ST_TX_SLOT]));
+  end while (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead < limit || apb.status[ST_TX_PENDING]);
   target = apb.status[ST_TX_SLOT] ? 0 : 1;
   apb.scw_prof_arm(target, lead, err);
   if (err) fail($sformatf("arm to slot %0d lead %0d refused at cycle %0d", target, lead, cycle));
@@ -607,13 +628,15 @@ task automatic test_switch();
     bit err;
     // One frame too early must be refused, then the arm at the limit
     if (arg_mode == "min") begin
-      do
-      apb.read_ok(REG_STATUS, apb.status);
-      while (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead < MIN_CHAIN_FRAMES - 1 ||
-             apb.status[ST_TX_PENDING]);
-      if (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead == MIN_CHAIN_FRAMES - 1) begin
+      int limit;
+      do begin
+        apb.read_ok(REG_STATUS, apb.status);
+        limit = chain_limit(int'(apb.status[ST_TX_SLOT]));
+      end while (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead < limit - 1 ||
+                 apb.status[ST_TX_PENDING]);
+      if (int'(apb.status[ST_CHAIN_FRAMES+:8]) + lead == limit - 1) begin
         apb.scw_prof_arm(apb.status[ST_TX_SLOT] ? 0 : 1, lead, err);
-        if (!err) fail("arm before the 20th frame accepted");
+        if (!err) fail($sformatf("arm before the chain limit of %0d frames accepted", limit));
       end
     end
     arm_when_allowed(lead, target);

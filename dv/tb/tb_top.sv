@@ -20,17 +20,19 @@ module tb_top;
   localparam int HALF_CYCLE = 1302;
   localparam int RATE_5_6 = 0;
   localparam int RATE_7_8 = 1;
+  localparam int RATE_5_6_M3 = 2;
+  localparam int RATE_7_8_M3 = 3;
 
   // Receive timing from the closing word of a position's aligned word 0. The
-  // position takes its DEC values in its tag cycle, 12 cycles after that
+  // position takes its DEC values in its tag cycle, 18 cycles after that
   // word, and enters the window one slot later. It leaves in slot
-  // p + 3 N_PROC + 3 from entry, and the first block whose last bit lies in
-  // it leaves the client port 20 cycles after the last cycle of that slot,
+  // p + 3 N_PROC + 4 from entry, and the first block whose last bit lies in
+  // it leaves the client port 26 cycles after the last cycle of that slot,
   // each further one a cycle later.
-  localparam int TAG_DELAY = 12;
+  localparam int TAG_DELAY = ENTRY_DELAY;
   localparam int WINDOW_ENTRY_DELAY = TAG_DELAY + NUM_PHASES;
-  localparam int EXIT_SLOTS = 3 * N_PROC + 3;
-  localparam int EXIT_TO_CLIENT = 20;
+  localparam int EXIT_SLOTS = 3 * N_PROC + 4;
+  localparam int EXIT_TO_CLIENT = 26;
 
   // ==========================================================================
   // Clock, reset and cycle count
@@ -155,7 +157,12 @@ module tb_top;
   int              chan = -1;
   localparam int PROF_5_6 = 0;
   localparam int PROF_7_8 = 1;
-  localparam int PROF_WORK = 2;
+  localparam int PROF_5_6_M3 = 2;
+  localparam int PROF_7_8_M3 = 3;
+  localparam int PROF_WORK = 4;
+
+  // Model profile of each slot's last load, -1 when none
+  int          slot_id[2] = '{-1, -1};
 
   // Register shadows from accepted APB writes
   logic [31:0] ctrl_q = '0;
@@ -247,6 +254,10 @@ module tb_top;
   int unsigned  rx_risk_skipped = 0;
   int unsigned  rx_risk_matched = 0;
   bit           rx_compare = 1;
+
+  // Model frame of every marked block matched, for tests that bound where
+  // markers may fall
+  longint       marked_frames[$];
 
   // Cleared by a test whose slot writes the receive model does not follow
   bit           reg_compare = 1;
@@ -553,6 +564,7 @@ module tb_top;
       void'(dut_q.pop_front());
       count_transfer(seen.cycle, expected.marked);
       log_delivery(expected, seen);
+      if (expected.marked) marked_frames.push_back(expected.frame_number);
       if (seen.data == expected.data && seen.tuser == expected.marked) begin
         rx_matched++;
       end else begin
@@ -587,16 +599,19 @@ module tb_top;
     @(posedge clk);
   endtask
 
-  // Models, channel and profiles
-  task automatic setup_models(real ebn0, int rate);
+  // Models, channel and profiles. The channel takes the code rate of prof.
+  task automatic setup_models(real ebn0, int prof);
     void'(scw_dpi_prof_reference(PROF_5_6, RATE_5_6, Z));
     void'(scw_dpi_prof_reference(PROF_7_8, RATE_7_8, Z));
+    void'(scw_dpi_prof_reference(PROF_5_6_M3, RATE_5_6_M3, Z));
+    void'(scw_dpi_prof_reference(PROF_7_8_M3, RATE_7_8_M3, Z));
     tx_model = TX_PATH ? scw_dpi_tx_new(Z) : -1;
     rx_model = scw_dpi_rx_new(Z, N_PROC);
+    slot_id = '{-1, -1};
     // A negative Eb/N0 asks for a clean line, which the channel gives at
     // 30 dB because every LLR then saturates.
-    chan = scw_dpi_chan_new(Z, rate == RATE_5_6 ? 5.0 / 6.0 : 7.0 / 8.0, ebn0 < 0.0 ? 30.0 : ebn0,
-                            longint'(seed));
+    chan = scw_dpi_chan_new(Z, rows_of(prof) == MAX_ROWS ? 5.0 / 6.0 : 7.0 / 8.0,
+                            ebn0 < 0.0 ? 30.0 : ebn0, longint'(seed));
     line.chan = chan;
     line.noiseless = 0;
     tb_synd_init(Z);
@@ -610,6 +625,7 @@ module tb_top;
   // Loads a profile into a slot of the design and of both models
   task automatic load_slot(int slot, int id);
     apb.load_legal(slot, id);
+    slot_id[slot] = id;
     if (tx_model >= 0) scw_dpi_tx_set_slot(tx_model, slot, id, 1);
     scw_dpi_rx_set_slot(rx_model, slot, id, 1);
     if (line.gen >= 0) scw_dpi_tx_set_slot(line.gen, slot, id, 1);
@@ -622,6 +638,16 @@ module tb_top;
 
   function automatic int slots_of(int id);
     return tb_frame_slots(rows_of(id), Z);
+  endfunction
+
+  function automatic int memory_of(int id);
+    return scw_dpi_prof_memory(id);
+  endfunction
+
+  // Shortest TX chain that an arm may end, by the memory of the chain's slot
+  function automatic int chain_limit(int slot);
+    if (slot_id[slot] < 0) return MIN_CHAIN_FRAMES_M2;
+    return memory_of(slot_id[slot]) == MAX_MEMORY ? MIN_CHAIN_FRAMES_M3 : MIN_CHAIN_FRAMES_M2;
   endfunction
 
   // Client load in parts per million of the frame's block slots
@@ -646,6 +672,8 @@ module tb_top;
     if (tx_mismatch != 0) fail("tx: line words differ from the model");
     if (bad != 0) fail("tx: transmitted positions fail their checks");
     if (aw != 0) fail("tx: alignment word does not match the frame slot");
+    if (tb_synd_count(6) != 0)
+      fail($sformatf("tx: %0d ones in termination information bits", tb_synd_count(6)));
   endtask
 
   task automatic check_tx_ran(longint min_frames);
@@ -881,6 +909,7 @@ module tb_top;
   `include "tb_tests.svh"
   `include "tb_feature_tests.svh"
   `include "tb_random_tests.svh"
+  `include "tb_memory_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -895,6 +924,7 @@ module tb_top;
       bit found;
       read_args();
       run_random_test(test_name, found);
+      if (!found) run_memory_test(test_name, found);
       if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
