@@ -49,12 +49,12 @@ line cannot place it. It is accepted only when its closing word lies on the
 grid of the last source frame, at most four frames later, with a word sent
 without a source in between. Its blocks are still timed, and the test log
 reports how many deliveries took this exception. Position p of the frame enters
-the window 18 cycles after the closing word of its own aligned word 0, which
-comes 6p cycles after that of the frame. These are the 12 cycles to its tag
+the window 24 cycles after the closing word of its own aligned word 0, which
+comes 6p cycles after that of the frame. These are the 18 cycles to its tag
 cycle and one slot. The first block whose last bit lies in position p must
-leave the client port 20 cycles after the last cycle of the position's exit
-slot, p + 3 N_PROC + 3 slots from entry, and every further such block one cycle
-later. The first delivery of a test is checked like every other. Blocks that
+leave the client port 26 cycles after the last cycle of the position's exit
+slot, p + 3 N_PROC + 4 slots from entry, and every further such block one cycle
+later. The same timing holds under both memories. The first delivery of a test is checked like every other. Blocks that
 the model marks at risk are not timed. Such a block may be missing from the
 design, and it is matched only to a delivery that leaves at most one slot after
 the exit cycle of its position, because an erased block of a later frame can
@@ -122,10 +122,10 @@ The operations and their default weights are listed below.
 ============  ==========  ==================================================================
 Operation     Weight      Action
 ============  ==========  ==================================================================
-switch        4           ``ARM`` of the other slot with a lead of 7 to 15, mostly once the
-                          20-frame rule allows it, now and then too early, while pending,
-                          with a lead below 7 or to the active slot, and sometimes a
-                          ``DEC`` write just after the commit
+switch        4           ``ARM`` of the other slot with a lead of 8 to 15, mostly once the
+                          chain limit of the active slot's memory allows it, now and then
+                          too early, while pending, with a lead below 8 or to the active
+                          slot, and sometimes a ``DEC`` write just after the commit
 dec           3           ``DEC`` with ``ITERS`` from ``+iters_low`` to N_PROC and
                           ``OFFSET`` 0 to 3, or a refused ``ITERS`` of 0 or above N_PROC
 client        2           Client load from 10% to 100% of the slots, full rate, bursts of
@@ -145,7 +145,9 @@ tx_reset      1           ``TX_SRST`` or a ``TX_EN`` pulse, restarting under eit
                           frame grid, so lock holds and a change of slot arrives as an
                           unannounced chain
 reload        1           The slot that neither path holds is rewritten with a reference
-                          profile or one of four shift variants of them
+                          profile or one of four shift variants of them. With ``+m3=1``
+                          the references are those of memory 3 and the variants are
+                          made from all four references
 wait          2           6 to 144 cycles without an operation
 ============  ==========  ==================================================================
 
@@ -181,6 +183,8 @@ Entry                    Mix and checks
                          one in hunt, then a loss of lock by a gap of five frames.
                          Each read is compared with the model, and LOCK_LOSS must
                          count the gap alone
+``random_ops_m3``        From rate 5/6 memory 3 with ``+m3=1``, so that reloads
+                         and switches move between the memories
 ``*_78`` switch entries  ``switch``, ``switch_min``, ``switch_lost_lock``,
                          ``switch_dec_change`` and ``arm_commit`` started under
                          rate 7/8, so that each switch runs from 7/8 first
@@ -191,7 +195,118 @@ The random test was run once against a wrong expectation. With the model's
 ``random_ops_switch`` with seed 301 failed on the verdict of its first arm at
 the limit and then on the line words that followed.
 
-4 What Is Not Run
+4 Coupling Memory 3
+===================
+
+The profiles are named in the test list by their reference index: 0 and 1
+are rates 5/6 and 7/8 of memory 2, and 2 and 3 the same rates of memory 3.
+Slot 0 is loaded with ``+prof`` and slot 1 with ``+prof2``, or with the other
+rate of the same memory. The chain limit of an arm is taken from the memory of
+the active TX slot (20 frames under memory 2, 28 under memory 3), and every
+arm is also judged by the transmit model. The syndrome checker on
+``tx_data`` is written in the testbench from the code definition of the
+Functional Specification (section 2). It checks every row block with the
+masking of the chain's first M row blocks, and in a chain's last frame it
+checks that the information bits of the M termination positions are zero.
+
+Every test below runs at Z = 40 with 12 processors, except the receive-only
+entry and the full-size entries, and compares every client block, marker,
+counter word, ``ERR`` read and ``RX_IN_USE`` bit with the model. The entries
+are listed in the table below.
+
+============================  ====================================================================
+Entry                         Case
+============================  ====================================================================
+``tx_single_m3_56``,          Encoder and framer alone under memory 3 at each rate, every
+``tx_single_m3_78``           position against its checks and every word against the model
+``e2e_awgn_m3_*``             Memory-3 traffic at both rates with 12, 6 and 1 iterations
+``switch_m2_m3_min``,         Three switches at the minimum spacing with a 200 Gb/s client,
+``switch_m3_m2_min``,         lead 8, alternating memories, each arm one frame before the
+``switch_m3_m2_min_78``       chain limit refused first
+``switch_m2_m3_lead15``,      Two switches with lead 15, from memory 2 and from memory 3
+``switch_m3_m2_lead15``
+``switch_m3_m3``              Two switches between the memory-3 profiles of both rates
+``arm_lead7_refused``         Under memory 3 and then memory 2, an arm with lead 7 refused
+                              with ``ERR.ARM_REFUSED`` while the chain is long enough, then
+                              the arm with lead 8 accepted and carried out
+``arm_commit_m3``,            Arms placed cycle by cycle around the frame start at which the
+``arm_commit_m3_78``          chain reaches its limit, first under memory 3 (28 frames), then
+                              under memory 2 (20 frames), and around the commit
+``iter_change_m3``,           ``ITERS`` lowered with the window full under memory 3 and raised
+``iter_change_m3_78``,        again, and the sweep from 1 to 12 and back
+``iter_sweep_m3``
+``term_burst_m3``,            Zero-LLR burst over the three termination positions of a
+``term_burst_m3_78``          memory-3 last frame, no block lost and the switch announced
+``relock_m3``,                Priming frame under memory 3 after a relock
+``relock_m3_78``
+``switch_lost_lock_m3``,      Switch armed and lock lost for five frames during the countdown,
+``switch_lost_lock_m3_m2``    within memory 3 and from memory 3 to memory 2
+``tx_reset_mid_m3``,          TX and RX resets alone in mid-traffic under memory 3 (idle,
+``rx_reset_mid_m3``           mid-frame and pending for TX, hunt, lock and armed for RX), each
+                              with a ``STATUS`` read and a client offer in the first cycle
+                              after the reset ends. The blocks lost are those that the model
+                              loses under the reset windows of the Interface Specification
+``tx_reset_last_frame_m2``,   TX reset just after a frame start under each memory, so that the
+``tx_reset_last_frame_m3``    frame before it is the last one on the line, with the same
+                              first-cycle access and the loss reported against the model
+``switch_r10_lead8_m2``,      Lead 8, the overhead of the second announcing frame erased by a
+``switch_r10_lead8_m3``       zero-LLR burst over position 0 and half of position 1, and the
+                              alignment word of the target frame erased. The switch must be
+                              counted as announced, ``AW_MISS`` must move, and no block may be
+                              marked outside the frame whose overhead was erased
+``slot_in_use_m3``            Writes to the memory field and to a B3 entry of a slot holding a
+                              memory-3 profile, and its load command, refused while both paths
+                              hold it and again while the receive path alone holds it after a
+                              switch, then the slot reloaded once free
+``prof_memory``               Memory field of both slots 2 after reset and read back as
+                              written (3, 0, 1, 2, 3). Legal memory-3 loads. Cause 6 for memory
+                              0 and 1, for memory 2 with the B3 entries of a memory-3 profile
+                              and with one B3 entry. Cause 1 before cause 6 (rows 5 and memory
+                              1), cause 6 before cause 2 (a B3 entry that gives a column degree
+                              5), and causes 2 to 5 under memory 3. Each cause is also checked
+                              against the code that the Interface Specification gives
+``status_edges_m3_before``,   ``RX_IN_USE`` read back to back across the first claim and the
+``status_edges_m3_on``        release under memory 3
+``exit_latency_m3``,          Latency and delivery of the last valid frame under memory 3,
+``exit_latency_m3_unann``     announced and unannounced
+``rxonly_e2e_m3``             Receive-only build, far end switching between the memories
+``perf_full_m3_56``,          Throughput and latency at full size under memory 3 at each rate
+``perf_full_m3_78``
+``perf_switch_full_m2_m3``,   Throughput and latency at full size across a switch from memory 2
+``perf_switch_full_m3_m2``    to 3 and from 3 to 2
+============================  ====================================================================
+
+The tests ``switch_min`` and ``switch_min_78`` switch at lead 8, the new
+minimum, and keep their cases. The latency of a last frame takes its block
+slots from the last-frame rule of the Functional Specification (section 2.3),
+computed in the testbench for each memory.
+
+5 Cover Points
+==============
+
+The testbench samples its cover points at the ports. The register view of
+the cover module follows the accepted writes to ``CTRL``, ``DEC``, ``ARM``
+and the ``ROWS`` and ``MEMORY`` fields of the slots, and the frames on
+``tx_data`` and the ``STATUS`` reads give the profile in use. The cover
+points of memory 3 are listed below.
+
+===================  ===================================================================
+Cover group          Bins
+===================  ===================================================================
+``memory_cover``     Rate 5/6 and 7/8 against memory 2 and 3, crossed, sampled at every
+                     frame start on ``tx_data`` and every ``STATUS`` read with ``RX_RUN``
+``tx_switch_cover``  Memory of the old and new TX chain, 2 to 2, 2 to 3, 3 to 2 and 3 to
+                     3, sampled when the slot of a frame on ``tx_data`` differs from the
+                     frame before it without a TX reset between them
+``rx_switch_cover``  The same four directions for the receive path, sampled when two
+                     ``STATUS`` reads in lock show a change of ``RX_SLOT``
+===================  ===================================================================
+
+The saturation of the window memory's two-delta tap cannot be seen at the
+ports, and no bound assertion module signal for it is named in this plan, so
+the top-level testbench has no cover point for it.
+
+6 What Is Not Run
 =================
 
 The following are not run or not checked:
@@ -206,6 +321,10 @@ The following are not run or not checked:
 - No DRC or LVS outside the router's own checks.
 - Four-lane striping and the other later work of the requirements are not
   built, so nothing of them is tested.
+- The tests of section 4 were checked by a lint of the testbench alone, against
+  the port list of the top, because the memory-3 units and model were not yet
+  built together. They have not been run against the design.
+- The two-delta tap saturation has no top-level cover point (section 5).
 - The block order at the deframer is proved without bound at Z = 40 only,
   where no two blocks end in one position, and to 72 cycles from reset at
   Z = 160 outside CI. The time a slot stays in receive use after its last
