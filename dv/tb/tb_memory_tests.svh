@@ -211,15 +211,38 @@ endtask
 // ============================================================================
 // tx_reset_last_frame
 // ============================================================================
-// TX_SRST is written so that its access falls +offset cycles after a frame
-// start on tx_data, which leaves the frame before it as the last whole frame
-// on the line. The blocks that leave are those of the model, whose
-// receive side loses lock on the gap. A STATUS read and a client offer fall
-// in the first cycle after the reset ends.
+// TX_SRST is written so that its access falls +offset cycles after the frame
+// start of frame L+1 on tx_data. Frame L is then the last whole frame on the
+// line and L+1 the last frame whose word 0 was sent (H in the Interface
+// Specification, section 4.3). The receive side loses lock on the gap. At 12
+// processors no block of H leaves at Z = 40 and at most its block 0 at
+// Z = 160, whatever the memory, and every block of the frames before L
+// leaves. Every delivery is also compared with the model. A STATUS read and a
+// client offer fall in the first cycle after the reset ends.
+function automatic int frame_first_seq(int frame, output int blocks);
+  int unsigned seq = 0;
+  int          slots;
+  slots = slots_of(arg_prof);
+  blocks = 0;
+  for (int f = 0; f <= frame; f++) begin
+    longint start;
+    int     ready = 0;
+    start = longint'(tx_first_word) + longint'(f) * WORDS_PER_FRAME - TX_MAP_LEAD;
+    while (seq + ready < source.take_cycle.size() && longint'(source.take_cycle[seq+ready]) < start)
+      ready++;
+    blocks = ready < slots ? ready : slots;
+    if (f < frame) seq += blocks;
+  end
+  return int'(seq);
+endfunction
+
 task automatic test_tx_reset_last_frame();
   int              offset = 2;
   longint unsigned boundary;
   int              last_whole;
+  int              first_seq, blocks;
+  int              left_of_h = 0;
+  int              missing_before = 0;
   int unsigned     lost_before;
   void'($value$plusargs("offset=%d", offset));
 
@@ -243,6 +266,25 @@ task automatic test_tx_reset_last_frame();
   check_counters();
   check_scoreboard(arg_prof);
   check_all_delivered();
+
+  // Frame H = L + 1
+  first_seq = frame_first_seq(last_whole + 1, blocks);
+  for (int b = 0; b < blocks; b++) if (sb.out_cycle.exists(first_seq + b)) left_of_h++;
+  $display("reset: frame H (%0d) has blocks %0d to %0d, %0d of them left", last_whole + 1,
+           first_seq, first_seq + blocks - 1, left_of_h);
+  if (N_PROC == 12 && Z == 40 && left_of_h != 0)
+    fail($sformatf("%0d blocks of frame H left after the TX reset, none may", left_of_h));
+  if (N_PROC == 12 && Z > 40 && (left_of_h > 1 || (left_of_h == 1 &&
+                                                   !sb.out_cycle.exists(first_seq))))
+    fail("a block of frame H other than block 0 left after the TX reset");
+
+  // Frames before L, from the first delivered block on
+  first_seq = frame_first_seq(last_whole, blocks);
+  for (int seq = int'(sb.startup_lost); seq < first_seq; seq++)
+    if (sb.sent.exists(seq) && !sb.out_cycle.exists(seq))
+      missing_before++;
+  if (missing_before != 0)
+    fail($sformatf("%0d blocks of frames before frame L did not leave", missing_before));
   $display("reset: %0d blocks lost in the TX reset window after frame %0d",
            sb.lost_allowed - lost_before, last_whole);
 endtask
