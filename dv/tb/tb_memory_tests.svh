@@ -433,7 +433,8 @@ task automatic test_prof_memory();
     $display("prof: EDGES case under memory 3 not built, %0d entries at most with degree 4",
              edge_count(PROF_WORK));
 
-  void'(scw_dpi_prof_reference(PROF_WORK, RATE_5_6_M3, Z));
+  // Rate 7/8, whose 78 entries leave room for the extra one
+  void'(scw_dpi_prof_reference(PROF_WORK, RATE_7_8_M3, Z));
   scw_dpi_prof_set(PROF_WORK, 0, 0, NUM_COLS - 1, 1, 0);
   expect_cause(CAUSE_PARITY, "memory 3 with an extra B0 parity entry");
 
