@@ -175,8 +175,10 @@ task automatic test_switch_r10();
   check_all_delivered();
   check_switches(1);
   if (!line.burst_done || line.erases != 1) fail("burst or alignment word erasure never sent");
-  if (longint'(apb.counters[CNT_AW_MISS]) <= aw_miss_before)
-    fail("the erased alignment word of the target frame was not missed");
+  // The burst also erases the alignment word of its own frame
+  if (longint'(apb.counters[CNT_AW_MISS]) < aw_miss_before + 2)
+    fail($sformatf("AW_MISS moved by %0d, 2 wanted for the two erased alignment words",
+                   longint'(apb.counters[CNT_AW_MISS]) - aw_miss_before));
   if (sb.lost != 0) fail("blocks lost");
 
   // The model frame whose word 0 closes just after the burst's first word
