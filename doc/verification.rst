@@ -246,14 +246,20 @@ Entry                         Case
                               with a ``STATUS`` read and a client offer in the first cycle
                               after the reset ends. The blocks lost are those that the model
                               loses under the reset windows of the Interface Specification
-``tx_reset_last_frame_m2``,   TX reset just after a frame start under each memory, so that the
-``tx_reset_last_frame_m3``    frame before it is the last one on the line, with the same
-                              first-cycle access and the loss reported against the model
+``tx_reset_last_frame_m2``,   TX reset two cycles after the frame start of frame H under each
+``tx_reset_last_frame_m3``    memory, so that frame L = H-1 is the last whole frame on the
+                              line, with the same first-cycle access. No block of H may leave
+                              (at Z = 160 block 0 alone), and every block of the frames before
+                              L must leave (Interface Specification, section 4.3)
 ``switch_r10_lead8_m2``,      Lead 8, the overhead of the second announcing frame erased by a
 ``switch_r10_lead8_m3``       zero-LLR burst over position 0 and half of position 1, and the
                               alignment word of the target frame erased. The switch must be
-                              counted as announced, ``AW_MISS`` must move, and no block may be
-                              marked outside the frame whose overhead was erased
+                              counted as announced, ``AW_MISS`` must count both erased
+                              alignment words, and no block may be marked outside the frame
+                              whose overhead was erased. The blocks of that frame are marked
+                              by the rule for an untrusted overhead, so the test requires at
+                              least one of them marked, which shows that the announcement
+                              was lost
 ``slot_in_use_m3``            Writes to the memory field and to a B3 entry of a slot holding a
                               memory-3 profile, and its load command, refused while both paths
                               hold it and again while the receive path alone holds it after a
