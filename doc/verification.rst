@@ -246,6 +246,10 @@ Entry                         Case
                               with a ``STATUS`` read and a client offer in the first cycle
                               after the reset ends. The blocks lost are those that the model
                               loses under the reset windows of the Interface Specification
+``reset_traffic_rst_n_m3``    ``rst_n`` in mid-traffic under memory 3, idle, in traffic and
+                              with a switch pending and armed, with an ``ID`` read in the
+                              first cycle after ``rst_n`` rises
+``switch_leads_m3``           Switches with every lead from 8 to 15, alternating memories
 ``tx_reset_last_frame_m2``,   TX reset two cycles after the frame start of frame H under each
 ``tx_reset_last_frame_m3``    memory, so that frame L = H-1 is the last whole frame on the
                               line, with the same first-cycle access. No block of H may leave
