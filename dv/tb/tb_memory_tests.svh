@@ -428,7 +428,8 @@ task automatic test_prof_memory();
   expect_cause(CAUSE_DEGREE, "memory 3 with column 0 of degree 2 or less");
 
   void'(scw_dpi_prof_reference(PROF_WORK, RATE_5_6_M3, Z));
-  while (edge_count(PROF_WORK) <= MAX_EDGES && add_b3_entry(PROF_WORK, 3));
+  for (int added = 0; added < NUM_COLS && edge_count(PROF_WORK) <= MAX_EDGES; added++)
+    if (!add_b3_entry(PROF_WORK, 3)) break;
   if (edge_count(PROF_WORK) > MAX_EDGES)
     expect_cause(CAUSE_EDGES, $sformatf("memory 3 with %0d entries", edge_count(PROF_WORK)));
   else
