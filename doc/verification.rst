@@ -256,14 +256,18 @@ Entry                         Case
                               (at Z = 160 block 0 alone), and every block of the frames before
                               L must leave (Interface Specification, section 4.3)
 ``switch_r10_lead8_m2``,      Lead 8, the overhead of the second announcing frame erased by a
-``switch_r10_lead8_m3``       zero-LLR burst over position 0 and half of position 1, and the
-                              alignment word of the target frame erased. The switch must be
-                              counted as announced, ``AW_MISS`` must count both erased
-                              alignment words, and no block may be marked outside the frame
-                              whose overhead was erased. The blocks of that frame are marked
-                              by the rule for an untrusted overhead, so the test requires at
-                              least one of them marked, which shows that the announcement
-                              was lost
+``switch_r10_lead8_m3``       zero-LLR burst over position 0 and half of position 1, the
+                              alignment word of the target frame T erased, and the
+                              information words (0 to 4) of the termination positions of T-1
+                              erased, so that they decode only with the known zeros of a
+                              timely arm. The switch must be counted as announced,
+                              ``AW_MISS`` must count both erased alignment words, and no
+                              block may be marked outside the erased frame and the frame
+                              before it, whose last positions the erased frame's first row
+                              blocks cover. The erased frame's blocks are marked by the rule
+                              for an untrusted overhead, and at least one must be, which
+                              shows that the announcement was lost. The memory-2 entry runs
+                              at rate 7/8 and the memory-3 entry at rate 5/6
 ``slot_in_use_m3``            Writes to the memory field and to a B3 entry of a slot holding a
                               memory-3 profile, and its load command, refused while both paths
                               hold it and again while the receive path alone holds it after a

@@ -43,11 +43,29 @@ module tb_line
   bit                              burst_done = 0;
   int unsigned                     bursts = 0;
 
-  // LLRs 0 to erase_llrs - 1 of the word of source tag erase_tag are set to
-  // zero after the channel, to erase an alignment word alone
-  longint                          erase_tag = -1;
-  int                              erase_llrs = 0;
+  // Erasures after the channel: LLRs 0 to llrs - 1 of the words from source
+  // tag first on are set to zero, over words words, skipping word 5 of each
+  // position counted from first when keep_word5 is set. They erase an
+  // alignment word alone, or the information columns of whole positions
+  // at rate 5/6 and all but column 20 at rate 7/8.
+  typedef struct {
+    longint first;
+    int     words;
+    int     llrs;
+    bit     keep_word5;
+  } erasure_t;
+
+  erasure_t                        erasures                            [$];
   int unsigned                     erases = 0;
+
+  function automatic void add_erasure(longint first, int words, int llrs, bit keep_word5);
+    erasure_t entry;
+    entry.first = first;
+    entry.words = words;
+    entry.llrs = llrs;
+    entry.keep_word5 = keep_word5;
+    erasures.push_back(entry);
+  endfunction
 
   // Generator of model-made line streams
   int                              gen = -1;
@@ -162,8 +180,13 @@ module tb_line
       end else begin
         entry.valid = scw_dpi_chan_word(chan, line_word, entry.llr) != 0;
       end
-      if (tag == erase_tag && erase_llrs > 0) begin
-        for (int i = 0; i < erase_llrs && i < WORD_BITS; i++) entry.llr[LLR_W*i+:LLR_W] = '0;
+      foreach (erasures[n]) begin
+        longint offset;
+        offset = tag - erasures[n].first;
+        if (offset < 0 || offset >= erasures[n].words) continue;
+        if (erasures[n].keep_word5 && offset % NUM_PHASES == NUM_PHASES - 1) continue;
+        for (int i = 0; i < erasures[n].llrs && i < WORD_BITS; i++)
+          entry.llr[LLR_W*i+:LLR_W] = '0;
         erases++;
       end
     end

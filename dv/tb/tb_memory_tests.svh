@@ -128,21 +128,25 @@ endtask
 // ============================================================================
 // Lead 8. The second announcing frame loses its overhead to a zero-LLR burst
 // over position 0 and half of position 1, and the alignment word of the
-// target frame is erased, so the target frame's slot comes from the arm
-// alone. The arm must be visible before the termination rule of the last old
-// frame runs. Only blocks of the frame whose overhead was erased may be
-// marked, because an untrusted overhead marks every block it selects.
+// target frame T is erased, so T's slot comes from the arm alone. The
+// information words (0 to 4) of the termination positions of T-1 are erased
+// too, so that they decode only with the known zeros that the arm's rule 5
+// gives them, and an arm that comes too late leaves blocks of T-1 marked.
+// Only the frame whose overhead was erased and the frame before it, whose
+// last positions its failing first row blocks cover, may hold marked blocks.
 localparam int R10_BURST_WORDS = 9;
 
 task automatic test_switch_r10();
   int              target;
   int              lead = MIN_LEAD;
+  int              memory;
   int              erased_frame;
   int              target_frame;
   longint unsigned accepted_at;
   longint          erased_tag;
   longint          erased_frame_number = -1;
   int              other_marks = 0;
+  int              erased_marks = 0;
   longint          aw_miss_before;
   void'($value$plusargs("lead=%d", lead));
 
@@ -154,6 +158,7 @@ task automatic test_switch_r10();
   apb.scw_status();
   aw_miss_before = longint'(apb.counters[CNT_AW_MISS]);
 
+  memory = memory_of(arg_prof);
   arm_when_allowed(lead, target);
   accepted_at = cycle;
   erased_frame = frame_taking_arm(accepted_at) + 1;
@@ -162,8 +167,9 @@ task automatic test_switch_r10();
   line.burst_kind = BURST_ZERO;
   line.burst_words = R10_BURST_WORDS;
   line.burst_tag = erased_tag;
-  line.erase_llrs = AW_BITS;
-  line.erase_tag = tx_tag(target_frame, 0);
+  line.add_erasure(tx_tag(target_frame - 1, NUM_PHASES * (POS_PER_FRAME - memory)),
+                   NUM_PHASES * memory, WORD_BITS, 1);
+  line.add_erasure(tx_tag(target_frame, 0), 1, AW_BITS, 0);
   wait_tx_slot(target, lead + 2);
   wait_frames(2 * N_PROC / 3 + 8);
   drain();
@@ -174,7 +180,8 @@ task automatic test_switch_r10();
   check_scoreboard(arg_prof);
   check_all_delivered();
   check_switches(1);
-  if (!line.burst_done || line.erases != 1) fail("burst or alignment word erasure never sent");
+  if (!line.burst_done) fail("zero burst never sent");
+  if (line.erases != (NUM_PHASES - 1) * memory + 1) fail("erasures not all sent");
   // The burst also erases the alignment word of its own frame
   if (longint'(apb.counters[CNT_AW_MISS]) < aw_miss_before + 2)
     fail($sformatf("AW_MISS moved by %0d, 2 wanted for the two erased alignment words",
@@ -194,14 +201,17 @@ task automatic test_switch_r10();
     end
   end
   if (erased_frame_number < 0) fail("the frame of the erased overhead was not found in the model");
-  foreach (marked_frames[i]) if (marked_frames[i] != erased_frame_number) other_marks++;
-  if (marked_frames.size() == 0)
+  foreach (marked_frames[i]) begin
+    if (marked_frames[i] == erased_frame_number) erased_marks++;
+    else if (marked_frames[i] != erased_frame_number - 1) other_marks++;
+  end
+  if (erased_marks == 0)
     fail("no block of the erased frame marked, so its announcement was not lost");
   if (other_marks != 0)
-    fail($sformatf("%0d blocks marked outside the frame of the erased overhead", other_marks));
-  $display("r10: memory %0d lead %0d, %0d blocks of model frame %0d marked, %0d others",
-           memory_of(arg_prof), lead, marked_frames.size() - other_marks, erased_frame_number,
-           other_marks);
+    fail($sformatf("%0d blocks marked outside the erased frame and the frame before it",
+                   other_marks));
+  $display("r10: memory %0d lead %0d, %0d blocks marked in model frame %0d and the frame before",
+           memory, lead, marked_frames.size(), erased_frame_number);
   for (int index = 0; index < scw_dpi_rx_arms(rx_model); index++) begin
     int     slot;
     longint after;
