@@ -32,7 +32,7 @@ Switch lead                     8 to 15 frames
 Minimum chain length            20 frames under memory 2, 28 under memory 3, for an arm
 Throughput                      one position per slot, for every profile and iteration
                                 count
-Receive latency                 at most 297 cycles (target 360), section 5.8
+Receive latency                 at most 297 cycles at Z = 160 (target 360), section 5.8
 Clock                           384 MHz, 245.76 Gb/s of coded bits at Z = 160
 ==============================  ==========================================================
 
@@ -529,10 +529,13 @@ so a priming frame never moves them.
 -----------
 
 The receive latency runs from the last LLR of a position at ``rx_llr`` to
-the last bit of that position's payload at ``m_axis``. The worst case is a
-position whose last payload bit lies in a block that ends in the next
-position, so that the block waits for that position's verdict. The steps are
-listed below, at N_PROC = 12, in cycles.
+the last bit of that position's payload at ``m_axis``. That bit lies in a
+block that ends d positions later (d = 0, 1 or 2), and the block waits for
+the verdict of the position in which it ends. A position holds KZ
+information bits, at least 3,200 at Z = 160, so a 1,024-bit block ends at
+most one position later there (d = 1). At Z = 40 a position holds 800 or 840
+bits, and a block can end two positions later (d = 2). The steps of the
+worst case at Z = 160 and N_PROC = 12 are listed below, in cycles.
 
 =================================================  =======  ======
 Step                                               Section  Cycles
@@ -550,9 +553,18 @@ Total, against the target of 360                            297
 
 The first step is one cycle when the AW lies at offset 0, where the input word
 after the one that holds the last LLR closes the aligner window, and zero
-otherwise. The bound is 18 N_PROC + 81 cycles, 135 at N_PROC = 3. No step
-depends on the profile or the iteration count, so the bound holds for both
-memories, both rates and across a switch.
+otherwise. In general the latency is at most 18 N_PROC + 75 + 6d cycles,
+which gives the bounds below. No step depends on the profile or the
+iteration count, so each bound holds for both memories, both rates and
+across a switch.
+
+=======  =======  ==  ===========
+Z        N_PROC   d   Bound
+=======  =======  ==  ===========
+160      12       1   297 cycles
+40       12       2   303 cycles
+40       3        2   141 cycles
+=======  =======  ==  ===========
 
 6 Decoder Storage
 =================
