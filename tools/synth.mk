@@ -52,18 +52,20 @@ SYNTH_PARAM_reduced  ?= TX_PATH=1 HISTOGRAM=1
 # outside its segments is built with the top level, whose ports are few.
 # Window segment 1 has no B3 tap, segments 2 to 11 add the B3 delta of the
 # processor two back, and segment 12 has four stages, so each kind is built.
+# The last processor passes no state on and has no link registers or link
+# sign delay, so it is built apart from processors 1 to 10.
 # The build options reach the units through the top, so only the top is
 # given them.
 SYNTH_PARTITION_reduced := scw_top scw_regs scw_rxalign scw_wctl scw_wmem \
                            scw_proc.0 scw_proc.1 scw_ohp scw_stat scw_txfrm scw_enc
 SYNTH_PARTITION_full    := scw_top scw_regs scw_rxalign scw_wctl \
                            scw_wmem_seg.0 scw_wmem_seg.1 scw_wmem_seg.2 scw_wmem_seg.12 \
-                           scw_proc.0 scw_proc.1 scw_ohp scw_stat scw_txfrm scw_enc
+                           scw_proc.0 scw_proc.1 scw_proc.11 scw_ohp scw_stat scw_txfrm scw_enc
 
 SYNTH_INDEX_scw_proc              := PROC_INDEX
 SYNTH_INDEX_scw_wmem_seg          := SEG
 SYNTH_COUNT_reduced_scw_proc.1    := 2
-SYNTH_COUNT_full_scw_proc.1       := 11
+SYNTH_COUNT_full_scw_proc.1       := 10
 SYNTH_COUNT_full_scw_wmem_seg.2   := 10
 
 SYNTH_BOX_reduced_scw_top         := scw_regs scw_rxalign scw_wctl scw_wmem scw_proc \
