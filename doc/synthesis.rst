@@ -78,6 +78,16 @@ logic of its own. At full size the segments of the window memory
 sign store and exit statistics) is synthesized with the top level, because
 ``scw_wmem`` alone would have several hundred thousand port bits.
 
+Instances that differ only in an index constant are built once and counted
+as often as they occur. Segment 1 takes the write-back of processor 0 alone,
+segments 2 to 11 also add the B3 delta of the processor two places back at
+their first stage, and segment 12 has four stages, so each of the three is
+built. The last processor passes no state on and has neither link registers
+nor the link sign delay, so at full size it is built apart from processors
+1 to 10. In the reduced build the last processor (``scw_proc.2``) is still
+counted as a copy of ``scw_proc.1``, because the reduced partition is also the
+unit list of the layout (section 4 gives the size of that error).
+
 The units and the number of times each is instantiated are listed below.
 
 ====================  =========================  =============  ======================
@@ -89,10 +99,12 @@ Unit                  Stands for                 Reduced build  Full build
 ``scw_wctl``          window control             1              1
 ``scw_wmem``          window memory              1              in scw_top
 ``scw_wmem_seg.0``    segment 0                  in scw_wmem    1
-``scw_wmem_seg.1``    segments 1 to 11           in scw_wmem    11
+``scw_wmem_seg.1``    segment 1                  in scw_wmem    1
+``scw_wmem_seg.2``    segments 2 to 11           in scw_wmem    10
 ``scw_wmem_seg.12``   segment 12                 in scw_wmem    1
 ``scw_proc.0``        processor 0                1              1
-``scw_proc.1``        processors 1 and up        2              11
+``scw_proc.1``        processors 1 and up        2 (1 and 2)    10 (1 to 10)
+``scw_proc.11``       processor 11               none           1
 ``scw_ohp``           deframer                   1              1
 ``scw_stat``          statistics                 1              1
 ``scw_txfrm``         framer                     1              1
@@ -109,46 +121,79 @@ counts as two cells. The posterior conveyor adds a saturating adder only at
 the write-back cells, and the entry delay adds nothing to its registers.
 
 The cost of a stored posterior bit in a full-size segment is listed below. It
-comes from ``make synth-part-full-scw_wmem_seg.1``, whose 92,253 registers
-hold 92,160 posterior bits and the records.
+comes from ``make synth-part-full-scw_wmem_seg.2`` on commit ``ba522c8``,
+whose 92,262 registers hold 92,160 posterior bits and the records.
 
 ==========================================  ==============
 Figure                                      Value
 ==========================================  ==============
-Cells per register bit                      2.79
-Area per register bit                       0.42 um2
-Flip-flop share of the segment area         70%
+Cells per register bit                      2.77
+Area per register bit                       0.43 um2
+Flip-flop share of the segment area         68%
 ==========================================  ==============
 
 4 Reduced Build
 ===============
 
 The units of the reduced build are listed below. Each was synthesized alone
-from ``rtl/scw_reduced.f`` by ``make synth-units`` on commit ``70964f3``, which
+from ``rtl/scw_reduced.f`` by ``make synth-units`` on commit ``001041d``, which
 runs ``make synth-part-reduced-UNIT`` for every unit of the partition and adds
 them up with each unit counted as often as it is instantiated.
 
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
-``scw_top``          1      16          0          0       1           6.3         387.0
-``scw_regs``         1      33,504      8,015      0       4,764       463.1       623.8
-``scw_rxalign``      1      45,723      10,289     0       6,733       427.8       425.6
-``scw_wctl``         1      26,429      12,858     0       4,417       299.9       540.9
-``scw_wmem``         1      231,361     90,346     6       37,154      432.8       1,200.8
-``scw_proc.0``       1      255,393     27,722     28      34,013      10.2        -37.2
-``scw_proc.1``       2      356,243     35,231     42      47,975      4.5         2.9
-``scw_ohp``          1      39,918      6,548      23      7,522       534.7       -524.8
+``scw_top``          1      17          0          0       1           -42.4       387.4
+``scw_regs``         1      41,675      9,793      0       5,914       243.8       183.0
+``scw_rxalign``      1      45,707      10,289     0       6,731       553.3       557.1
+``scw_wctl``         1      38,095      18,688     0       6,376       216.7       455.1
+``scw_wmem``         1      249,198     98,092     6       40,678      423.3       1,162.0
+``scw_proc.0``       1      266,126     30,038     28      35,443      103.7       123.7
+``scw_proc.1``       2      365,178     37,707     42      49,558      86.9        88.0
+``scw_ohp``          1      46,735      7,224      23      8,392       543.8       -561.2
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
-``scw_txfrm``        1      21,040      5,014      36      10,840      226.2       436.5
-``scw_enc``          1      49,955      5,402      0       6,616       744.7       604.8
-Sum                         1,420,086   237,744    177     208,589     4.5
+``scw_txfrm``        1      20,918      5,024      36      10,843      294.8       547.0
+``scw_enc``          1      58,841      5,595      0       7,776       813.8       701.0
+Sum                         1,501,929   261,245    177     221,851     -42.4
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
-Every unit is within the limit of 400,000 cells and has no negative slack by
-the layout estimate. The check processors are most of the build, and each
-stored bit costs two cells (the flip-flop and an inverter, because synthesis
-keeps register polarity). The whole reduced build as one run
+``make synth-units`` fails on this commit. Every unit is within the limit of
+400,000 cells, the largest being a check processor (``scw_proc.1``, 365,178
+cells), but ``scw_top`` has a negative slack of 42.4 ps by the layout estimate.
+Its worst path runs from the ``cfg.tx_rst`` output of the register unit, which
+is a black box in this run, through the TX reset gate of the top level to the
+``tx_valid`` port, and the path from the same pin to the reset of the framer
+misses by 16.0 ps. The start of these paths is the estimate's guess for a
+black-box output (section 6), and its inverter drives 90 fF with a slew of
+325 ps. ``make synth-part-reduced-scw_top`` on release 1.0 (commit
+``70964f3``), repeated with the same synthesis version, gives 6.3 ps as before.
+The top-level RTL is the same on both commits, while the package and the
+ports of the units around it have changed. No constraint has been eased for
+these paths, and the fault stays open. Without ``scw_top`` the worst slack of
+the build is 86.9 ps (``scw_proc.1``).
+
+The reduced sum counts processor 2, the last, as a copy of processor 1. A run
+of it alone (``make synth-part-reduced-scw_proc.2
+SYNTH_PARTITION_reduced=scw_proc.2``) gives 360,298 cells, 35,158 registers and
+28 macros with 80.4 ps of slack, so the sum above is high by 4,880 cells.
+The same count was used for release 1.0.
+
+The reduced build is compared with release 1.0 below.
+
+==============================  ==============  ==============
+Figure                          Release 1.0     This commit
+==============================  ==============  ==============
+Sum of the units (cells)        1,420,086       1,501,929
+Largest unit (cells)            356,243         365,178
+Largest unit                    ``scw_proc.1``  ``scw_proc.1``
+Worst slack (ps)                4.5             -42.4
+Unit with the worst slack       ``scw_proc.1``  ``scw_top``
+==============================  ==============  ==============
+
+The build has grown by 5.8%. The units that grew most are the window memory
+(``scw_wmem``, 17,837 cells), the processors (10,733 cells for ``scw_proc.0``
+and 8,935 for each copy of ``scw_proc.1``) and the window control
+(``scw_wctl``, 11,666). The whole reduced build as one run
 (``make synth-reduced``) was not run on this commit.
 
 5 Full Build
@@ -159,31 +204,49 @@ The full build is given as the sum of its units, each synthesized alone from
 memory of one run. ``make synth`` runs them one after another and adds them up
 with each unit counted as often as it is instantiated, and it fails when a
 summary is missing. Every unit below was run by ``make synth`` on commit
-``70964f3``.
+``ba522c8``, and the target passed.
 
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
-``scw_top``          1      7,938       1,484      40      10,281      86.4        212.2
-``scw_regs``         1      33,558      8,015      0       4,776       320.4       473.7
-``scw_rxalign``      1      194,783     40,162     0       28,182      193.7       484.2
-``scw_wctl``         1      103,722     50,778     0       17,368      233.1       531.4
-``scw_wmem_seg.0``   1      179,493     87,133     0       29,604      1,054.4     1,347.5
-``scw_wmem_seg.1``   11     256,986     92,253     0       38,464      1,016.6     1,346.4
-``scw_wmem_seg.12``  1      251,838     87,133     0       37,119      1,014.1     1,346.5
-``scw_proc.0``       1      1,080,937   108,458    112     141,899     4.9         -4,729.7
-``scw_proc.1``       11     1,487,176   138,527    168     198,567     11.6        -5,361.6
-``scw_ohp``          1      127,120     15,166     23      18,982      654.3       -605.7
+``scw_top``          1      7,939       1,484      40      10,281      106.5       223.5
+``scw_regs``         1      41,746      9,794      0       5,928       271.3       204.7
+``scw_rxalign``      1      194,814     40,162     0       28,174      78.6        590.9
+``scw_wctl``         1      149,955     73,888     0       25,121      157.3       415.2
+``scw_wmem_seg.0``   1      179,520     87,142     0       29,608      1,047.9     1,347.5
+``scw_wmem_seg.1``   1      241,806     92,262     0       37,610      1,014.6     1,346.5
+``scw_wmem_seg.2``   10     255,314     92,262     0       39,306      1,016.0     1,346.3
+``scw_wmem_seg.12``  1      318,932     117,894    0       49,637      1,019.5     1,345.7
+``scw_proc.0``       1      1,111,823   117,974    112     147,284     75.6        -4,729.7
+``scw_proc.1``       10     1,518,614   148,683    168     204,489     16.6        -5,361.6
+``scw_proc.11``      1      1,491,737   138,422    112     195,834     12.6        -5,361.6
+``scw_ohp``          1      153,774     17,756     23      22,519      393.7       -612.8
 ``scw_stat``         1      6,480       1,664      0       884         135.2       -6.1
-``scw_txfrm``        1      32,248      6,940      46      13,357      9.0         416.4
-``scw_enc``          1      165,490     10,202     14      22,563      308.0       401.6
-Sum                         21,369,389  2,955,715  2,083   2,932,359   4.9
+``scw_txfrm``        1      31,835      6,950      46      13,298      40.1        260.1
+``scw_enc``          1      201,805     10,875     14      26,951      398.6       398.3
+Sum                         21,871,446  3,125,717  2,027   3,031,087   12.6
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
-The lane is 21.4 million cells by this sum, with 4.9 ps of worst slack by the
-layout estimate. The figure is a sum of unit runs, not a run of the whole
-build. The processors make 17.4 million cells of it, and the window storage
-(``scw_wctl`` and the 13 segments) 3.4 million.
+The lane is 21.9 million cells by this sum, with 12.6 ps of worst slack by the
+layout estimate (``scw_proc.11``). The figure is a sum of unit runs, not a run
+of the whole build. The processors make 17.8 million cells of it, and the
+window storage (``scw_wctl`` and the 13 segments) 3.4 million.
+
+The full build is compared with release 1.0 below.
+
+==============================  ==============  ==============
+Figure                          Release 1.0     This commit
+==============================  ==============  ==============
+Sum of the units (cells)        21,369,389      21,871,446
+Registers                       2,955,715       3,125,717
+Worst slack (ps)                4.9             12.6
+Unit with the worst slack       ``scw_proc.0``  ``scw_proc.11``
+==============================  ==============  ==============
+
+The release 1.0 sum counted segment 1 for segments 1 to 11 and processor 1
+for processors 1 to 11. Counted that way, this commit would sum to 21,763,243
+cells, because the B3 tap makes segments 2 to 11 13,508 cells larger than
+segment 1, while the last processor is 26,877 cells smaller than the others.
 
 6 Timing Notes
 ==============
@@ -193,15 +256,17 @@ that is synthesized as top carry no delays. Paths to and from them are timed
 against a default budget of the estimate, and a unit's slack is meaningful for
 paths between its registers. A black box without a Liberty view has its
 outputs at 0.4 of the period and its inputs due at 0.6, so the slack of
-``scw_top`` with its units left as instances is a guess at those pins.
+``scw_top`` with its units left as instances is a guess at those pins. That
+guess is what fails in the reduced build (section 4).
 
 The ideal slack is negative for ``scw_ohp``, for ``scw_stat`` at full size
-and for the check processors. Their worst paths run through nets of high
-fan-out that are driven by small cells without buffers, in the processors from
-the write pointer of a sign delay line to the read address pins of its macros.
-The layout estimate counts such nets as buffered, as repair after placement
-will do, and meets them. The layout of the reduced units (Layout Results
-document) confirms this for the reduced build.
+and for the check processors at full size. Their worst paths run through nets
+of high fan-out that are driven by small cells without buffers, in the
+processors from the write pointer of a sign delay line to the read address
+pins of its macros. The layout estimate counts such nets as buffered, as
+repair after placement will do, and meets them. The layout of the reduced
+units (Layout Results document) confirms this for the commit that it names.
+That layout is not repeated for the figures of this document.
 
 7 Not Run
 =========
@@ -210,6 +275,5 @@ The following were not run or not completed:
 
 - The whole reduced build as one run (``make synth-reduced``).
 - Hold timing, which synthesis does not do.
-- An equivalence check of any netlist against the RTL, other than the units
-  of the Layout Results document.
-- Layout of the full build, so no full-size figure includes a routed wire.
+- An equivalence check of any netlist of this document against the RTL.
+- Layout of any unit, so no figure here includes a routed wire.
