@@ -168,8 +168,11 @@ black-box output (section 6), and its inverter drives 90 fF with a slew of
 325 ps. ``make synth-part-reduced-scw_top`` on release 1.0 (commit
 ``70964f3``), repeated with the same synthesis version, gives 6.3 ps as before.
 The top-level RTL is the same on both commits, while the package and the
-ports of the units around it have changed. No constraint has been eased for
-these paths, and the fault stays open. Without ``scw_top`` the worst slack of
+ports of the units around it have changed. The top has 17 cells, whose sizes
+can move by that much with any change of its input. The same target with the
+effort of the synthesis script raised, a change that is not committed, gives
+8.5 ps. No constraint has been eased for these paths, and the fault stays
+open. Without ``scw_top`` the worst slack of
 the build is 86.9 ps (``scw_proc.1``).
 
 The reduced sum counts processor 2, the last, as a copy of processor 1. A run
