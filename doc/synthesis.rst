@@ -196,8 +196,27 @@ Unit with the worst slack       ``scw_proc.1``  ``scw_top``
 The build has grown by 5.8%. The units that grew most are the window memory
 (``scw_wmem``, 17,837 cells), the processors (10,733 cells for ``scw_proc.0``
 and 8,935 for each copy of ``scw_proc.1``) and the window control
-(``scw_wctl``, 11,666). The whole reduced build as one run
-(``make synth-reduced``) was not run on this commit.
+(``scw_wctl``, 11,666).
+
+The whole reduced build was also synthesized as one run by
+``make synth-reduced`` on commit ``30ab443``, and the target passed. Its
+figures are listed below.
+
+==============================  ==============
+Figure                          Value
+==============================  ==============
+Cells                           1,462,348
+Registers                       255,138
+Macros                          163
+Area                            217,614 um2
+Slack by the layout estimate    9.5 ps
+Ideal slack                     -2,859.9 ps
+==============================  ==============
+
+The flat run is 39,581 cells below the sum of the units, 4,880 of them from
+the count of processor 2. Its ideal slack is negative on a write pointer of
+the link sign delay in processor 0, like those of the full-size processors
+(section 6).
 
 5 Full Build
 ============
@@ -276,7 +295,6 @@ That layout is not repeated for the figures of this document.
 
 The following were not run or not completed:
 
-- The whole reduced build as one run (``make synth-reduced``).
 - Hold timing, which synthesis does not do.
 - An equivalence check of any netlist of this document against the RTL.
 - Layout of any unit, so no figure here includes a routed wire.
