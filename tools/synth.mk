@@ -68,6 +68,11 @@ SYNTH_COUNT_reduced_scw_proc.1    := 2
 SYNTH_COUNT_full_scw_proc.1       := 10
 SYNTH_COUNT_full_scw_wmem_seg.2   := 10
 
+# The reduced top holds only the reset and valid gates between the units, and
+# the estimate draws their nets across the whole reduced die. High synthesis
+# effort sizes their drivers, at no cost in a part of a few cells.
+SYNTH_EFFORT_reduced_scw_top      := high
+
 SYNTH_BOX_reduced_scw_top         := scw_regs scw_rxalign scw_wctl scw_wmem scw_proc \
                                      scw_ohp scw_stat scw_txfrm scw_enc
 SYNTH_BOX_full_scw_top            := scw_regs scw_rxalign scw_wctl scw_wmem_seg scw_proc \
@@ -81,6 +86,7 @@ synth-part-top    = $(basename $(1))
 synth-part-params = $(if $(suffix $(1)),$(SYNTH_INDEX_$(basename $(1)))=$(patsubst .%,%,$(suffix $(1))))
 synth-part-boxes  = $(SYNTH_BOX_$(1)_$(2))
 synth-part-count  = $(or $(SYNTH_COUNT_$(1)_$(2)),1)
+synth-part-effort = $(or $(SYNTH_EFFORT_$(1)_$(2)),medium)
 
 .PHONY: synth synth-reduced synth-units synth-units-full synth-partition-%
 
@@ -104,7 +110,7 @@ synth-units-full:
 synth-partition-%:
 	@echo $(SYNTH_PARTITION_$*)
 
-# One run: top, file list, parameters, output folder, black boxes
+# One run: top, file list, parameters, output folder, black boxes, effort
 define synth-run
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 libraries in '$(ASAP7_LIB_DIR)'" >&2; exit 1; }
 	@mkdir -p $(4)
@@ -114,6 +120,7 @@ define synth-run
 	  -top $(1) -list $(2) -out $(4) \
 	  $(foreach param,$(3),-param $(param)) \
 	  $(foreach box,$(5),-blackbox $(box)) \
+	  -effort $(or $(6),medium) \
 	  $(SYNTH_ARGS) > $(4)/synth.log 2>&1 \
 	  || { tail -n 20 $(4)/synth.log; exit 1; }
 	@cat $(4)/summary.txt
@@ -121,7 +128,7 @@ endef
 
 define synth-part-rule
 synth-part-$(1)-$(2):
-	$$(call synth-run,$(call synth-part-top,$(2)),$$(SYNTH_LIST_$(1)),$(if $(filter scw_top,$(2)),$$(SYNTH_PARAM_$(1))) $(call synth-part-params,$(2)),$$(SYNTH_DIR)/$(1)-$(2),$(call synth-part-boxes,$(1),$(call synth-part-top,$(2))))
+	$$(call synth-run,$(call synth-part-top,$(2)),$$(SYNTH_LIST_$(1)),$(if $(filter scw_top,$(2)),$$(SYNTH_PARAM_$(1))) $(call synth-part-params,$(2)),$$(SYNTH_DIR)/$(1)-$(2),$(call synth-part-boxes,$(1),$(call synth-part-top,$(2))),$(call synth-part-effort,$(1),$(2)))
 endef
 
 $(foreach build,reduced full,$(foreach part,$(SYNTH_PARTITION_$(build)),\

@@ -15,6 +15,7 @@ set params   {}
 set libs     {}
 set dont_use {}
 set boxes    {}
+set effort   medium
 
 foreach {option value} $argv {
   switch -- $option {
@@ -28,6 +29,7 @@ foreach {option value} $argv {
     -lib      { lappend libs $value }
     -dont_use { lappend dont_use $value }
     -blackbox { lappend boxes $value }
+    -effort   { set effort $value }
     default   { error "synth.tcl: unknown option $option" }
   }
 }
@@ -112,7 +114,7 @@ read_sdc $sdc_file
 # ----------------------------------------------------------------------------
 # Build
 # ----------------------------------------------------------------------------
-synthesize
+synthesize -effort $effort
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
