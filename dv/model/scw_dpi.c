@@ -371,7 +371,6 @@ int scw_dpi_rx_pop(int h, svBitVecVal *data, int *marked, int *at_risk,
     if (!rx || !scw_rx_pop(rx, &b)) return 0;
     for (int i = 0; i < 32; i++) data[i] = b.data[i];
     *marked = b.marked;
-    *at_risk = b.at_risk;
     *frame_number = b.frame_number;
     *block = b.block;
     return 1;

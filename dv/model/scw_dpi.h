@@ -110,11 +110,12 @@ void      scw_dpi_rx_reset(int h);
 void      scw_dpi_rx_push_at(int h, long long cycle, const svBitVecVal *llr, int valid);
 void      scw_dpi_rx_reset_at(int h, long long cycle);
 
-/* Returns 1 and fills the block when one is ready, 0 otherwise */
+/* Returns 1 and fills the block when one is ready, 0 otherwise. The cut
+   of a loss of lock or an RX reset is exact, so at_risk is always 0. */
 int       scw_dpi_rx_pop(int h, svBitVecVal *data, int *marked, int *at_risk,
                          long long *frame_number, int *block);
 
-/* Releases the blocks held for the at-risk rule, at the end of a run */
+/* Releases the blocks held up to their delivery cycle, at the end of a run */
 void      scw_dpi_rx_drain(int h);
 
 /* Counter word 0 to 12 as in the snapshot (0 and 2 give whole 48-bit

@@ -17,7 +17,6 @@
 #define LOSS_MISSES       4
 #define HIT_MAX_DIST      8
 #define ARM_DELAY_SLOTS   4
-#define RISK_SLOTS        6
 #define FRAME_RING        4
 #define EXIT_RING         32
 #define BLOCK_RING        4096
@@ -34,6 +33,10 @@
 #define ENTRY_COUNT_DELAY 25
 #define LOSS_EXIT_LAST    9
 #define LOSS_JUDGE_LAST   7
+
+/* Client port cycle of the first block that ends in a position, less the
+   closing word of the position's aligned word 5 */
+#define DELIVERY_DELAY(n_proc) (18 * (n_proc) + 74)
 
 /* Hold of a slot after the exit slot of its last position */
 #define RELEASE_HOLD      30
@@ -84,6 +87,8 @@ typedef struct {
     int            term[SCW_POS_PER_FRAME];
     int            judged;
     int            next_block;
+    long long      closing[SCW_POS_PER_FRAME];
+    int            ending[SCW_POS_PER_FRAME];
     unsigned char  map[SCW_MAX_SLOTS];
     unsigned char  map_zero[SCW_MAX_SLOTS];
     unsigned char *info;
@@ -91,7 +96,7 @@ typedef struct {
 
 typedef struct {
     scw_rx_block_t block;
-    long long      ready_slot;
+    long long      ready_cycle;
 } queued_t;
 
 /* Counted event; word is a counter word or HIST_WORD + bin */
@@ -459,23 +464,25 @@ static void queue_block(scw_rx_t *rx, const scw_rx_block_t *block)
     if (rx->queue_tail - rx->queue_head >= BLOCK_RING) rx->queue_head++;
     q = &rx->queue[rx->queue_tail % BLOCK_RING];
     q->block = *block;
-    q->ready_slot = scw_win_slot(rx->win) + RISK_SLOTS;
+    q->ready_cycle = block->delivery;
     rx->queue_tail++;
 }
 
 void scw_rx_drain(scw_rx_t *rx)
 {
     for (long long i = rx->queue_head; i < rx->queue_tail; i++)
-        rx->queue[i % BLOCK_RING].ready_slot = 0;
+        rx->queue[i % BLOCK_RING].ready_cycle = LLONG_MIN;
 }
 
+/* A block is held until the input reaches its delivery cycle, because a
+   loss of lock or an RX reset up to then can still cut it off */
 int scw_rx_pop(scw_rx_t *rx, scw_rx_block_t *block)
 {
     queued_t *q;
 
     if (rx->queue_head == rx->queue_tail) return 0;
     q = &rx->queue[rx->queue_head % BLOCK_RING];
-    if (!q->block.at_risk && q->ready_slot > scw_win_slot(rx->win)) return 0;
+    if (q->ready_cycle > rx->cycle) return 0;
     *block = q->block;
     rx->queue_head++;
     return 1;
@@ -485,16 +492,36 @@ int scw_rx_pop(scw_rx_t *rx, scw_rx_block_t *block)
 /* Flush on loss of lock or reset                                             */
 /* -------------------------------------------------------------------------- */
 
-static void flush_receive(scw_rx_t *rx, long long cycle)
+/* Blocks whose delivery cycle falls after last never leave. Blocks of
+   positions not yet judged would leave later still, so the flush loses
+   them with the window. */
+static void flush_receive(scw_rx_t *rx, long long cycle, long long last)
 {
+    long long kept = rx->queue_head;
+
     if (rx->flush_count == rx->flush_size) {
         rx->flush_size = rx->flush_size ? 2 * rx->flush_size : 16;
         rx->flush_log =
             (long long *)realloc(rx->flush_log, sizeof(long long) * (size_t)rx->flush_size);
     }
     rx->flush_log[rx->flush_count++] = cycle;
-    for (long long i = rx->queue_head; i < rx->queue_tail; i++)
-        rx->queue[i % BLOCK_RING].block.at_risk = 1;
+
+    /* Cut of the held blocks */
+    for (long long i = rx->queue_head; i < rx->queue_tail; i++) {
+        queued_t *q = &rx->queue[i % BLOCK_RING];
+        if (q->block.delivery <= last) {
+            if (i != kept) rx->queue[kept % BLOCK_RING] = *q;
+            kept++;
+            continue;
+        }
+        if (rx->cnt[SCW_CNT_RX_BLOCKS] > 0) rx->cnt[SCW_CNT_RX_BLOCKS]--;
+        if (q->block.marked && rx->cnt[SCW_CNT_RX_MARKED] > 0) rx->cnt[SCW_CNT_RX_MARKED]--;
+        if (q->block.frame_number < rx->frame_number && rx->frame_log[q->block.frame_number].blocks > 0)
+            rx->frame_log[q->block.frame_number].blocks--;
+    }
+    rx->queue_tail = kept;
+
+    /* Window, entry and vote */
     scw_win_clear(rx->win);
     rx->delay_count = 0;
     rx->delay_head = 0;
@@ -510,7 +537,7 @@ static void flush_receive(scw_rx_t *rx, long long cycle)
 void scw_rx_reset_at(scw_rx_t *rx, long long cycle)
 {
     drop_events(rx, receive_word, cycle);
-    flush_receive(rx, cycle);
+    flush_receive(rx, cycle, cycle - 1);
     rx->align_state = ALIGN_HUNT;
     memset(rx->prev, 0, sizeof(int) * 4 * (size_t)rx->z);
 }
@@ -572,6 +599,7 @@ static void emit_blocks(scw_rx_t *rx, frame_t *f)
         block.frame_idx = f->idx;
         block.block = b;
         block.slot = f->slot;
+        block.delivery = f->closing[pos_last] + DELIVERY_DELAY(rx->n_proc) + f->ending[pos_last]++;
         count_untimed(rx, SCW_CNT_RX_BLOCKS, 1);
         if (block.marked) count_untimed(rx, SCW_CNT_RX_MARKED, 1);
         if (f->number < rx->frame_number) rx->frame_log[f->number].blocks++;
@@ -662,6 +690,7 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
 
     f->uncorr[pos] = uncorr;
     f->term[pos] = e->tag.term;
+    f->closing[pos] = e->tag.ref_cycle;
     f->judged = pos + 1;
     if (last_frame) f->last = 1;
     if (pos == 0) {
@@ -1059,7 +1088,7 @@ void scw_rx_push_at(scw_rx_t *rx, long long cycle, const int *llr, int valid)
                     /* Positions whose count falls after the flush never count */
                     drop_events(rx, exit_word, cycle + LOSS_EXIT_LAST);
                     drop_events(rx, judge_word, cycle + LOSS_JUDGE_LAST);
-                    flush_receive(rx, cycle);
+                    flush_receive(rx, cycle, cycle + LOSS_JUDGE_LAST);
                     hunt(rx);
                     break;
                 }

@@ -16,12 +16,10 @@ extern "C" {
 
 /* Input words are counted from 0 at scw_rx_new and go on counting across
    resets. A position's input word is the input word that completes its
-   aligned word 0. The model delivers blocks in order with no timing.
-
-   Blocks of a frame that was still inside the window or the deframer when
-   lock was lost or the RX reset was asserted are flagged at_risk. The
-   design may deliver any prefix of a run of at_risk blocks, and their
-   marker is not defined. Every other block is exact. */
+   aligned word 0. The model delivers blocks in order, each with the cycle
+   in which it leaves the client port (Interface Specification, section
+   4.2). A loss of lock or an RX reset loses every block that would leave
+   after its cut, and every other block is exact. */
 
 typedef struct scw_rx scw_rx_t;
 
@@ -51,7 +49,7 @@ typedef struct scw_rx scw_rx_t;
 typedef struct {
     uint32_t  data[32];
     int       marked;
-    int       at_risk;
+    long long delivery;
     long long frame_number;
     int       frame_idx;
     int       block;
@@ -106,8 +104,9 @@ void      scw_rx_reset(scw_rx_t *rx);
 void      scw_rx_reset_at(scw_rx_t *rx, long long cycle);
 
 /* Pops the next client block in order. Returns 0 when none is ready. A
-   block is held for 6 slots after its frame positions are judged, so that a
-   loss of lock or RX reset in that time can still flag it at_risk. */
+   block is held until an input word of its delivery cycle or later has
+   been pushed, so that a loss of lock or RX reset before then can still
+   cut it off. */
 int       scw_rx_pop(scw_rx_t *rx, scw_rx_block_t *block);
 
 /* Releases every held block, for the end of a run */

@@ -26,7 +26,7 @@
 #define EBN0_CHAIN_78       4.4
 
 static scw_check_t result;
-static char detail[256];
+static char detail[512];
 
 /* ========================================================================== */
 /* Check update against a plain reading of the arithmetic                     */
@@ -918,7 +918,6 @@ typedef struct {
 
 typedef struct {
     long long delivered;
-    long long at_risk;
     long long mismatched;
     long long marked;
     long long first_index;
@@ -994,8 +993,7 @@ static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
         while (scw_rx_pop(rx, &blk)) {
             long long found = -1;
             res->delivered++;
-            res->at_risk += blk.at_risk;
-            res->marked += blk.marked && !blk.at_risk;
+            res->marked += blk.marked;
             for (long long i = next_match; i < log.taken && i < next_match + 400; i++)
                 if (!memcmp(log.blocks[i], blk.data, sizeof(blk.data))) {
                     found = i;
@@ -1005,7 +1003,7 @@ static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
                corrupt marked block stands for at most one sent block, and an
                idle slot delivered marked stands for none. */
             if (found < 0) {
-                if (!blk.marked || blk.at_risk) res->mismatched++;
+                if (!blk.marked) res->mismatched++;
                 else res->marked_wrong++;
                 unmatched_marked++;
                 continue;
@@ -1053,7 +1051,7 @@ static void test_e2e(void)
              scw_rx_counter(rx, SCW_CNT_RX_SWITCHES), scw_rx_counter(rx, SCW_CNT_UNANNOUNCED),
              scw_rx_counter(rx, SCW_CNT_UNCORR_POS));
     scw_check(&result,
-              res.delivered >= 60 * 8 && !res.mismatched && !res.marked && !res.gaps && !res.at_risk &&
+              res.delivered >= 60 * 8 && !res.mismatched && !res.marked && !res.gaps &&
                   res.last_index - res.first_index + 1 == res.delivered &&
                   scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 2 && scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 &&
                   scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0 && scw_rx_counter(rx, SCW_CNT_LOCK_GAIN) == 1,
@@ -1087,7 +1085,7 @@ static void test_e2e(void)
                  scw_rx_counter(rx, SCW_CNT_RX_SWITCHES), scw_rx_counter(rx, SCW_CNT_UNANNOUNCED));
         scw_check(&result,
                   res.delivered >= (other.frames - 10) * (variant ? 36 : 8) && !res.mismatched && !res.marked &&
-                      !res.gaps && !res.at_risk && scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 1 &&
+                      !res.gaps && scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 1 &&
                       scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0,
                   "end to end at another build size", detail);
         scw_rx_free(rx);
@@ -1101,7 +1099,7 @@ static void test_e2e(void)
              res.delivered, res.mismatched, res.gaps, scw_rx_counter(rx, SCW_CNT_RX_SWITCHES),
              scw_rx_counter(rx, SCW_CNT_UNANNOUNCED), scw_rx_counter(rx, SCW_CNT_AW_MISS));
     scw_check(&result,
-              res.delivered >= 60 * 8 && !res.mismatched && !res.gaps && !res.at_risk &&
+              res.delivered >= 60 * 8 && !res.mismatched && !res.gaps &&
                   scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 2 && scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 &&
                   scw_rx_counter(rx, SCW_CNT_AW_MISS) == 2,
               "switches with the commit frame's AW lost", detail);
@@ -1116,8 +1114,8 @@ static void test_e2e(void)
     cfg.burst_words = 72 * 4;
     run_e2e(&cfg, &res, &rx);
     snprintf(detail, sizeof(detail),
-             "%lld delivered, %lld at risk, %lld mismatched, %lld gaps, losses %llu, gains %llu",
-             res.delivered, res.at_risk, res.mismatched, res.gaps,
+             "%lld delivered, %lld mismatched, %lld gaps, losses %llu, gains %llu",
+             res.delivered, res.mismatched, res.gaps,
              scw_rx_counter(rx, SCW_CNT_LOCK_LOSS), scw_rx_counter(rx, SCW_CNT_LOCK_GAIN));
     scw_check(&result,
               !res.mismatched && res.gaps == 1 && scw_rx_counter(rx, SCW_CNT_LOCK_LOSS) == 1 &&
@@ -1187,7 +1185,7 @@ static void test_e2e(void)
                  scw_rx_counter(rx, SCW_CNT_AW_MISS));
         if (!cfg.kill_commit_aw) {
             scw_check(&result,
-                      res.delivered >= 80 * 8 && !res.mismatched && !res.marked && !res.gaps && !res.at_risk &&
+                      res.delivered >= 80 * 8 && !res.mismatched && !res.marked && !res.gaps &&
                           res.last_index - res.first_index + 1 == res.delivered &&
                           scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 3 &&
                           scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 && scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0 &&
@@ -1195,7 +1193,7 @@ static void test_e2e(void)
                       "switches between memory 2 and 3 error-free with no block lost", detail);
         } else {
             scw_check(&result,
-                      res.delivered >= 80 * 8 && !res.mismatched && !res.gaps && !res.at_risk &&
+                      res.delivered >= 80 * 8 && !res.mismatched && !res.gaps &&
                           scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 3 &&
                           scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 && scw_rx_counter(rx, SCW_CNT_AW_MISS) == 3,
                       "switches between memory 2 and 3 with the commit frame's AW lost", detail);
@@ -1205,6 +1203,160 @@ static void test_e2e(void)
                             "uncorrectable when word 0 of its position 0 is erased, in both decoders");
         }
         scw_rx_free(rx);
+    }
+}
+
+/* ========================================================================== */
+/* TX reset in a loopback                                                     */
+/* ========================================================================== */
+
+/* The TX path goes into reset 2 words into frame H and stays there, so the
+   receive side sees gap words and drops lock at the fourth AW check after
+   H. Frame L = H - 1 must leave whole, and of H only the first block that
+   ends in position 0 can leave (Interface Specification, section 4.3). A
+   block of L may leave marked when it has a bit in positions 12-2M to 11,
+   because row blocks 12-M to 11 of L also cover the positions that lose
+   the row blocks of H. */
+typedef struct {
+    long long frame_number;
+    int       block;
+    int       marked;
+    long long delivery;
+} out_record_t;
+
+static void test_tx_reset_cut(void)
+{
+    static const int cases[4][2] = {{40, 2}, {40, 0}, {160, 2}, {160, 0}};
+
+    for (int variant = 0; variant < 4; variant++) {
+        const int z = cases[variant][0];
+        const int index = cases[variant][1];
+        const int frame_h = 20;
+        const long long origin = 100;
+        const long long reset = origin + 72LL * frame_h + 2;
+        const long long cycles = reset + 72LL * 8;
+        const long long closing_h = origin + 72LL * frame_h + 1;
+        int n = 4 * z;
+        scw_tx_t *tx = scw_tx_new(z);
+        scw_rx_t *rx = scw_rx_new(z, 12);
+        scw_chan_t *ch = scw_chan_new(z, 20.0 / 24.0, EBN0_CLEAN, SEED_CHANNEL);
+        scw_prof_t prof;
+        scw_rng_t rng;
+        block_log_t log = {0, NULL, 0};
+        unsigned char *bits = (unsigned char *)calloc((size_t)n, 1);
+        int *llr = (int *)malloc(sizeof(int) * n);
+        out_record_t *out = (out_record_t *)malloc(sizeof(out_record_t) * 4096);
+        uint32_t word[32];
+        int frame_l_blocks = -1;
+        long long count = 0, next_match = 0, first_found = -1, unmatched_marked = 0;
+        long long mismatched = 0, gaps = 0, of_l = 0, of_h = 0, beyond = 0, marked_early = 0, late = 0;
+        long long lock_loss = -1, frame_h_rx = -1;
+        int h_first_block = -1;
+        int k, marked_from;
+        scw_rx_block_t blk;
+
+        scw_rng_seed(&rng, SEED_TX);
+        scw_ref_prof_reference(index, z, &prof);
+        k = SCW_COLS - prof.rows;
+        marked_from = SCW_POS_PER_FRAME - 2 * (prof.memory == 3 ? 3 : 2);
+        scw_tx_set_slot(tx, 0, &prof, 1);
+        scw_rx_set_slot(rx, 0, &prof, 1);
+        scw_tx_start(tx, origin, 0);
+
+        for (long long cycle = 0; cycle < cycles; cycle++) {
+            int valid = 0;
+
+            if (cycle == reset) scw_tx_reset(tx);
+            if (cycle < reset && scw_tx_blocks_taken(tx) - scw_tx_blocks_framed(tx) < 79 &&
+                scw_rng_next(&rng) % 100 < 50) {
+                random_block(&rng, word);
+                scw_tx_block(tx, cycle, word);
+                log_block(&log, word);
+            }
+            if (cycle < origin) continue;
+
+            /* Line word, or a gap word while the TX path is in reset */
+            if (cycle == origin + 72LL * (frame_h - 1)) {
+                scw_tx_frame_t info;
+                if (!scw_tx_frame_at(tx, cycle, &info)) frame_l_blocks = info.blocks;
+            }
+            if (scw_tx_word(tx, cycle, word)) {
+                for (int i = 0; i < n; i++) bits[i] = (unsigned char)((word[i / 32] >> (i % 32)) & 1u);
+                valid = scw_chan_word(ch, bits, llr, NULL);
+            } else {
+                memset(llr, 0, sizeof(int) * n);
+            }
+            scw_rx_push_at(rx, cycle, llr, valid);
+            if (cycle == cycles - 1) scw_rx_drain(rx);
+
+            while (scw_rx_pop(rx, &blk) && count < 4096) {
+                long long found = -1;
+                out[count].frame_number = blk.frame_number;
+                out[count].block = blk.block;
+                out[count].marked = blk.marked;
+                out[count].delivery = blk.delivery;
+                count++;
+                for (long long i = next_match; i < log.taken && i < next_match + 400; i++)
+                    if (!memcmp(log.blocks[i], blk.data, sizeof(blk.data))) {
+                        found = i;
+                        break;
+                    }
+                /* A corrupt marked block stands for at most one sent block */
+                if (found < 0) {
+                    if (!blk.marked) mismatched++;
+                    unmatched_marked++;
+                    continue;
+                }
+                if (first_found >= 0 && found - next_match > unmatched_marked) gaps++;
+                if (first_found < 0) first_found = found;
+                next_match = found + 1;
+                unmatched_marked = 0;
+            }
+        }
+
+        /* Frame H as the receive side numbers it, and the lock loss */
+        for (long long f = 0; f < scw_rx_frames_entered(rx); f++) {
+            scw_rx_frame_info_t info;
+            if (!scw_rx_frame_info(rx, f, &info) && info.closing_cycle == closing_h) frame_h_rx = f;
+        }
+        for (long long c = reset; c < cycles; c++)
+            if (scw_rx_errors_between(rx, c, c) & (1u << SCW_ERR_LOCK_LOSS)) {
+                lock_loss = c - 6;
+                break;
+            }
+
+        /* Blocks of L, of H and after H, markers before positions 12-M of
+           L, and the cut at lock loss + 7 */
+        for (long long i = 0; i < count; i++) {
+            int last_pos = (SCW_OH_BITS + SCW_BLOCK_BITS * out[i].block + SCW_BLOCK_BITS - 1) / (k * z);
+            if (out[i].frame_number == frame_h_rx - 1) of_l++;
+            if (out[i].frame_number == frame_h_rx && of_h++ == 0) h_first_block = out[i].block;
+            if (out[i].frame_number > frame_h_rx) beyond++;
+            if (out[i].marked && (out[i].frame_number < frame_h_rx - 1 ||
+                                  (out[i].frame_number == frame_h_rx - 1 && last_pos < marked_from)))
+                marked_early++;
+            if (out[i].delivery > lock_loss + 7) late++;
+        }
+        snprintf(detail, sizeof(detail),
+                 "Z %d, profile %d, lock lost at A + %lld, L %lld of %d blocks out, H %lld out "
+                 "(first block %d), %lld after H, %lld gaps, %lld unmarked wrong, %lld marked before position %d, "
+                 "%lld after the cut",
+                 z, index, lock_loss - closing_h, of_l, frame_l_blocks, of_h, h_first_block, beyond, gaps,
+                 mismatched, marked_early, marked_from, late);
+        scw_check(&result,
+                  frame_h_rx > 0 && lock_loss == closing_h + 288 && of_l == frame_l_blocks &&
+                      frame_l_blocks > 0 && of_h == (z == 160 ? 1 : 0) && (of_h == 0 || h_first_block == 0) &&
+                      !beyond && !gaps && !mismatched && !marked_early && !late &&
+                      scw_rx_counter(rx, SCW_CNT_LOCK_LOSS) == 1,
+                  "TX reset in frame H leaves L whole and loses H but its reset window", detail);
+
+        free(out);
+        free(log.blocks);
+        free(bits);
+        free(llr);
+        scw_tx_free(tx);
+        scw_rx_free(rx);
+        scw_chan_free(ch);
     }
 }
 
@@ -1699,6 +1851,7 @@ int main(void)
     test_align(40);
     test_align(160);
     test_e2e();
+    test_tx_reset_cut();
     test_snapshot();
     test_dec_keys();
     test_last_slots();
