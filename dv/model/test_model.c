@@ -1197,11 +1197,53 @@ static void test_e2e(void)
                           scw_rx_counter(rx, SCW_CNT_RX_SWITCHES) == 3 &&
                           scw_rx_counter(rx, SCW_CNT_UNANNOUNCED) == 0 && scw_rx_counter(rx, SCW_CNT_AW_MISS) == 3,
                       "switches between memory 2 and 3 with the commit frame's AW lost", detail);
-            scw_check_known(&result, !res.marked && scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0,
-                            "no block marked after the first word of a chain is erased", detail,
-                            "the memory-3 rate 7/8 reference profile leaves positions 0 to 3 of a chain "
-                            "uncorrectable when word 0 of its position 0 is erased, in both decoders");
+            scw_check(&result, !res.marked && scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0,
+                      "no block marked after the first word of a chain is erased", detail);
         }
+        scw_rx_free(rx);
+    }
+}
+
+/* ========================================================================== */
+/* One word of a mid-chain position erased                                    */
+/* ========================================================================== */
+
+static void test_word_erasure(void)
+{
+    static const int cases[2][2] = {{0, 3}, {1, 4}};
+
+    for (int variant = 0; variant < 4; variant++) {
+        int index = cases[variant & 1][0];
+        int word = cases[variant & 1][1];
+        e2e_cfg_t cfg;
+        e2e_res_t res;
+        scw_rx_t *rx;
+
+        /* Word 3 or 4 of position 6 of frame 20, on a line with no bit
+           offset so that the erased word holds exactly four columns */
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.z = variant < 2 ? 40 : 160;
+        cfg.n_proc = 12;
+        cfg.frames = variant < 2 ? 40 : 30;
+        cfg.prof_index[0] = index;
+        cfg.prof_index[1] = index;
+        cfg.dec_word = -1;
+        cfg.burst_word = 72 * 20 + 6 * 6 + word;
+        cfg.burst_kind = SCW_BURST_ZERO;
+        cfg.burst_words = 1;
+        cfg.ebn0 = EBN0_CLEAN;
+        run_e2e(&cfg, &res, &rx);
+        snprintf(detail, sizeof(detail),
+                 "profile %d, Z %d, word %d (columns %d to %d) of one position, %.1f dB, %lld delivered, "
+                 "%lld mismatched, %lld marked, %lld marked wrong, %lld gaps, uncorrectable %llu",
+                 index, cfg.z, word, 4 * word, 4 * word + 3, cfg.ebn0, res.delivered, res.mismatched,
+                 res.marked, res.marked_wrong, res.gaps, scw_rx_counter(rx, SCW_CNT_UNCORR_POS));
+        scw_check(&result, !res.mismatched && !res.gaps && res.delivered >= (cfg.frames - 10) * 8,
+                  "one erased word in mid-chain loses no block", detail);
+        scw_check_known(&result, !res.marked && scw_rx_counter(rx, SCW_CNT_UNCORR_POS) == 0,
+                        "one erased word in mid-chain is decoded", detail,
+                        "the memory-2 reference profiles hold a protograph stopping set in that word, "
+                        "columns 13 to 15 at rate 5/6 and 17 and 19 at rate 7/8");
         scw_rx_free(rx);
     }
 }
@@ -1851,6 +1893,7 @@ int main(void)
     test_align(40);
     test_align(160);
     test_e2e();
+    test_word_erasure();
     test_tx_reset_cut();
     test_snapshot();
     test_dec_keys();
