@@ -431,10 +431,12 @@ the timing of sections 2.5 and 2.6 and the window entry delay.
    the gap. A frame of gap words enters as zero LLRs and keeps zero bits, so
    its positions are uncorrectable and every block that it delivers is
    marked.
-3. The row blocks 0 to M-1 of frame L+1 cover positions 12-M to 11 of L. When
-   positions 0 to M-1 of L+1 were not all sent, these row blocks can fail, so
-   the blocks of L with a bit in positions 12-M to 11 may leave marked. These are
-   positions 10 and 11 under memory 2 and positions 9 to 11 under memory 3.
+3. The row blocks 0 to M-1 of frame L+1 cover positions 12-M to 11 of L.
+   When positions 0 to M-1 of L+1 were not all sent, these row blocks can
+   fail and leave errors in those positions of L, and the row blocks 12-M to
+   11 of L, which cover positions 12-2M to 11, can then fail too. The blocks
+   of L with a bit in positions 12-2M to 11 may therefore leave marked. These
+   are positions 8 to 11 under memory 2 and positions 6 to 11 under memory 3.
 4. Unless the restarted path puts the AW of a frame on the old frame grid by
    the fourth AW check after frame H, the aligner drops lock at that check.
    With A the closing word of the AW check of frame H, lock drops at the
