@@ -8,8 +8,8 @@ receive path frame by frame, and treats any message that a state does not
 expect as an error. The pipeline model follows window entry, the window, the
 deframer, the vote and the arm slot by slot, with the same-cycle race between
 a slot write and a claim. Both models are run by the Murphi checker (Debian
-package ``rumur``) from ``dv/murphi`` and are kept small enough to finish in
-well under five minutes on two cores.
+package ``rumur``) from ``dv/murphi`` and are kept small enough to finish
+within the five-minute limit of ``make model``.
 
 1 Models
 ========
@@ -55,7 +55,7 @@ is at least M. A position is judged when the row block three positions later
 leaves the window, so the overhead in position 0 is voted as position 3
 leaves, and the arm becomes visible three slots later. The arm of a voting
 frame is then visible seven slots after its word 0 entered, one slot short of
-a frame later than that. This keeps the relation of the design, in which the
+two frames. This keeps the relation of the design, in which the
 arm is visible 47 slots after entry, one slot short of four frames, so that
 the arm from the smallest late countdown still serves the target's entry but
 comes one or two slots after rule 5 on the frame before it. Receive in-use is
@@ -164,20 +164,28 @@ and the firmware rule for C1, and accepts C3 and C4 as residuals (Known
 Issues), so ``check`` runs the models with those constants. ``make -C
 dv/murphi counterexamples`` replays every counterexample with the constants
 that show it and passes only when each run stops on its own error. ``make
-model`` runs both. The runs are listed below, each with two threads on two
-cores. Run times vary by about a third between runs, and the number of states
-explored before an error depends on the thread schedule.
+model`` runs both, and it fails on a run that stops at the limit of 300 s.
+The runs of ``make model`` on the current tree are listed below. They ran
+with one thread each (``make model THREADS=1``) on a shared machine that
+carried about five times as many jobs as it has cores, beside two formal
+proofs. The time is the run of the checker alone, without its compilation.
+The number of states explored before an error depends on the thread
+schedule.
 
 ==================================  ==============  ==========  ============================
 Run                                 States          Time        Result
 ==================================  ==============  ==========  ============================
-Message model, ``check``            1,688,840       83 s        passes, all covers hit
-Pipeline model, ``check``           378,432         24 s        passes, all covers hit
-Each counterexample replay          below 130,000   below 4 s   stops on its own error
+Message model, ``check``            1,688,840       281 s       passes, all covers hit
+Pipeline model, ``check``           378,432         93 s        passes, all covers hit
+Each counterexample replay          at most         at most     stops on its own error
+                                    100,625         12 s
 ==================================  ==============  ==========  ============================
 
-The same message model run took 159 s on a busier machine, which is the
-longest seen and within the five-minute limit of ``make model``.
+The message model is the one run close to the limit. An earlier run of the
+same models, with two threads each before the units were merged, explored
+the same numbers of states and took 83 s for the message model and 24 s for
+the pipeline model. A repeat of that message model run on a busier machine
+took 159 s.
 
 5 Decisions
 ===========
