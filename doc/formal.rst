@@ -10,7 +10,7 @@ Each proof reads the RTL through the SystemVerilog front end of Yosys, with
 its properties written as immediate assertions in a harness under
 ``dv/formal``. The same properties are written as concurrent assertions in
 checker modules under ``dv/sva``, bound into the units and run in the
-simulator on two top-level tests. ``make formal`` runs both. It fails on a
+simulator on four top-level tests. ``make formal`` runs both. It fails on a
 proof that does not pass, on a time-out of 900 s per task, on a missing tool
 and on a failed simulation.
 
@@ -238,63 +238,72 @@ induction closes in 3 steps. The bmc task leaves them out to save time.
 5 Results
 =========
 
-The results of ``make formal`` are listed below, with the wall-clock time of
-each task in one run of ``.ci/run`` on a clean clone of the final tree, held to
-six cores of a shared machine, where the proofs ran beside the other checks
-of CI. A prove task is unbounded, either by k-induction at the stated depth or
-by property-directed reachability (PDR). A bmc task is bounded at the stated
-depth from reset. A cover task finds a trace to each listed event, which shows
-that the assumptions leave the assertions something to check.
+The results below come from one run of ``make formal JOBS=2`` on the tree
+with every unit at coupling memory 3. It ran each task through
+``dv/formal/run.sh`` with at most two proofs at once, on a shared machine
+that carried about five times as many jobs as it has cores, so the
+wall-clock times are up to three times those of earlier runs on a quieter
+machine. The CPU
+time of each task's solver and front end is given as well, because it
+depends far less on the load. A prove task is unbounded, either by
+k-induction at the stated depth or by property-directed reachability (PDR).
+A bmc task is bounded at the stated depth from reset. A cover task finds a
+trace to each listed event, which shows that the assumptions leave the
+assertions something to check.
 
-=========  ===========  ======================  ========================  =====  ======  =======
-Proof      Task         Properties              Kind                      Depth  Result  Seconds
-=========  ===========  ======================  ========================  =====  ======  =======
-window     ``prove``    all of section 2        unbounded, k-induction    44     pass    299
-window     ``cover``    7 events                cover                     110    pass    262
-slots      ``prove``    all but held_profile    unbounded, PDR            none   pass    240
-slots      ``profile``  held_profile            unbounded, k-induction    4      pass    154
-slots      ``cover``    3 events                cover                     12     pass    123
-order      ``prove``    all of section 4        unbounded, k-induction    3      pass    188
-order      ``bmc``      all of section 4        bounded                   88     pass    377
-order      ``cover``    2 events                cover                     82     pass    206
-=========  ===========  ======================  ========================  =====  ======  =======
+=========  ===========  ======================  ========================  =====  ========  ======  =====
+Proof      Task         Properties              Kind                      Depth  Result    Wall s  CPU s
+=========  ===========  ======================  ========================  =====  ========  ======  =====
+window     ``prove``    all of section 2        unbounded, k-induction    44     pass      650     385
+window     ``cover``    7 events                cover                     110    pass      576     195
+slots      ``prove``    all but held_profile    unbounded, PDR            none   pass      212     85
+slots      ``profile``  held_profile            unbounded, k-induction    4      pass      115     71
+slots      ``cover``    3 events                cover                     12     pass      200     72
+order      ``prove``    all of section 4        unbounded, k-induction    3      pass      369     136
+order      ``bmc``      all of section 4        bounded                   88     time-out  900     none
+order      ``cover``    2 events                cover                     82     pass      664     220
+=========  ===========  ======================  ========================  =====  ========  ======  =====
 
-The window events are a valid position at the exit, a claim of slot 1, an
-order check between two valid positions, a loss of lock with a valid record
-in the window, position 9 entering as a termination position of a memory-3
-frame (reached at step 79), and a chain start that changes the memory from 2
-to 3 and one from 3 to 2 (both at step 97). The slot events are a refused write to a slot that the
-TX path uses, an accepted slot write and an accepted load. The order events
-are a clear while the watched block waits (reached at step 55) and the
-watched block leaving (step 81).
+The order bmc task was stopped by the limit of 900 s while its solver worked
+on step 85, with no assertion failed in steps 0 to 84, so that run of ``make
+formal`` failed on it. The task was then run once more through
+``dv/formal/run.sh`` as ``make formal`` calls it, beside the task ``full``
+and the two memory-3 runs of section 6, and passed to its full depth of 88
+steps in 664 s (378 s of CPU time). The table keeps the figures of the
+failed run, and this second run is the one that supports the bmc result
+stated in section 7.
 
-The two window tasks were run again after the window grew to 3 N_PROC + 4
-stages and took the memory of each profile, and the three slot tasks after
-the profile slots took the memory field and the B3 entries. Each ran through
-``dv/formal/run.sh`` as ``make formal`` calls it, with at most two proofs at
-once on the shared machine, and their times are from those runs, not from
-the CI run above.
+The window events are a valid position at the exit (reached at step 67), a
+claim of slot 1 (step 20), an order check between two valid positions (step
+31), a loss of lock with a valid record in the window (step 26), position 9
+entering as a termination position of a memory-3 frame (step 79), and a
+chain start that changes the memory from 2 to 3 and one from 3 to 2 (both
+at step 97). The slot events are a refused write to a slot that the TX path
+uses, an accepted slot write and an accepted load, each reached at step 3.
+The order events are a clear while the watched block waits (step 55) and
+the watched block leaving (step 81).
 
-The three order tasks were run again once the verdict had moved to row block
-p+3, each through ``dv/formal/run.sh`` as ``make formal`` calls it, with at
-most two proofs at once on the shared machine. Their times are from those
-runs, not from the CI run above.
+The tasks at Z = 160 run with ``make formal-full``, not in CI. Both tasks
+were run on the same tree after the run above, each through
+``dv/formal/run.sh`` as that target calls it, partly at the same time as
+each other and as the second bmc run, with at most two proofs at once. Their
+results are listed below.
 
-The tasks at Z = 160 run with ``make formal-full``, not in CI. Their results,
-each run once through ``dv/formal/run.sh`` as that target calls it and partly
-at the same time, are listed below.
-
-=========  ==============  ======================  ========  =====  ======  =======
-Proof      Task            Properties              Kind      Depth  Result  Seconds
-=========  ==============  ======================  ========  =====  ======  =======
-order      ``full``        all of section 4        bounded   84     pass    503
-order      ``full_cover``  3 events                cover     78     pass    267
-=========  ==============  ======================  ========  =====  ======  =======
+=========  ==============  ======================  ========  =====  ======  ======  =====
+Proof      Task            Properties              Kind      Depth  Result  Wall s  CPU s
+=========  ==============  ======================  ========  =====  ======  ======  =====
+order      ``full``        all of section 4        bounded   84     pass    743     475
+order      ``full_cover``  3 events                cover     78     pass    230     185
+=========  ==============  ======================  ========  =====  ======  ======  =====
 
 The ``full_cover`` events are the two order events above, reached at steps
 47 and 75, and a watched block leaving one cycle after another block of its
 exit slot (step 76). Both tasks leave the lemmas out, because some of them
 hold only where no two blocks end in one position.
+
+The paragraphs below record how the slot profile and order prove tasks
+reached their present form. These runs were made on earlier trees, before
+coupling memory 3 unless stated otherwise.
 
 Before the load engine lemmas the slot profile task needed 34 steps. It took
 771 s of its 900 s limit on a loaded machine and 436 s on a quieter one, and
@@ -342,76 +351,84 @@ task at step 81.
 
 The checker modules ``scw_window_sva`` (bound to ``scw_dec``),
 ``scw_slots_sva`` (bound to ``scw_regs``) and ``scw_order_sva`` (bound to
-``scw_ohp``) hold the same properties as concurrent assertions. The claim of
-a valid slot only, which the slots proof assumes, is asserted there, and so
-are the window exit rules that the order proof assumes. In simulation every
-block is watched. The order checker gathers each selected block from the
-exit words, queues it and compares the data, the count and the time of every
-block at the client port with the head of that queue (``a_block_once``,
-``a_block_in_order``, ``a_block_in_time`` and ``a_block_slot_time``). Each
-queued block carries the cycle in which it must leave, 26 cycles after the
-last cycle of the exit slot of its last bit plus one cycle for each earlier
-block that ended in the same slot. A fourth checker,
-``scw_rxuse_sva`` (bound to ``scw_top``), has no proof of its own. It follows
-the slot of every block through the deframer's queue and asserts that the
-slot is still in receive use in the cycle in which the block leaves the
-client port (``block_slot_in_use``). ``make formal`` runs the checkers in the
-reduced build (Z = 40, N_PROC = 3) in the four top-level tests listed below.
+``scw_ohp``) hold the properties of sections 2 to 4 as concurrent
+assertions. The claim of a valid slot only, which the slots proof assumes,
+is asserted there, and so are the window exit rules that the order proof
+assumes. In simulation every block is watched. The order checker gathers
+each selected block from the exit words, queues it and compares the data,
+the count and the time of every block at the client port with the head of
+that queue (``a_block_once``, ``a_block_in_order``, ``a_block_in_time`` and
+``a_block_slot_time``). Each queued block carries the cycle in which it must
+leave, 26 cycles after the last cycle of the exit slot of its last bit plus
+one cycle for each earlier block that ended in the same slot. A fourth
+checker, ``scw_rxuse_sva`` (bound to ``scw_top``), has no proof of its own.
+It follows the slot of every block through the deframer's queue and asserts
+that the slot is still in receive use in the cycle in which the block leaves
+the client port (``block_slot_in_use``).
 
-==================  =====  ====================================================  ======
-Test                Seed   Exercises                                             Result
-==================  =====  ====================================================  ======
-``switch``          61     one profile switch at lead 8, window and claims       pass
-``regs_basic``      81     slot writes refused while the TX path uses a slot     pass
-``relock``          32     loss of lock and relock, clear of blocks in flight    pass
-``exit_latency``    116    unannounced restart under an invalid slot, rate 7/8   pass
-==================  =====  ====================================================  ======
+``make formal`` runs the four checkers in the reduced build (Z = 40,
+N_PROC = 3) in the four top-level tests listed below. The results are those
+of the run of section 5, in which the four tests were compiled and run one
+after the other in 213 s.
 
-The order checker compared 213 blocks in the ``switch`` run and 100 in the
-``relock`` run, where the clear dropped 3 complete blocks, and none in the
-``regs_basic`` run, which carries no traffic. The ``exit_latency`` run
-(``+mode=unannounced +prof=1``) is the one run known to reach the slot-use
-bound, where the last block of a position leaves one cycle before its slot
-leaves receive use, and a copy of the window memory that releases a slot
-three slots after its last exit word instead of four failed it there. Its
-order checker compared 63 blocks. The first two runs, each
-compiled and run at once, took 80 s together before the order checker was
-added, and a repeat of the ``relock`` run took 17 s. Outside the target, a
-copy of the window checker with the schedule one slot too long failed in the
-``switch`` run, and a copy of the slot checker that expects every slot write
-to be accepted failed in the ``regs_basic`` run. A copy of the order checker
-with a bound of 5 cycles failed in the ``switch`` run, and one with a slot
-end delay of 21 cycles failed ``a_block_slot_time`` there. With
-``a_block_slot_time`` added, the four runs passed again and the order
-checker compared the same numbers of blocks. A copy of the window
-memory whose tags survive a loss of lock failed the window proof.
+==================  =====  ================================================  ========  ======
+Test                Seed   Exercises                                         Blocks    Result
+==================  =====  ================================================  ========  ======
+``switch``          61     one profile switch at lead 8, window and claims   213       pass
+``regs_basic``      81     slot writes refused while the TX path uses a      none      pass
+                           slot, no traffic
+``relock``          32     loss of lock and relock, clear of blocks in       98        pass
+                           flight (3 blocks dropped by the clear)
+``exit_latency``    116    unannounced restart under an invalid slot,        63        pass
+                           rate 7/8
+==================  =====  ================================================  ========  ======
 
-The checkers ``scw_window_sva``, ``scw_wctl_sva`` and ``scw_wmem_sva`` hold
-the memory, termination, skip, mask and slot-hold properties of section 2.
-They pass in the window testbench, which instantiates ``scw_window_sva``
-itself because it has no ``scw_dec``, at N_PROC = 3 and 12. After the window
-grew to 3 N_PROC + 4 stages, the four runs above passed again with the
-memory-3 versions of every unit. Two more runs of the same
-target under memory 3 passed as well. They are listed below.
+The blocks column gives the blocks that the order checker compared. The
+``exit_latency`` run (``+mode=unannounced +prof=1``) is the one run known to
+reach the slot-use bound, where the last block of a position leaves one
+cycle before its slot leaves receive use.
 
-===============================  =====  ==========================================  ======
-Run                              Seed   Exercises                                   Result
-===============================  =====  ==========================================  ======
-``switch`` (+prof=0 +prof2=2)    311    three switches between memory 2 and 3 at   pass
-                                        the minimum spacing, 602 blocks compared
-``relock`` (+prof=2)             329    loss of lock and relock under memory 3, 98  pass
-                                        blocks compared and 3 cleared
-===============================  =====  ==========================================  ======
+The tests of ``make formal`` carry memory-2 traffic only. Two more runs
+under memory 3 use the same targets with their arguments replaced by those
+of the top-level tests ``switch_m2_m3_min`` and ``relock_m3``, for example
+``make formal-sim-switch FORMAL_SIM_switch="311 +test=switch +mode=min
++prof=0 +prof2=2 +ebn0=6.0 +lead=8 +switches=3 +load=989756
++watchdog=120000"``. They are not part of ``make formal``. Their results on
+the same tree, each compiled and run once after the run of section 5, are
+listed below.
 
-Both runs were made by overriding the arguments of ``make formal-sim-switch``
-and ``make formal-sim-relock``, and neither is part of ``make formal``.
+========================================  =====  ========================================  ======
+Run                                       Seed   Exercises                                 Result
+========================================  =====  ========================================  ======
+``switch`` as in ``switch_m2_m3_min``     311    three switches between memory 2 and 3     pass
+                                                 at the minimum spacing, 602 blocks
+                                                 compared
+``relock`` as in ``relock_m3``            329    loss of lock and relock under memory 3,   pass
+                                                 98 blocks compared and 3 dropped by the
+                                                 clear
+========================================  =====  ========================================  ======
 
-The runs above were first made before the verdict moved to row block p+3,
-with a delay of 20 cycles and a bound of 25 in the order checker. With every
-unit at the new timing and the checker at 26 and 31 cycles, the four runs
-passed again. The order checker then compared 213 blocks in the ``switch``
-run, 98 in the ``relock`` run, where the clear dropped 3, and 63 in the
-``exit_latency`` run.
+Each checker was also shown to fail on a faulty copy of the checker or of
+the RTL. These copies were run at the timing of release 1.0, before coupling
+memory 3, and have not been repeated since. The copies are listed below.
+
+* A window checker with the schedule one slot too long failed in the
+  ``switch`` run.
+* A slot checker that expects every slot write to be accepted failed in the
+  ``regs_basic`` run.
+* An order checker with a bound of 5 cycles failed in the ``switch`` run,
+  and one with a slot end delay one cycle longer than that of release 1.0
+  failed ``a_block_slot_time`` there.
+* A window memory that releases a slot one slot earlier than specified
+  after its last exit word failed the ``exit_latency`` run.
+* A window memory whose tags survive a loss of lock failed the window proof.
+
+The checkers ``scw_wctl_sva`` and ``scw_wmem_sva`` hold further memory,
+termination, skip, mask and slot-hold properties of section 2. They run,
+with ``scw_window_sva``, in the window testbench at N_PROC = 3 and 12, which
+instantiates ``scw_window_sva`` itself because it has no ``scw_dec``. That
+testbench belongs to ``make test`` and was not run for the results of this
+document.
 
 7 Limits
 ========
