@@ -238,40 +238,47 @@ induction closes in 3 steps. The bmc task leaves them out to save time.
 5 Results
 =========
 
-The results below come from one run of ``make formal JOBS=2`` on the tree
-with every unit at coupling memory 3. It ran each task through
-``dv/formal/run.sh`` with at most two proofs at once, on a shared machine
-that carried about five times as many jobs as it has cores, so the
-wall-clock times are up to three times those of earlier runs on a quieter
-machine. The CPU
-time of each task's solver and front end is given as well, because it
-depends far less on the load. A prove task is unbounded, either by
-k-induction at the stated depth or by property-directed reachability (PDR).
-A bmc task is bounded at the stated depth from reset. A cover task finds a
-trace to each listed event, which shows that the assumptions leave the
-assertions something to check.
+The results below come from two runs of ``make formal JOBS=2`` on the tree
+with every unit at coupling memory 3, one after the other. Each ran every
+task through ``dv/formal/run.sh`` with at most two proofs at once, on a
+shared machine that carried about five times as many jobs as it has cores
+in the first run and about three and a half times in the second. The CPU
+time of each task's solver and front end in the second run is given as
+well, because it depends far less on the load. A prove task is unbounded,
+either by k-induction at the stated depth or by property-directed
+reachability (PDR). A bmc task is bounded at the stated depth from reset. A
+cover task finds a trace to each listed event, which shows that the
+assumptions leave the assertions something to check.
 
-=========  ===========  ======================  ========================  =====  ========  ======  =====
-Proof      Task         Properties              Kind                      Depth  Result    Wall s  CPU s
-=========  ===========  ======================  ========================  =====  ========  ======  =====
-window     ``prove``    all of section 2        unbounded, k-induction    44     pass      650     385
-window     ``cover``    7 events                cover                     110    pass      576     195
-slots      ``prove``    all but held_profile    unbounded, PDR            none   pass      212     85
-slots      ``profile``  held_profile            unbounded, k-induction    4      pass      115     71
-slots      ``cover``    3 events                cover                     12     pass      200     72
-order      ``prove``    all of section 4        unbounded, k-induction    3      pass      369     136
-order      ``bmc``      all of section 4        bounded                   88     time-out  900     none
-order      ``cover``    2 events                cover                     82     pass      664     220
-=========  ===========  ======================  ========================  =====  ========  ======  =====
+=========  ===========  ======================  ========================  =====  ========  ========  =====
+Proof      Task         Properties              Kind                      Depth  Run 1     Run 2     CPU s
+=========  ===========  ======================  ========================  =====  ========  ========  =====
+window     ``prove``    all of section 2        unbounded, k-induction    44     pass      pass      351
+                                                                                 650 s     340 s
+window     ``cover``    7 events                cover                     110    pass      pass      181
+                                                                                 576 s     303 s
+slots      ``prove``    all but held_profile    unbounded, PDR            none   pass      pass      82
+                                                                                 212 s     108 s
+slots      ``profile``  held_profile            unbounded, k-induction    4      pass      pass      66
+                                                                                 115 s     74 s
+slots      ``cover``    3 events                cover                     12     pass      pass      63
+                                                                                 200 s     86 s
+order      ``prove``    all of section 4        unbounded, k-induction    3      pass      pass      127
+                                                                                 369 s     195 s
+order      ``bmc``      all of section 4        bounded                   88     time-out  pass      356
+                                                                                 900 s     543 s
+order      ``cover``    2 events                cover                     82     pass      pass      201
+                                                                                 664 s     315 s
+=========  ===========  ======================  ========================  =====  ========  ========  =====
 
-The order bmc task was stopped by the limit of 900 s while its solver worked
-on step 85, with no assertion failed in steps 0 to 84, so that run of ``make
-formal`` failed on it. The task was then run once more through
-``dv/formal/run.sh`` as ``make formal`` calls it, beside the task ``full``
-and the two memory-3 runs of section 6, and passed to its full depth of 88
-steps in 664 s (378 s of CPU time). The table keeps the figures of the
-failed run, and this second run is the one that supports the bmc result
-stated in section 7.
+In the first run the order bmc task was stopped by the limit of 900 s while
+its solver worked on step 85, with no assertion failed in steps 0 to 84, so
+that run of ``make formal`` failed. The same task, run once more alone
+through ``dv/formal/run.sh`` beside the task ``full`` and the two memory-3
+runs of section 6, passed to its full depth in 664 s. The second run of
+``make formal`` passed every task and every simulation run. The bmc task
+takes the largest share of its limit, and on a machine loaded as in the
+first run it can exceed it.
 
 The window events are a valid position at the exit (reached at step 67), a
 claim of slot 1 (step 20), an order check between two valid positions (step
@@ -284,7 +291,7 @@ The order events are a clear while the watched block waits (step 55) and
 the watched block leaving (step 81).
 
 The tasks at Z = 160 run with ``make formal-full``, not in CI. Both tasks
-were run on the same tree after the run above, each through
+were run on the same tree between the two runs above, each through
 ``dv/formal/run.sh`` as that target calls it, partly at the same time as
 each other and as the second bmc run, with at most two proofs at once. Their
 results are listed below.
@@ -367,9 +374,9 @@ that the slot is still in receive use in the cycle in which the block leaves
 the client port (``block_slot_in_use``).
 
 ``make formal`` runs the four checkers in the reduced build (Z = 40,
-N_PROC = 3) in the four top-level tests listed below. The results are those
-of the run of section 5, in which the four tests were compiled and run one
-after the other in 213 s.
+N_PROC = 3) in the four top-level tests listed below. The four tests passed
+in both runs of section 5, with the same block counts, and were compiled and
+run one after the other in 213 s and 94 s.
 
 ==================  =====  ================================================  ========  ======
 Test                Seed   Exercises                                         Blocks    Result
@@ -394,8 +401,8 @@ of the top-level tests ``switch_m2_m3_min`` and ``relock_m3``, for example
 ``make formal-sim-switch FORMAL_SIM_switch="311 +test=switch +mode=min
 +prof=0 +prof2=2 +ebn0=6.0 +lead=8 +switches=3 +load=989756
 +watchdog=120000"``. They are not part of ``make formal``. Their results on
-the same tree, each compiled and run once after the run of section 5, are
-listed below.
+the same tree, each compiled and run once between the two runs of section
+5, are listed below.
 
 ========================================  =====  ========================================  ======
 Run                                       Seed   Exercises                                 Result
