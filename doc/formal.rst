@@ -273,7 +273,7 @@ order      ``cover``    2 events                cover                     82    
 
 In the first run the order bmc task was stopped by the limit of 900 s while
 its solver worked on step 85, with no assertion failed in steps 0 to 84, so
-that run of ``make formal`` failed. The same task, run once more by itself
+that run of ``make formal`` failed. The same task, run once more outside ``make formal``
 through ``dv/formal/run.sh``, beside the task ``full`` and the two memory-3
 runs of section 6, passed to its full depth in 664 s. The second run of
 ``make formal`` passed every task and every simulation run. The bmc task
