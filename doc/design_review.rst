@@ -259,7 +259,8 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        (specification 5.5).
      - ``switch_r10_lead8_m2``, ``switch_r10_lead8_m3`` (lead 8, one
        announcement erased by a zero-LLR burst and the AW of T erased, no
-       block marked), ``arm_lead7_refused``
+       block of T-1 marked; the blocks of the erased frame leave marked by
+       the rule for an untrusted overhead), ``arm_lead7_refused``
    * - 21
      - The plan kept three accumulator sets in the encoder. A memory-3
        position t adds to row blocks t to t+3, so four sets are live. The
