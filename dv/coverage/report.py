@@ -63,6 +63,33 @@ def function_lines(source, name, path, number):
     fail("%s:%d: function %s not found in %s" % (path, number, name, source))
 
 
+def read_bench_points(path):
+    """Bench lines that stand for cover points of the test plan. Each line
+    names a bench file, the text of one if statement in it and the point."""
+    entries = []
+    if not os.path.isfile(path):
+        fail("bench point list %s missing" % path)
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = [field.strip() for field in text.split(" | ")]
+            if len(fields) != 3 or not all(fields):
+                fail("%s:%d: cannot parse the line" % (path, number))
+            source, statement, name = fields
+            try:
+                lines = open(source).read().split("\n")
+            except OSError:
+                fail("%s:%d: %s cannot be read" % (path, number, source))
+            found = [index + 1 for index, line in enumerate(lines) if line.strip() == statement]
+            if len(found) != 1:
+                fail("%s:%d: %d lines of %s hold %r" % (path, number, len(found), source, statement))
+            entries.append({"source": source, "line": found[0], "name": name, "count": 0,
+                            "arms": 0})
+    return entries
+
+
 def parse_key(key):
     fields = {}
     for item in key.split("\x01")[1:]:
@@ -139,6 +166,9 @@ def main():
     parser.add_argument("--expect", default="")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--report", required=True)
+    parser.add_argument("--bench-points",
+                        default=os.path.join(os.path.dirname(os.path.abspath(__file__)),
+                                             "bench_points.txt"))
     args = parser.parse_args()
 
     # Every bench must have written data
@@ -149,6 +179,7 @@ def main():
         fail("merged data %s missing" % args.merged)
 
     exclusions = read_exclusions(args.exclusions)
+    bench_points = read_bench_points(args.bench_points)
     points = read_points(args.merged)
 
     # Gather points of rtl/ and cover points
@@ -174,6 +205,12 @@ def main():
             continue
         if kind not in ("line", "branch"):
             fail("unexpected point type %r" % kind)
+        if kind == "branch" and point.get("o") in ("if", "cond_then"):
+            bench = tree_path(point.get("f", ""), "dv")
+            for entry in bench_points:
+                if bench == entry["source"] and int(point["l"]) == entry["line"]:
+                    entry["count"] += point["count"]
+                    entry["arms"] += 1
         path = tree_path(point.get("f", ""), "rtl")
         if path is None:
             continue
@@ -194,6 +231,9 @@ def main():
             key = (path, line, point.get("n"), point.get("o"))
             branches[key] = branches.get(key, 0) + point["count"]
 
+    for entry in bench_points:
+        if entry["arms"] == 0:
+            fail("no branch of %s:%d in the data" % (entry["source"], entry["line"]))
     for exclusion in exclusions:
         if exclusion["used"] == 0:
             fail("exclusion %s matches nothing" % exclusion["pattern"])
@@ -269,6 +309,10 @@ def main():
     for name in sorted(covers):
         out.append("  cover property %-45s %10d%s" % (name, covers[name],
                                                         "" if covers[name] else "  NEVER HIT"))
+    for entry in bench_points:
+        where = "%s:%d" % (os.path.basename(entry["source"]), entry["line"])
+        out.append("  bench %-54s %10d%s" % ("%s (%s)" % (entry["name"], where), entry["count"],
+                                             "" if entry["count"] else "  NEVER HIT"))
 
     # Verdict
     problems = []
@@ -279,6 +323,7 @@ def main():
     if not bins:
         problems.append("no covergroup bin in the data")
     never = [name for name in bins if not bins[name]] + [name for name in covers if not covers[name]]
+    never += [entry["name"] for entry in bench_points if not entry["count"]]
     if never:
         problems.append("%d cover points never hit" % len(never))
     illegal = [name for name in special if name.endswith("(illegal)") and special[name]]
@@ -286,7 +331,7 @@ def main():
         problems.append("%d illegal bins hit" % len(illegal))
     out.append("")
     out.append("lines %.1f%%, branches %.1f%%, %d cover points, %d never hit" % (
-        line_percent, branch_percent, len(bins) + len(covers), len(never)))
+        line_percent, branch_percent, len(bins) + len(covers) + len(bench_points), len(never)))
     out.append("FAIL: " + "; ".join(problems) if problems else "PASS")
 
     with open(args.report, "w") as handle:
