@@ -205,10 +205,13 @@ def main():
             continue
         if kind not in ("line", "branch"):
             fail("unexpected point type %r" % kind)
+        # A bench built in its own folder names its files without a folder
         if kind == "branch" and point.get("o") in ("if", "cond_then"):
-            bench = tree_path(point.get("f", ""), "dv")
+            name = point.get("f", "")
+            bench = tree_path(name, "dv")
             for entry in bench_points:
-                if bench == entry["source"] and int(point["l"]) == entry["line"]:
+                same = bench == entry["source"] if bench else entry["source"].endswith("/" + name)
+                if same and int(point["l"]) == entry["line"]:
                     entry["count"] += point["count"]
                     entry["arms"] += 1
         path = tree_path(point.get("f", ""), "rtl")
