@@ -301,6 +301,12 @@ package tb_pkg;
   // --------------------------------------------------------------------------
   // Ordered delivery scoreboard
   // --------------------------------------------------------------------------
+  typedef struct {
+    int unsigned     first;
+    int unsigned     last;
+    longint unsigned cycle;
+  } block_gap_t;
+
   class block_scoreboard;
     block_t          sent[int unsigned];
     longint unsigned sent_cycle[int unsigned];
@@ -314,11 +320,19 @@ package tb_pkg;
     int unsigned     lost;
     int unsigned     lost_allowed;
     int unsigned     startup_lost;
+    int unsigned     lost_untrusted;
     int unsigned     duplicated;
     int unsigned     corrupt_unmarked;
     int unsigned     corrupt_marked;
     int unsigned     marked_since;
     int unsigned     errors;
+
+    // Gaps outside the allowances wait for the model's deliveries around
+    // them, which name the model frame of each delivered block
+    block_gap_t      held[$];
+    longint          model_frame[int unsigned];
+    int unsigned     frame_blocks[longint];
+    int unsigned     frame_marked[longint];
 
     function new();
       num_sent = 0;
@@ -329,6 +343,7 @@ package tb_pkg;
       marked = 0;
       lost = 0;
       lost_allowed = 0;
+      lost_untrusted = 0;
       startup_lost = 0;
       duplicated = 0;
       corrupt_unmarked = 0;
@@ -393,9 +408,11 @@ package tb_pkg;
           if (started) gaps_allowed--;
           else startup_lost = seq - next_seq;
         end else begin
-          lost += seq - next_seq;
-          errors++;
-          $error("sb: cycle %0d blocks %0d to %0d lost", cycle, next_seq, seq - 1);
+          block_gap_t gap;
+          gap.first = next_seq;
+          gap.last = seq - 1;
+          gap.cycle = cycle;
+          held.push_back(gap);
         end
       end
       started = 1;
@@ -404,11 +421,73 @@ package tb_pkg;
       marked_since = 0;
     endfunction
 
+    function void add_model(block_t data, bit tuser, longint frame_number);
+      int unsigned seq;
+      if (!frame_blocks.exists(frame_number)) begin
+        frame_blocks[frame_number] = 0;
+        frame_marked[frame_number] = 0;
+      end
+      frame_blocks[frame_number]++;
+      if (tuser) frame_marked[frame_number]++;
+      if (block_seq(data, seq) && sent.exists(seq) && sent[seq] == data)
+        model_frame[seq] = frame_number;
+    endfunction
+
+    function bit all_marked(longint frame_number);
+      return frame_blocks[frame_number] == frame_marked[frame_number];
+    endfunction
+
+    // Under an untrusted overhead a block slot whose valid-map bit left the
+    // window as a one turned zero is not selected, and every block that the
+    // frame delivers is marked. A missing block is taken for such a slot only
+    // when the model did not deliver it either, and the model frame of the
+    // delivered block just before or just after it in the sent order has
+    // every block marked. A trusted overhead decodes its valid map, so the
+    // model never leaves out a sent block of a delivered frame there.
+    function bit untrusted_drop(int unsigned seq);
+      int unsigned earlier;
+      int unsigned later;
+      if (model_frame.exists(seq)) return 0;
+      earlier = seq;
+      later = seq;
+      if (model_frame.prev(earlier) != 0 && all_marked(model_frame[earlier])) return 1;
+      if (model_frame.next(later) != 0 && all_marked(model_frame[later])) return 1;
+      return 0;
+    endfunction
+
+    // Judges the held gaps once the model's deliveries around them are known
+    function void settle();
+      while (held.size() > 0) begin
+        block_gap_t  gap;
+        int unsigned missing;
+        int unsigned dropped;
+        gap = held.pop_front();
+        missing = 0;
+        dropped = 0;
+        for (longint seq = longint'(gap.first); seq <= longint'(gap.last); seq++) begin
+          if (untrusted_drop(32'(seq))) dropped++;
+          else missing++;
+        end
+        lost_untrusted += dropped;
+        if (dropped != 0)
+          $display("sb: cycle %0d %0d of blocks %0d to %0d left out under an untrusted overhead",
+                   gap.cycle, dropped, gap.first, gap.last);
+        if (missing != 0) begin
+          lost += missing;
+          errors++;
+          $error("sb: cycle %0d %0d of blocks %0d to %0d lost", gap.cycle, missing, gap.first,
+                 gap.last);
+        end
+      end
+    endfunction
+
     function void report();
+      settle();
       $display("sb: sent %0d delivered %0d marked %0d lost %0d dup %0d", num_sent, delivered,
                marked, lost, duplicated);
       $display("sb: %0d lost before the first delivery and %0d in allowed gaps", startup_lost,
                lost_allowed - startup_lost);
+      $display("sb: %0d left out under an untrusted overhead, as by the model", lost_untrusted);
       $display("sb: corrupt marked %0d unmarked %0d errors %0d", corrupt_marked, corrupt_unmarked,
                errors);
     endfunction

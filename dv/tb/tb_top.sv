@@ -393,6 +393,7 @@ module tb_top;
         entry.frame_number = frame_number;
         entry.block = block;
         model_q.push_back(entry);
+        if (sb != null) sb.add_model(entry.data, entry.marked, frame_number);
       end
     end
     if (rx_compare) match_blocks();
@@ -936,6 +937,7 @@ module tb_top;
     check_status_reads();
 
     // Monitor findings count in every test
+    if (sb != null) sb.settle();
     if (tx_mismatch != 0 && errors == 0) fail("tx: line words differ from the model");
     if (rx_mismatch != 0 && errors == 0) fail("rx: delivered blocks differ from the model");
     if (rule_errors != 0 && errors == 0) fail("rules: port rules broken");
