@@ -78,6 +78,32 @@ exactly when its setup cycle is the claim cycle or later. ``status_fields``
 compares the TX fields of every read with the transmit model in the read's
 setup cycle (Interface Specification, section 2).
 
+1.2 Block scoreboard
+--------------------
+
+The block scoreboard holds every block taken at the client input and checks
+that delivered blocks leave in the sent order, once each. A gap in the
+delivered order counts as lost unless a reset window, a loss of lock or the
+first lock allows it, or the Functional Specification lets an untrusted
+overhead leave the block out (section 5.4). Under an untrusted overhead a
+block slot whose valid-map bit left the window as a one turned zero is not
+selected, and every block that the frame delivers is marked. The evidence for
+that case is the model's own verdict on the same line. A gap block is taken
+as left out by its overhead only when the model did not deliver it either,
+and the model frame of the block just before it or just after it in the sent
+order that the model delivered intact has every block marked. Under a
+trusted overhead the model selects every sent block by its valid-map bit, so
+the first condition fails there. Such blocks are counted apart and reported in the test log, and they
+never pass a test that asserts an error-free run, because the frame's other
+blocks are marked. A block that the design leaves out and the model delivers
+is lost, and it also fails the model comparison. The rule is judged at the
+end of the test, once the model's deliveries around each gap are known. A
+gap block whose two neighbours in the model's intact delivery lie in frames
+with an unmarked block still counts as lost, even where the specification
+would allow it. In ``e2e_awgn_m3_56_i6`` the rule does not take the one
+block that the design and the model both leave out, so that test still fails
+(section 6). Why the rule misses it has not been traced.
+
 2 What Is Run
 =============
 
@@ -290,6 +316,15 @@ Entry                         Case
 ``perf_switch_full_m3_m2``    to 3 and from 3 to 2
 ============================  ====================================================================
 
+An iteration change must leave the run error-free only at a noise level
+where the lowered count itself decodes without error. At 6.0 dB the rate 7/8
+memory-3 profile is not error-free with 1, 2 or 3 iterations, in the
+fixed-point model and in the floating-point decoder alike, so
+``iter_change_m3_78`` lowers ``ITERS`` to 4, as ``iter_change_m3`` does,
+and still asserts an error-free run. The sweep through every count, 1
+included, stays in ``iter_sweep_m3``, which compares each block with the
+model without asserting an error-free run.
+
 The tests ``switch_min`` and ``switch_min_78`` switch at lead 8, the new
 minimum, and keep their cases. The latency of a last frame takes its block
 slots from the last-frame rule of the Functional Specification (section 2.3),
@@ -317,8 +352,14 @@ Cover group          Bins
 ===================  ===================================================================
 
 The saturation of the window memory's two-delta tap cannot be seen at the
-ports, and no bound assertion module signal for it is named in this plan, so
-the top-level testbench has no cover point for it.
+ports, so it is counted in the window unit bench (``dv/unit/wmem``). Its
+reference model sums the B3 delta of processor i and the B0 delta of
+processor i+1 for the tap that takes both in one cycle, and the branches that
+find the sum above 127, below -127, or inside the range where a limit after
+either delta alone would give another result are the three points. The
+coverage report counts the taken branches of these three lines in the bench's
+coverage data (``dv/coverage/bench_points.txt``) and fails when one is never
+taken or missing from the data. The bench itself fails on the same counts.
 
 6 What Is Not Run
 =================
@@ -335,10 +376,28 @@ The following are not run or not checked:
 - No DRC or LVS outside the router's own checks.
 - Four-lane striping and the other later work of the requirements are not
   built, so nothing of them is tested.
-- The tests of section 4 were checked by a lint of the testbench alone, against
-  the port list of the top, because the memory-3 units and model were not yet
-  built together. They have not been run against the design.
-- The two-delta tap saturation has no top-level cover point (section 5).
+- On the merged memory-3 design, every unit bench, the model tests and the
+  profile check passed, and the top-level tests at Z = 40 with 12 processors
+  ran in part (``make tb-test BUILD_NAME=z40p12 TESTS=...``), every memory-3
+  entry first. Of the 97 entries of that build, 67 ran, 64 passed and 3
+  failed. The 30 not run are memory-2 entries: ``align_offsets``, the
+  ``zero_burst``, ``client_rates``, ``slot_claim``, ``status_edges`` and
+  ``reset_traffic`` entries of memory 2, ``switch_lost_lock``,
+  ``switch_leads``, ``switch_dec_change``, ``arm_commit``,
+  ``noise_burst_minus32``, the eight ``random_ops`` entries of memory 2 and
+  the ``*_78`` switch entries. The receive-only entries and the reduced build
+  (Z = 40 with 3 processors) were not run on this design, and ``make
+  coverage`` has no figures for it, because its data needs the whole of
+  ``make test``.
+- ``e2e_awgn_m3_56_i6``, ``tx_reset_last_frame_m2`` and
+  ``tx_reset_last_frame_m3`` fail and stay in the list as expected to fail.
+  In each the design matches the model block for block.
+- The exit latency of 303 cycles that ``exit_latency`` and
+  ``exit_latency_m3`` report at Z = 40 is checked against the requirement of
+  360 cycles only, not against the Functional Specification's bound of 297
+  cycles.
+- The two-delta tap saturation is counted in the window unit bench only, not
+  at the top level (section 5).
 - The block order at the deframer is proved without bound at Z = 40 only,
   where no two blocks end in one position, and to 72 cycles from reset at
   Z = 160 outside CI. The time a slot stays in receive use after its last
