@@ -380,9 +380,10 @@ The following are not run or not checked:
   profile check passed, and the top-level tests at Z = 40 with 12 processors
   ran in part (``make tb-test BUILD_NAME=z40p12 TESTS=...``), every memory-3
   entry first. Of the 97 entries of that build, 67 ran, 64 passed and 3
-  failed. The 30 not run are memory-2 entries: ``align_offsets``, the
-  ``zero_burst``, ``client_rates``, ``slot_claim``, ``status_edges`` and
-  ``reset_traffic`` entries of memory 2, ``switch_lost_lock``,
+  failed. The 30 not run are memory-2 entries: ``align_offsets``,
+  ``zero_burst_pos0to1``, ``zero_burst_pos3to9``, the ``client_rates``,
+  ``slot_claim`` and ``status_edges`` entries, the three ``reset_traffic``
+  entries of memory 2, ``switch_lost_lock``,
   ``switch_leads``, ``switch_dec_change``, ``arm_commit``,
   ``noise_burst_minus32``, the eight ``random_ops`` entries of memory 2 and
   the ``*_78`` switch entries. The receive-only entries and the reduced build
