@@ -13,7 +13,7 @@ root=$(cd "$here/../../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 records=$here/proofs.tsv
 build=${EQY_BUILD:-$root/build/eqy}
-jobs=$(nproc)
+jobs=${EQY_JOBS:-$(nproc)}
 
 # Copy FILE to DEST with the row's fault, or with OLD -> NEW when given
 apply_fault() {
