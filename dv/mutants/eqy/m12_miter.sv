@@ -11,7 +11,8 @@ module m12_miter
     input group_lanes_t                 lanes,
     input logic         [WORD_BITS-1:0] hard,
     input logic                         mask_b1,
-    input logic                         mask_b2
+    input logic                         mask_b2,
+    input logic                         mask_b3
 );
 
   // --------------------------------------------------------------------------
@@ -54,6 +55,7 @@ module m12_miter
       .hard      (hard),
       .mask_b1   (mask_b1),
       .mask_b2   (mask_b2),
+      .mask_b3   (mask_b3),
       .done      (gold_done),
       .nonzero   (gold_nonzero)
   );
@@ -69,6 +71,7 @@ module m12_miter
       .hard      (hard),
       .mask_b1   (mask_b1),
       .mask_b2   (mask_b2),
+      .mask_b3   (mask_b3),
       .done      (gate_done),
       .nonzero   (gate_nonzero)
   );
@@ -76,7 +79,7 @@ module m12_miter
   // --------------------------------------------------------------------------
   // Check
   // --------------------------------------------------------------------------
-  // The held B1 and B2 sums are compared as well, because they can wait
+  // The held B1 to B3 sums are compared as well, because they can wait
   // unread through any number of idle cycles and defeat the induction. Both
   // copies power up with equal contents, so no reset is needed before the
   // first comparison.
@@ -87,6 +90,7 @@ module m12_miter
     assert (u_gold.next_b1 == u_gate.next_b1);
     assert (u_gold.next_b2 == u_gate.next_b2);
     assert (u_gold.later_b2 == u_gate.later_b2);
+    for (int d = 0; d < 3; d++) assert (u_gold.held_b3[d] == u_gate.held_b3[d]);
   end
 
 endmodule
