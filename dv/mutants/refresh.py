@@ -2,6 +2,8 @@
 # refresh.py : follow mutant rows to their lines and retire lost rows
 # ============================================================================
 import collections
+import difflib
+import subprocess
 import sys
 
 table_path, removed_path = sys.argv[1], sys.argv[2]
@@ -27,6 +29,31 @@ def write(path, header, rows):
             handle.write("\t".join(row[name] for name in header) + "\n")
 
 
+# Where the unchanged lines of a file went since the table was last committed.
+# A drawn text can occur on several lines, and a block inserted in front of
+# the drawn line can put another copy nearer to the old line number.
+def table_revision():
+    result = subprocess.run(["git", "log", "-1", "--format=%H", "--", "mutants.tsv"],
+                            capture_output=True, text=True)
+    return result.stdout.strip()
+
+
+def mapped_line(revision, path, line, current):
+    if not revision:
+        return None
+    result = subprocess.run(["git", "show", "%s:%s" % (revision, path)], cwd="../..",
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        return None
+    before = [text.strip() for text in result.stdout.split("\n")]
+    matcher = difflib.SequenceMatcher(None, before, current, autojunk=False)
+    for tag, first, last, start, _ in matcher.get_opcodes():
+        if tag == "equal" and first <= line - 1 < last:
+            return start + line - first
+    return None
+
+
+revision = table_revision()
 table_header, table = read(table_path)
 removed_header, removed = read(removed_path)
 
@@ -53,7 +80,9 @@ for row in table:
         reason = "line gone"
     else:
         line = int(row["line"])
-        nearest = min(places, key=lambda place: (abs(place - line), place))
+        nearest = mapped_line(revision, row["file"], line, source) if len(places) > 1 else None
+        if nearest not in places:
+            nearest = min(places, key=lambda place: (abs(place - line), place))
         if nearest != line:
             print("moved %s %s:%d to line %d" % (row["id"], row["file"], line, nearest), file=sys.stderr)
             row["line"] = str(nearest)
