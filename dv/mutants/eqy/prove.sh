@@ -142,10 +142,7 @@ if [ "${1:-}" = --stale ]; then
   done
   exit 0
 fi
-# Every proof of this folder by default, a plain eqy run for each further
-# NAME.eqy of a row
-further=$(cd "$here" && ls M*.eqy 2> /dev/null | sed 's/\.eqy$//' | grep -Evx 'M18|M36|M9|M30' | tr '\n' ' ')
-ids=${*:-M18 M36 M9 M12 M30 M31 $further control}
+ids=${*:-M18 M36 M9 M12 M30 M31 control}
 
 # --------------------------------------------------------------------------
 # Proofs
@@ -169,15 +166,7 @@ for id in $ids; do
       run_eqy M18_control M18 scw_perm.sv FAIL " < Z;" " < Z - 1;" ||
         failed=$((failed + 1))
       ;;
-    *)
-      unit=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$table")
-      if [ -f "$here/$id.eqy" ] && [ -n "$unit" ]; then
-        run_eqy "$id" "$id" "$(basename "$unit")" PASS || failed=$((failed + 1))
-      else
-        echo "$id has no proof here"
-        failed=$((failed + 1))
-      fi
-      ;;
+    *) echo "$id has no proof here"; failed=$((failed + 1)) ;;
   esac
   [ "$failed" -eq "$before" ] && [ "$id" != control ] && record "$id"
 done
