@@ -136,14 +136,14 @@ Flip-flop share of the segment area         68%
 ===============
 
 The units of the reduced build are listed below. Each was synthesized alone
-from ``rtl/scw_reduced.f`` by ``make synth-units`` on commit ``001041d``, which
+from ``rtl/scw_reduced.f`` by ``make synth-units`` on commit ``6a28d78``, which
 runs ``make synth-part-reduced-UNIT`` for every unit of the partition and adds
 them up with each unit counted as often as it is instantiated.
 
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
-``scw_top``          1      17          0          0       1           -42.4       387.4
+``scw_top``          1      17          0          0       2           8.5         384.3
 ``scw_regs``         1      41,675      9,793      0       5,914       243.8       183.0
 ``scw_rxalign``      1      45,707      10,289     0       6,731       553.3       557.1
 ``scw_wctl``         1      38,095      18,688     0       6,376       216.7       455.1
@@ -154,26 +154,23 @@ Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps
 ``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
 ``scw_txfrm``        1      20,918      5,024      36      10,843      294.8       547.0
 ``scw_enc``          1      58,841      5,595      0       7,776       813.8       701.0
-Sum                         1,501,929   261,245    177     221,851     -42.4
+Sum                         1,501,929   261,245    177     221,851     8.5
 ===================  =====  ==========  =========  ======  ==========  ==========  ==========
 
-``make synth-units`` fails on this commit. Every unit is within the limit of
+``make synth-units`` passes on this commit. Every unit is within the limit of
 400,000 cells, the largest being a check processor (``scw_proc.1``, 365,178
-cells), but ``scw_top`` has a negative slack of 42.4 ps by the layout estimate.
-Its worst path runs from the ``cfg.tx_rst`` output of the register unit, which
-is a black box in this run, through the TX reset gate of the top level to the
-``tx_valid`` port, and the path from the same pin to the reset of the framer
-misses by 16.0 ps. The start of these paths is the estimate's guess for a
-black-box output (section 6), and its inverter drives 90 fF with a slew of
-325 ps. ``make synth-part-reduced-scw_top`` on release 1.0 (commit
-``70964f3``), repeated with the same synthesis version, gives 6.3 ps as before.
-The top-level RTL is the same on both commits, while the package and the
-ports of the units around it have changed. The top has 17 cells, whose sizes
-can move by that much with any change of its input. The same target with the
-effort of the synthesis script raised, a change that is not committed, gives
-8.5 ps. No constraint has been eased for these paths, and the fault stays
-open. Without ``scw_top`` the worst slack of
-the build is 86.9 ps (``scw_proc.1``).
+cells), and no unit has a negative slack by the layout estimate. The worst
+slack, 8.5 ps, is that of ``scw_top``, whose 17 cells gate the resets and the
+valid outputs between units. Its worst path runs from the ``cfg.tx_rst``
+output of the register unit, a black box in this run, through the TX reset
+gate to the ``tx_valid`` port. At the synthesis script's default effort the
+same RTL gave -42.4 ps on this path, because the estimate draws the net across
+the whole reduced die and the inverter that drives it reached a slew of
+325 ps. ``scw_top`` of the reduced build is therefore synthesized at high
+effort, which sizes that driver (``SYNTH_EFFORT_reduced_scw_top`` in the
+make rules). No constraint was changed. The other units keep the default
+effort, and without ``scw_top`` the worst slack of the build is 86.9 ps
+(``scw_proc.1``).
 
 The reduced sum counts processor 2, the last, as a copy of processor 1. A run
 of it alone (``make synth-part-reduced-scw_proc.2
@@ -189,7 +186,7 @@ Figure                          Release 1.0     This commit
 Sum of the units (cells)        1,420,086       1,501,929
 Largest unit (cells)            356,243         365,178
 Largest unit                    ``scw_proc.1``  ``scw_proc.1``
-Worst slack (ps)                4.5             -42.4
+Worst slack (ps)                4.5             8.5
 Unit with the worst slack       ``scw_proc.1``  ``scw_top``
 ==============================  ==============  ==============
 
