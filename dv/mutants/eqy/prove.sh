@@ -15,12 +15,14 @@ records=$here/proofs.tsv
 build=${EQY_BUILD:-$root/build/eqy}
 jobs=${EQY_JOBS:-$(nproc)}
 
-# Copy FILE to DEST with the row's fault, or with OLD -> NEW when given
+# Copy FILE to DEST with the row's fault, or with OLD -> NEW (on LINE) when
+# given
 apply_fault() {
   local id=$1 dest=$2 file line old new
   IFS=$'\t' read -r _ _ file line _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [ -n "${file:-}" ] || { echo "$id not in the table"; return 1; }
   [ $# -ge 4 ] && { old=$3; new=$4; }
+  [ $# -ge 5 ] && line=$5
   python3 - "$root/$file" "$dest" "$line" "$old" "$new" <<'PY'
 import sys
 source, dest, line, old, new = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4], sys.argv[5]
@@ -55,7 +57,7 @@ setup() {
 
 # EXPECT is PASS for the mutant and FAIL for a control fault
 run_eqy() {
-  local name=$1 id=$2 unit=$3 expect=$4 work=$build/$1
+  local name=$1 id=$2 unit=$3 expect=$4 work=$build/$1 start=$SECONDS
   shift 4
   setup "$work" "$unit" "$id"
   apply_fault "$id" "$work/gate/$unit" "$@" || return 1
@@ -65,10 +67,35 @@ run_eqy() {
     [ -f "$work/work/$s" ] && status=$s
   done
   if [ "$status" = "$expect" ]; then
-    echo "$name $status as expected"
+    echo "$name $status as expected ($((SECONDS - start)) s)"
     return 0
   fi
   echo "$name $status, expected $expect (see $work/eqy.log)"
+  return 1
+}
+
+# Equivalence of the whole flattened unit by matched names, with every
+# register of both copies matched. EXPECT is PASS for the mutant and FAIL for
+# a control fault, which must leave cells unproven.
+run_equiv() {
+  local name=$1 id=$2 unit=$3 expect=$4 work=$build/$1 start=$SECONDS
+  shift 4
+  setup "$work" "$unit" "$id"
+  apply_fault "$id" "$work/gate/$unit" "$@" || return 1
+  cp "$here/$id.ys" "$work/"
+  [ -f "$here/$id.nomatch" ] && cp "$here/$id.nomatch" "$work/"
+  (cd "$work" && yosys -ql equiv.log "$id.ys" > yosys.out 2>&1)
+  local status=ERROR
+  if grep -q 'Equivalence successfully proven' "$work/equiv.log"; then
+    status=PASS
+  elif grep -q "unproven \$equiv cells in 'equiv_status -assert'" "$work/equiv.log"; then
+    status=FAIL
+  fi
+  if [ "$status" = "$expect" ]; then
+    echo "$name $status as expected ($((SECONDS - start)) s)"
+    return 0
+  fi
+  echo "$name $status, expected $expect (see $work/equiv.log)"
   return 1
 }
 
@@ -153,8 +180,8 @@ for id in $ids; do
   case $id in
     M18) run_eqy M18 M18 scw_perm.sv PASS || failed=$((failed + 1)) ;;
     M36) run_eqy M36 M36 scw_cnp_msg.sv PASS || failed=$((failed + 1)) ;;
-    M9) run_eqy M9 M9 scw_rxalign.sv PASS || failed=$((failed + 1)) ;;
-    M30) run_eqy M30 M30 scw_wmem.sv PASS || failed=$((failed + 1)) ;;
+    M9) run_equiv M9 M9 scw_rxalign.sv PASS || failed=$((failed + 1)) ;;
+    M30) run_equiv M30 M30 scw_wmem.sv PASS || failed=$((failed + 1)) ;;
     M12)
       run_m12 M12 PASS || failed=$((failed + 1))
       # The same miter must catch a B1 sum that starts inverted
@@ -164,6 +191,10 @@ for id in $ids; do
     control)
       # The eqy flow must catch column sums that lose their last check
       run_eqy M18_control M18 scw_perm.sv FAIL " < Z;" " < Z - 1;" ||
+        failed=$((failed + 1))
+      # The equivalence by matched names must catch a satisfied input tied
+      # high in segment 1, whose bin logic reads it
+      run_equiv M30_control M30 scw_wmem.sv FAIL "= sat[i];" "= 1'b1;" 93 ||
         failed=$((failed + 1))
       ;;
     *) echo "$id has no proof here"; failed=$((failed + 1)) ;;
