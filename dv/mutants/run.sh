@@ -148,7 +148,7 @@ done > "$results"
 
 # A survivor counts as equivalent only while its proof holds. A proof whose
 # inputs (row, RTL files, proof files) differ from those of its recorded run
-# runs again here, with the control fault of the eqy flow.
+# runs again here, with the control faults.
 proved=$(awk '$1 == "equivalent" { print $2 }' "$results" | tr '\n' ' ')
 proofs_failed=0
 if [ -n "$proved" ]; then
