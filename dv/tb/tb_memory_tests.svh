@@ -228,10 +228,10 @@ endtask
 // line and L+1 the last frame whose word 0 was sent (H in the Interface
 // Specification, section 4.3). The receive side loses lock on the gap. At 12
 // processors no block of H leaves at Z = 40 and at most its block 0 at
-// Z = 160, whatever the memory, and every block of the frames before L
-// leaves. Every delivery is also compared with the model. A STATUS read and a
+// Z = 160, whatever the memory, and every block of L and of the frames
+// before it leaves. Every delivery is also compared with the model. A STATUS read and a
 // client offer fall in the first cycle after the reset ends.
-function automatic int frame_first_seq(int frame, output int blocks);
+function automatic int frame_first_seq(longint unsigned origin, int frame, output int blocks);
   int unsigned seq = 0;
   int          slots;
   slots = slots_of(arg_prof);
@@ -239,7 +239,7 @@ function automatic int frame_first_seq(int frame, output int blocks);
   for (int f = 0; f <= frame; f++) begin
     longint start;
     int     ready = 0;
-    start = longint'(tx_first_word) + longint'(f) * WORDS_PER_FRAME - TX_MAP_LEAD;
+    start = longint'(origin) + longint'(f) * WORDS_PER_FRAME - TX_MAP_LEAD;
     while (seq + ready < source.take_cycle.size() && longint'(source.take_cycle[seq+ready]) < start)
       ready++;
     blocks = ready < slots ? ready : slots;
@@ -250,6 +250,7 @@ endfunction
 
 task automatic test_tx_reset_last_frame();
   int              offset = 2;
+  longint unsigned origin;
   longint unsigned boundary;
   int              last_whole;
   int              first_seq, blocks;
@@ -263,8 +264,11 @@ task automatic test_tx_reset_last_frame();
   wait_status(ST_RX_LOCK, 1, 8);
   wait_delivering(8);
 
-  boundary = frame_start_after(tx_first_word, cycle + 2 * WORDS_PER_FRAME);
-  last_whole = int'((boundary - tx_first_word) / WORDS_PER_FRAME) - 1;
+  // The restart after the reset moves tx_first_word, so frames are counted
+  // from the origin of the chain that the reset ends
+  origin = tx_first_word;
+  boundary = frame_start_after(origin, cycle + 2 * WORDS_PER_FRAME);
+  last_whole = int'((boundary - origin) / WORDS_PER_FRAME) - 1;
   wait_for_cycle(boundary + longint'(offset) - 4);
   lost_before = sb.lost_allowed;
   tx_reset_pulse(1, $sformatf("after frame %0d under memory %0d", last_whole,
@@ -280,7 +284,7 @@ task automatic test_tx_reset_last_frame();
   check_all_delivered();
 
   // Frame H = L + 1
-  first_seq = frame_first_seq(last_whole + 1, blocks);
+  first_seq = frame_first_seq(origin, last_whole + 1, blocks);
   for (int b = 0; b < blocks; b++) if (sb.out_cycle.exists(first_seq + b)) left_of_h++;
   $display("reset: frame H (%0d) has blocks %0d to %0d, %0d of them left", last_whole + 1,
            first_seq, first_seq + blocks - 1, left_of_h);
@@ -290,13 +294,16 @@ task automatic test_tx_reset_last_frame();
                                                    !sb.out_cycle.exists(first_seq))))
     fail("a block of frame H other than block 0 left after the TX reset");
 
-  // Frames before L, from the first delivered block on
-  first_seq = frame_first_seq(last_whole, blocks);
+  // Frame L and the frames before it, from the first delivered block on
+  first_seq = frame_first_seq(origin, last_whole + 1, blocks);
   for (int seq = int'(sb.startup_lost); seq < first_seq; seq++)
     if (sb.sent.exists(seq) && !sb.out_cycle.exists(seq))
       missing_before++;
+  $display("reset: blocks %0d to %0d lie in frames up to L (%0d)", sb.startup_lost,
+           first_seq - 1, last_whole);
   if (missing_before != 0)
-    fail($sformatf("%0d blocks of frames before frame L did not leave", missing_before));
+    fail($sformatf("%0d blocks of frame L and the frames before it did not leave",
+                   missing_before));
   $display("reset: %0d blocks lost in the TX reset window after frame %0d",
            sb.lost_allowed - lost_before, last_whole);
 endtask
