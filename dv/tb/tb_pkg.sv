@@ -328,9 +328,11 @@ package tb_pkg;
     int unsigned     errors;
 
     // Gaps outside the allowances wait for the model's deliveries around
-    // them, which name the model frame of each delivered block
+    // them, which name the model frame and block slot of each delivered block
     block_gap_t      held[$];
     longint          model_frame[int unsigned];
+    int              model_slot[int unsigned];
+    bit              model_intact[int unsigned];
     int unsigned     frame_blocks[longint];
     int unsigned     frame_marked[longint];
 
@@ -421,38 +423,76 @@ package tb_pkg;
       marked_since = 0;
     endfunction
 
-    function void add_model(block_t data, bit tuser, longint frame_number);
+    // Frame keys carry the model handle, so that frames of a model made
+    // after rst_n never meet those of the one before
+    function void add_model(block_t data, bit tuser, int model, longint frame_number, int slot);
       int unsigned seq;
-      if (!frame_blocks.exists(frame_number)) begin
-        frame_blocks[frame_number] = 0;
-        frame_marked[frame_number] = 0;
+      longint      key;
+      key = (longint'(model) <<< 40) + frame_number;
+      if (!frame_blocks.exists(key)) begin
+        frame_blocks[key] = 0;
+        frame_marked[key] = 0;
       end
-      frame_blocks[frame_number]++;
-      if (tuser) frame_marked[frame_number]++;
-      if (block_seq(data, seq) && sent.exists(seq) && sent[seq] == data)
-        model_frame[seq] = frame_number;
+      frame_blocks[key]++;
+      if (tuser) frame_marked[key]++;
+
+      // A block whose header still frames keeps its sequence number even
+      // when its payload is corrupt
+      if (block_seq(data, seq) && sent.exists(seq)) begin
+        model_frame[seq] = key;
+        model_slot[seq] = slot;
+        model_intact[seq] = sent[seq] == data;
+      end
     endfunction
 
-    function bit all_marked(longint frame_number);
-      return frame_blocks[frame_number] == frame_marked[frame_number];
+    // Every selected block of a frame with an untrusted overhead is marked
+    function bit untrusted(longint key);
+      return frame_blocks.exists(key) && frame_blocks[key] == frame_marked[key];
     endfunction
 
-    // Under an untrusted overhead a block slot whose valid-map bit left the
-    // window as a one turned zero is not selected, and every block that the
-    // frame delivers is marked. A missing block is taken for such a slot only
-    // when the model did not deliver it either, and the model frame of the
-    // delivered block just before or just after it in the sent order has
-    // every block marked. A trusted overhead decodes its valid map, so the
-    // model never leaves out a sent block of a delivered frame there.
-    function bit untrusted_drop(int unsigned seq);
+    function string neighbour(int unsigned seq);
+      return $sformatf("block %0d in model frame %0d slot %0d, %0s, frame %0d of %0d marked",
+                       seq, model_frame[seq] & 40'hff_ffff_ffff, model_slot[seq],
+                       model_intact[seq] ? "intact" : "corrupt", frame_marked[model_frame[seq]],
+                       frame_blocks[model_frame[seq]]);
+    endfunction
+
+    // A missing block is left out when the model left it out too and it lies
+    // in a frame with an untrusted overhead, where its block slot was not
+    // selected by its decoded map bit. A transmitter fills the block slots of
+    // a frame from slot 0 in sequence order, so a delivered block with
+    // sequence number s in slot b puts slot 0 of its frame at s - b. The
+    // block lies in the frame of the nearest later delivery when it is at or
+    // after that frame's slot 0, and otherwise in the frame of the nearest
+    // earlier delivery when the two frames are adjacent. When frames lie
+    // between them, every frame it may lie in must be untrusted.
+    function bit untrusted_drop(int unsigned seq, output string why);
       int unsigned earlier;
       int unsigned later;
-      if (model_frame.exists(seq)) return 0;
+      bit          has_earlier;
+      bit          has_later;
+      longint      first_key;
+      longint      last_key;
+      why = "";
+      if (model_frame.exists(seq)) begin
+        why = "the model delivered it";
+        return 0;
+      end
       earlier = seq;
       later = seq;
-      if (model_frame.prev(earlier) != 0 && all_marked(model_frame[earlier])) return 1;
-      if (model_frame.next(later) != 0 && all_marked(model_frame[later])) return 1;
-      return 0;
+      has_earlier = model_frame.prev(earlier) != 0;
+      has_later = model_frame.next(later) != 0;
+      if (has_earlier) why = {"after ", neighbour(earlier)};
+      if (has_later) why = {why, has_earlier ? ", before " : "before ", neighbour(later)};
+      if (!has_later) return 0;
+      if (longint'(seq) >= longint'(later) - longint'(model_slot[later]))
+        return untrusted(model_frame[later]);
+      if (!has_earlier) return 0;
+      first_key = model_frame[earlier];
+      last_key = model_frame[later] - 1;
+      if ((first_key >>> 40) != (last_key >>> 40) || first_key > last_key) return 0;
+      for (longint key = first_key; key <= last_key; key++) if (!untrusted(key)) return 0;
+      return 1;
     endfunction
 
     // Judges the held gaps once the model's deliveries around them are known
@@ -465,8 +505,10 @@ package tb_pkg;
         missing = 0;
         dropped = 0;
         for (longint seq = longint'(gap.first); seq <= longint'(gap.last); seq++) begin
-          if (untrusted_drop(32'(seq))) dropped++;
+          string why;
+          if (untrusted_drop(32'(seq), why)) dropped++;
           else missing++;
+          $display("sb: block %0d missing, %0s", seq, why);
         end
         lost_untrusted += dropped;
         if (dropped != 0)

@@ -393,7 +393,7 @@ module tb_top;
         entry.frame_number = frame_number;
         entry.block = block;
         model_q.push_back(entry);
-        if (sb != null) sb.add_model(entry.data, entry.marked, frame_number);
+        if (sb != null) sb.add_model(entry.data, entry.marked, rx_model, frame_number, block);
       end
     end
     if (rx_compare) match_blocks();
