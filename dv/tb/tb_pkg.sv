@@ -304,6 +304,7 @@ package tb_pkg;
   typedef struct {
     int unsigned     first;
     int unsigned     last;
+    int unsigned     stand_ins;
     longint unsigned cycle;
   } block_gap_t;
 
@@ -413,6 +414,7 @@ package tb_pkg;
           block_gap_t gap;
           gap.first = next_seq;
           gap.last = seq - 1;
+          gap.stand_ins = marked_since;
           gap.cycle = cycle;
           held.push_back(gap);
         end
@@ -427,6 +429,7 @@ package tb_pkg;
     // after rst_n never meet those of the one before
     function void add_model(block_t data, bit tuser, int model, longint frame_number, int slot);
       int unsigned seq;
+      bit          framed;
       longint      key;
       key = (longint'(model) <<< 40) + frame_number;
       if (!frame_blocks.exists(key)) begin
@@ -438,7 +441,8 @@ package tb_pkg;
 
       // A block whose header still frames keeps its sequence number even
       // when its payload is corrupt
-      if (block_seq(data, seq) && sent.exists(seq)) begin
+      framed = block_seq(data, seq);
+      if (framed && sent.exists(seq)) begin
         model_frame[seq] = key;
         model_slot[seq] = slot;
         model_intact[seq] = sent[seq] == data;
@@ -471,6 +475,7 @@ package tb_pkg;
       int unsigned later;
       bit          has_earlier;
       bit          has_later;
+      int unsigned last_index;
       longint      first_key;
       longint      last_key;
       why = "";
@@ -478,10 +483,22 @@ package tb_pkg;
         why = "the model delivered it";
         return 0;
       end
-      earlier = seq;
-      later = seq;
-      has_earlier = model_frame.prev(earlier) != 0;
-      has_later = model_frame.next(later) != 0;
+      // Searched by hand, because the simulator's prev() and next() find
+      // nothing from an index that the array does not hold
+      has_earlier = 0;
+      has_later = 0;
+      for (longint index = longint'(seq) - 1; index >= 0 && !has_earlier; index--)
+        if (model_frame.exists(32'(index))) begin
+          earlier = 32'(index);
+          has_earlier = 1;
+        end
+      if (model_frame.last(last_index) != 0)
+        for (longint index = longint'(seq) + 1; index <= longint'(last_index) && !has_later;
+             index++)
+          if (model_frame.exists(32'(index))) begin
+            later = 32'(index);
+            has_later = 1;
+          end
       if (has_earlier) why = {"after ", neighbour(earlier)};
       if (has_later) why = {why, has_earlier ? ", before " : "before ", neighbour(later)};
       if (!has_later) return 0;
@@ -495,21 +512,27 @@ package tb_pkg;
       return 1;
     endfunction
 
-    // Judges the held gaps once the model's deliveries around them are known
+    // Judges the held gaps once the model's deliveries around them are known.
+    // The corrupt marked blocks that the design delivered inside a gap stand
+    // for as many of its blocks, so only the rest of the blocks that were not
+    // left out count as lost.
     function void settle();
       while (held.size() > 0) begin
         block_gap_t  gap;
-        int unsigned missing;
+        int unsigned size;
         int unsigned dropped;
+        int unsigned missing;
         gap = held.pop_front();
-        missing = 0;
+        size = gap.last - gap.first + 1;
         dropped = 0;
         for (longint seq = longint'(gap.first); seq <= longint'(gap.last); seq++) begin
           string why;
-          if (untrusted_drop(32'(seq), why)) dropped++;
-          else missing++;
-          $display("sb: block %0d missing, %0s", seq, why);
+          bit    left_out;
+          left_out = untrusted_drop(32'(seq), why);
+          if (left_out) dropped++;
+          $display("sb: block %0d missing, %0s%0s", seq, left_out ? "left out, " : "", why);
         end
+        missing = size - dropped > gap.stand_ins ? size - dropped - gap.stand_ins : 0;
         lost_untrusted += dropped;
         if (dropped != 0)
           $display("sb: cycle %0d %0d of blocks %0d to %0d left out under an untrusted overhead",
@@ -517,8 +540,8 @@ package tb_pkg;
         if (missing != 0) begin
           lost += missing;
           errors++;
-          $error("sb: cycle %0d %0d of blocks %0d to %0d lost", gap.cycle, missing, gap.first,
-                 gap.last);
+          $error("sb: cycle %0d %0d of blocks %0d to %0d lost, %0d corrupt blocks stood for others",
+                 gap.cycle, missing, gap.first, gap.last, gap.stand_ins);
         end
       end
     endfunction
