@@ -85,24 +85,32 @@ The block scoreboard holds every block taken at the client input and checks
 that delivered blocks leave in the sent order, once each. A gap in the
 delivered order counts as lost unless a reset window, a loss of lock or the
 first lock allows it, or the Functional Specification lets an untrusted
-overhead leave the block out (section 5.4). Under an untrusted overhead a
-block slot whose valid-map bit left the window as a one turned zero is not
-selected, and every block that the frame delivers is marked. The evidence for
-that case is the model's own verdict on the same line. A gap block is taken
-as left out by its overhead only when the model did not deliver it either,
-and the model frame of the block just before it or just after it in the sent
-order that the model delivered intact has every block marked. Under a
-trusted overhead the model selects every sent block by its valid-map bit, so
-the first condition fails there. Such blocks are counted apart and reported in the test log, and they
-never pass a test that asserts an error-free run, because the frame's other
-blocks are marked. A block that the design leaves out and the model delivers
-is lost, and it also fails the model comparison. The rule is judged at the
-end of the test, once the model's deliveries around each gap are known. A
-gap block whose two neighbours in the model's intact delivery lie in frames
-with an unmarked block still counts as lost, even where the specification
-would allow it. In ``e2e_awgn_m3_56_i6`` the rule does not take the one
-block that the design and the model both leave out, so that test still fails
-(section 6). Why the rule misses it has not been traced.
+overhead leave the block out (section 5.4). When the overhead is untrusted,
+a block slot is selected by its decoded valid-map bit, and every block that
+the frame delivers is marked. The evidence for that case is the model's own
+verdict on the same line. A gap block is taken as left out only when the
+model did not deliver it either and the frame that holds it has every
+delivered block marked. Under a trusted overhead the model selects every sent
+block by its valid-map bit, so it never leaves one out there.
+
+The frame of a gap block is found from the model's deliveries around it. A
+transmitter fills the block slots of a frame from slot 0 in sent order, so a
+model delivery with sequence number s in block slot b places slot 0 of its
+frame at s - b. A delivery is placed by its sequence number whenever its
+header still frames, even with a corrupt payload. The gap block lies in the
+frame of the nearest later delivery when it is at or after that frame's slot
+0, and otherwise in the frame of the nearest earlier delivery when the two
+frames are adjacent. When model frames lie between the two, every frame that
+may hold the block must have every delivered block marked.
+
+A corrupt marked block that the design delivers stands for one block of the
+gap that follows it. The blocks of a gap that are neither left out nor stood
+for count as lost. Left-out blocks are counted apart and listed in the test
+log with the model frame and block slot of their neighbours, and they never
+pass a test that asserts an error-free run, because the frame's other blocks
+are marked. A block that the design leaves out and the model delivers is
+lost, and it also fails the model comparison. The rule is judged at the end
+of the test, once the model's deliveries around each gap are known.
 
 2 What Is Run
 =============
@@ -279,8 +287,10 @@ Entry                         Case
 ``tx_reset_last_frame_m2``,   TX reset two cycles after the frame start of frame H under each
 ``tx_reset_last_frame_m3``    memory, so that frame L = H-1 is the last whole frame on the
                               line, with the same first-cycle access. No block of H may leave
-                              (at Z = 160 block 0 alone), and every block of the frames before
-                              L must leave (Interface Specification, section 4.3)
+                              (at Z = 160 block 0 alone), and every block of L and of the
+                              frames before it must leave (Interface Specification, section
+                              4.3). Frames are counted from the start of the chain that the
+                              reset ends
 ``switch_r10_lead8_m2``,      Lead 8, the overhead of the second announcing frame erased by a
 ``switch_r10_lead8_m3``       zero-LLR burst over position 0 and half of position 1, the
                               alignment word of the target frame T erased, and the
@@ -391,8 +401,17 @@ The following are not run or not checked:
   coverage`` has no figures for it, because its data needs the whole of
   ``make test``.
 - ``e2e_awgn_m3_56_i6``, ``tx_reset_last_frame_m2`` and
-  ``tx_reset_last_frame_m3`` fail and stay in the list as expected to fail.
-  In each the design matches the model block for block.
+  ``tx_reset_last_frame_m3`` pass after two testbench faults were removed,
+  and run with ``e2e_awgn_56_i6``, ``zero_burst_pos0``, ``zero_burst_frame``,
+  ``noise_burst``, ``random_ops_noise``, ``term_burst_m3`` and
+  ``switch_r10_lead8_m3`` after the scoreboard change. The scoreboard found
+  the delivered neighbours of a gap block with the array methods prev() and
+  next(), which in the simulator find nothing from an index that the array
+  does not hold, so no block was ever taken as left out. Block 80 of
+  ``e2e_awgn_m3_56_i6`` sits in block slot 4 of a model frame whose six
+  delivered blocks are all marked. The TX reset test counted its frames from
+  the restarted chain, so it placed blocks of the reset window in the frames
+  before L.
 - The exit latency of 303 cycles that ``exit_latency`` and
   ``exit_latency_m3`` report at Z = 40 is checked against the requirement of
   360 cycles only, not against the Functional Specification's bound of 297
