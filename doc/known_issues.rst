@@ -6,7 +6,7 @@ Known Issues
 =========================
 
 Every missed target, failing test, unproved property and missing part of
-release 1.0 is listed below, each with its reason. An accepted item stays as
+release 1.1 is listed below, each with its reason. An accepted item stays as
 it is by design. An open item is still to be closed.
 
 .. list-table::
@@ -23,12 +23,16 @@ it is by design. An open item is still to be closed.
        the check states in registers, not in SRAM macros.
      - Each posterior stream and the entry delay move many words a cycle
        through one port, and every lane reads the row part whole in every
-       cycle (Functional Specification, sections 6.1 and 6.2).
+       cycle (Functional Specification, sections 6.1 and 6.2). The entry
+       delay now holds 18 words, which the choice was not weighed again
+       for.
    * - 2
      - Accepted
      - A TX reset that cancels a switch can leave an arm at the receiving end
-       (protocol check C3), and a second TX reset can mark termination zeros
-       on a frame sent before it (C4).
+       (protocol check C3), and a second TX reset can put the termination
+       zeros on a frame sent before it (C4). Under memory M the forced zeros
+       cover M data positions and the last-frame CRC marks the M positions
+       before them (Interface Specification, section 4.5).
      - C3 costs up to three frames only when an AW is also missed. C4 decodes
        one frame in a wrong context, which the syndrome check marks.
    * - 3
@@ -41,45 +45,89 @@ it is by design. An open item is still to be closed.
        Positions decoded at a false offset fail their syndromes and their
        blocks leave marked.
    * - 4
-     - Open
-     - ``.ci/run`` misses the half-hour aim on two cores: 4,090 s against
-       1,800 s, on a clean clone of commit ``70964f3`` held to two cores of a
-       machine that was running layout and synthesis at the same time.
-     - The time is processor time of the two testbench builds, 58 top-level
-       tests, the proofs and the 30 mutant rows. No check is dropped or
-       shortened to save time, and the run stays well inside CI's limit of
-       two hours.
+     - Accepted
+     - Each memory-2 reference profile has one word that cannot be recovered
+       when it is erased alone: word 3 at rate 5/6 and word 4 at rate 7/8.
+       Zero LLRs over that word in mid-chain leave five positions
+       uncorrectable, and 5 blocks leave marked at Z = 40, 16 or 18 at
+       Z = 160, none lost and none wrong unmarked (one-word erasure check of
+       ``make -C dv/model test``, expected to fail).
+     - The two tables are those of release 1.0, whose decoded values must stay
+       as they are. The memory-3 profiles were designed with the one-word
+       erasure rule of the Reference Profiles datasheet and pass it, and
+       firmware can load any other legal profile.
    * - 5
+     - Open
+     - ``.ci/run`` misses the half-hour aim on two cores. It took 4,090 s
+       against 1,800 s on a clean clone of release 1.0 (commit ``70964f3``)
+       held to two cores of a machine that was running layout and synthesis
+       at the same time. It was not measured on two cores again after
+       memory 3, which adds 46 top-level tests and six mutant rows.
+     - The time is processor time of the testbench builds, the top-level
+       tests, the proofs and the mutant rows. No check is dropped or
+       shortened to save time.
+   * - 6
      - Open
      - The block order at the deframer is proved without bound only at
        Z = 40 and with the priming rule taken as given. At Z = 160, where
-       several blocks end in one position, it is proved to 72 cycles from
-       reset (``make formal-full``), and without the priming rule to 76
+       several blocks end in one position, it is proved to 84 cycles from
+       reset (``make formal-full``), and without the priming rule to 88
        cycles (``make formal``).
-     - The induction at Z = 160 was not decided (Formal Proofs, section 5).
-       Every block of every top-level test is checked for order by
-       assertion.
-   * - 6
-     - Open
-     - The window schedule is proved with one processor only.
-     - One processor gives two conveyor segments and one hand-over between
-       them. Builds with more processors are checked by the simulation runs
-       of the same properties in ``make formal``.
+     - The Z = 160 tasks leave the lemmas of the unbounded proof out, because
+       some of them hold only where no two blocks end in one position
+       (Formal Proofs, section 5). Every block of every top-level test is
+       checked for order by assertion.
    * - 7
      - Open
-     - The window memory's share of the time a slot stays in receive use
-       after its last exit word is checked by assertion, not proved.
-     - Only the deframer's share is proved (``block_slot_time``). The
-       assertion ``block_slot_in_use`` checks every block in simulation.
+     - The window schedule is proved with one processor only, so the proof
+       has no shared read cell, no tap that takes two write-backs and no
+       posterior values, and it does not check rule 5's choice of frame
+       against the next frame's slot.
+     - One processor gives two conveyor segments and one hand-over between
+       them. The shared read cell, the two-delta tap and rule 5 are checked
+       by the window testbench, and builds with more processors by the
+       simulation runs of the same properties in ``make formal``.
    * - 8
      - Open
-     - Profiles with coupling memory 3 and the other later work of the
-       requirements are not built.
-     - They are features after release 1.0, to be added one at a time.
+     - That the window's hold and the deframer's share of the slot-use bound
+       meet is checked by assertion, not proved, and the window property
+       ``release_free`` accepts any armed slot as a reason to stay in use.
+     - The two parts are proved apart (``release_hold``, ``release_free`` and
+       ``block_slot_time``). The assertion ``block_slot_in_use`` checks every
+       block in simulation.
    * - 9
+     - Open
+     - The order proof's bounded task took 543 to 664 s of its 900 s limit
+       on a loaded machine, and once ran out of it at step 85 of 88. The
+       message model of the switch protocol took 281 s of its five minutes
+       on the same machine.
+     - Memory 3 made the order proof 12 cycles deeper and the switch model
+       larger. A time-out fails the run, and the limits are kept.
+   * - 10
+     - Open
+     - The later work of the requirements other than coupling memory 3 is
+       not built.
+     - The features after release 1.0 are added one at a time.
+   * - 11
      - Open
      - The layout sign-off has no fan-out limit, one extraction for both
        corners and one timing view of the macros.
      - Neither the ASAP7 libraries nor the constraints set a fan-out limit,
        and the platform gives one set of RC rules and one macro view (Layout
        Results, section 8).
+   * - 12
+     - Open
+     - The encoder and the framer keep no memory check of their own. The
+       encoder takes termination from the framer's flag per word, the framer
+       takes any memory other than 3 as 2, and both rely on the register
+       block refusing B3 entries in a memory-2 profile, which no assertion
+       of theirs checks.
+     - The register block's load check and its bound assertion hold every
+       valid slot to memory 2 or 3 with no B3 entry under memory 2.
+   * - 13
+     - Open
+     - The testbench times a position's last LLR from the line word that
+       starts its source word, so at a nonzero bit offset a measured latency
+       reads one cycle high.
+     - Every latency run uses offset 0, so no figure is affected, and the
+       error is on the safe side.
