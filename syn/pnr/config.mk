@@ -101,6 +101,13 @@ ifeq ($(DESIGN_NICKNAME),scw_wmem)
 export HOLD_SLACK_MARGIN  = 20
 endif
 
+# scw_wmem now has 32,799 pins, and the die of 40 % utilization gives
+# 26,796 pin places on its 1,292 um edge, so pin placement stops. At 24 %
+# the edge is about 1,664 um and gives some 34,500 places, 5 % to spare.
+ifeq ($(DESIGN_NICKNAME),scw_wmem)
+export CORE_UTILIZATION   = 24
+endif
+
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------
