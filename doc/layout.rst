@@ -13,10 +13,11 @@ equivalence checker. The whole reduced top is also synthesized flat and run
 in the simulator. The tools that run each step are named in ``tools/``.
 
 Every result of this document comes from one run of ``make pnr`` on commit
-``f250903``, started as ``make pnr PNR_JOBS=3 PNR_LONG_UNITS="scw_proc.1
-scw_wmem"``, so that three units ran side by side and these two started
-first. Figures of earlier runs appear only as the reason for a setting
-(sections 2 and 7).
+``484eb4f``, started as ``make pnr PNR_JOBS=3``, so that three units ran side
+by side and the two processors started first. The figures were taken
+88 minutes into the run, before it had finished, and a unit without
+figures had not finished that step by then (section 8). Figures of earlier
+runs appear only as the reason for a setting (sections 2 and 7).
 
 1 Flow
 ======
@@ -83,7 +84,9 @@ differ from the platform's defaults are listed below.
 Variable                   Value                   Reason
 =========================  ======================  ======================================
 ``CORNERS``                ``WC BC``               Slow and fast corner sign-off
-``CORE_UTILIZATION``       40 %                    Room for macros, hold cells and repair
+``CORE_UTILIZATION``       40 %, and 24 % in       Room for macros, hold cells and repair.
+                           ``scw_wmem``            The 32,799 pins of ``scw_wmem`` need a
+                                                   die edge of 1,574 um or more
 ``CORE_ASPECT_RATIO``      1
 ``PLACE_DENSITY``          0.60, and 0.45 in       Room beside the hold chains at the
                            ``scw_wmem`` and the    inputs (section 7)
@@ -171,25 +174,22 @@ pin to check, and the report check gives it as ``no_limit``.
 The layout units are those of the reduced build's synthesis partition, less
 the top level, read from one make variable (``PNR_UNITS``). ``scw_proc.N`` is
 ``scw_proc`` with ``PROC_INDEX`` N, and processors 1 and 2 of the build are
-alike, so ``scw_proc.1`` stands for both. The units, with the size of their
-netlists before layout and after routing, are listed below. Routed cells are
-standard cells other than fill, including the tap, clock tree and repair
-cells.
+alike, so ``scw_proc.1`` stands for both. The units that finished their
+layout, with the size of their netlists before layout and after routing, are
+listed below. Routed cells are standard cells other than fill, including the
+tap, clock tree and repair cells.
 
-================  ================================  ===========  ==========  ======  =========
-Unit              Function                          Synthesized  Routed      Macros  Die (um2)
-================  ================================  ===========  ==========  ======  =========
-``scw_regs``      APB4 registers, profile slots     33,094       55,045      0       12,713
-``scw_rxalign``   Alignment hunt, descrambling      45,454       72,752      0       17,854
-``scw_wctl``      Chain and window control          26,435       47,559      0       11,902
-``scw_wmem``      Window memory                     229,867      492,665     6       95,256
-``scw_proc.0``    Check processor 0                 255,135      343,345     28      88,754
-``scw_proc.1``    Check processors 1 and 2          354,932      519,624     42      124,890
-``scw_ohp``       Syndromes, vote, client blocks    39,890       67,054      23      21,087
-``scw_stat``      Counters and histogram            4,321        7,549       0       1,782
-``scw_txfrm``     Client FIFO, framer, line stage   24,106       51,502      36      29,384
-``scw_enc``       Coupled encoder                   48,805       75,817      0       17,359
-================  ================================  ===========  ==========  ======  =========
+===============  =============================  ===========  =======  ======  =========
+Unit             Function                       Synthesized  Routed   Macros  Die (um2)
+===============  =============================  ===========  =======  ======  =========
+``scw_regs``     APB4 registers, profile slots  41,401       67,516   0       15,709
+``scw_rxalign``  Alignment hunt, descrambling   45,376       70,924   0       17,842
+``scw_wctl``     Chain and window control       38,111       67,662   0       16,970
+``scw_proc.0``   Check processor 0              265,958      365,400  28      92,432
+``scw_stat``     Counters and histogram         4,321        7,549    0       1,782
+===============  =============================  ===========  =======  ======  =========
+
+The other units had not finished their layout when the figures were taken.
 
 ``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
 the names of the RTL, because the equivalence check of their routed netlists
@@ -199,97 +199,89 @@ free to merge and recode them.
 5 Results
 =========
 
-The results of each unit are listed below, as ``make pnr`` measured them
-(``make pnr-unit-UNIT`` for one unit). The target of every slack is 0 ps or
-more, and of the DRC and unrouted counts zero. Slacks are in picoseconds.
+The results of each unit that finished its layout are listed below, as
+``make pnr`` measured them (``make pnr-unit-UNIT`` for one unit). The target
+of every slack is 0 ps or more, and of the DRC and unrouted counts zero.
+Slacks are in picoseconds.
 
-================  ========  =======  ========  =======  =====  ========  ===========
-Unit              WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
-================  ========  =======  ========  =======  =====  ========  ===========
-``scw_regs``      70.24     91.55    257.70    15.03    0      0         proved
-``scw_rxalign``   886.61    83.09    1,249.37  16.00    0      0         proved
-``scw_wctl``      86.11     75.59    284.96    8.75     0      0         proved
-``scw_wmem``      40.04     55.21    878.01    5.56     0      0         proved
-``scw_proc.0``    286.28    58.80    976.18    5.83     0      0         proved
-``scw_proc.1``    60.91     62.82    856.85    8.18     0      0         proved
-``scw_ohp``       119.40    84.38    301.69    11.87    0      0         proved
-``scw_stat``      176.25    77.88    869.61    18.80    0      0         proved
-``scw_txfrm``     80.13     22.97    308.93    16.32    0      0         proved
-``scw_enc``       538.13    86.87    1,071.70  16.01    0      0         proved
-================  ========  =======  ========  =======  =====  ========  ===========
+===============  ========  =======  ========  =======  ===  ========  ===========
+Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
+===============  ========  =======  ========  =======  ===  ========  ===========
+``scw_regs``     68.50     94.65    273.93    15.95    0    0         proved
+``scw_rxalign``  918.92    81.50    1,254.56  14.94    0    0         proved
+``scw_wctl``     54.15     78.09    268.39    9.03     0    0         proved
+``scw_proc.0``   76.45     44.83    852.86    6.49     0    0         proved
+``scw_stat``     176.25    77.88    869.61    18.80    0    0         proved
+===============  ========  =======  ========  =======  ===  ========  ===========
 
-The limit violations of each unit after extraction are listed below, against
-a target of zero for each. No pin has a fanout limit (section 3).
+The limit violations of each of these units after extraction are listed below,
+against a target of zero for each. No pin has a fanout limit (section 3).
 
-================  =======  ======  =======  ======  ========
-Unit              Slew WC  Cap WC  Slew BC  Cap BC  Fanout
-================  =======  ======  =======  ======  ========
-``scw_regs``      0        0       0        0       no limit
-``scw_rxalign``   0        0       0        0       no limit
-``scw_wctl``      0        0       0        0       no limit
-``scw_wmem``      0        0       0        0       no limit
-``scw_proc.0``    0        0       0        0       no limit
-``scw_proc.1``    0        0       0        0       no limit
-``scw_ohp``       0        0       0        0       no limit
-``scw_stat``      0        0       0        0       no limit
-``scw_txfrm``     0        0       0        0       no limit
-``scw_enc``       0        0       0        0       no limit
-================  =======  ======  =======  ======  ========
+===============  =======  ======  =======  ======  ========
+Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
+===============  =======  ======  =======  ======  ========
+``scw_regs``     0        0       0        0       no limit
+``scw_rxalign``  0        0       0        0       no limit
+``scw_wctl``     0        0       0        0       no limit
+``scw_proc.0``   0        0       0        0       no limit
+``scw_stat``     0        0       0        0       no limit
+===============  =======  ======  =======  ======  ========
 
 The thinnest margins are at BC hold and WC setup. The BC hold slack of
-``scw_wmem`` is 5.56 ps, from one cell of the posterior conveyor to the next
-(``g_seg[0].u_seg.cell_q[12][62]`` to ``cell_q[13][62]``). That of
-``scw_proc.0`` is 5.83 ps and that of ``scw_proc.1`` 8.18 ps, each from a
-register of ``new_rows`` to the same bit of ``out_rows``, and that of
-``scw_wctl`` 8.75 ps, between two registers of its entry delay. The WC setup
-slack of ``scw_wmem`` is 40.04 ps, from the ``entry.flush`` input to
-``g_seg[1].u_seg.bin_q[0][0]``, and that of ``scw_proc.1`` 60.91 ps, from a
-``port.rd_post`` input through the permutation network to
-``u_perm.clamped_q``. The WC hold slack of ``scw_txfrm`` is 22.97 ps.
+``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
+write data of a sign macro of ``u_new_signs``, and that of ``scw_wctl``
+9.03 ps, between two registers of its entry delay (``llr_q[0][497]`` to
+``llr_q[1][497]``). The WC setup slack of ``scw_wctl`` is 54.15 ps, from the
+``arm.frame_idx`` input to the ``rxctl.claim`` output, that of ``scw_regs``
+68.50 ps, from the ``rst`` input to the ``apb.pready`` output, and that of
+``scw_proc.0`` 76.45 ps, from a ``port.rd_post`` input through the
+permutation network to ``u_perm.picked_q``. The WC hold slack of
+``scw_proc.0`` is 44.83 ps, from a register of ``new_rows`` to the same bit
+of ``out_rows``.
 
-The compare points of each equivalence check (outputs and macro pins) and the
-registers of the two sides are listed below. The check leaves registers free,
-so they need not pair one to one. The RTL side holds more registers, because
-synthesis removes those that are unread, constant or equal to another.
+The compare points of each equivalence check that ended (outputs and macro
+pins) and the registers of the two sides are listed below. The check leaves
+registers free, so they need not pair one to one. The RTL side can hold more
+registers, because synthesis removes those that are unread, constant or equal
+to another.
 
-================  ===============  ===============  =================
-Unit              Compare points   RTL registers    Netlist registers
-================  ===============  ===============  =================
-``scw_regs``      2,572            8,098            8,015
-``scw_rxalign``   977              10,718           10,289
-``scw_wctl``      1,481            13,023           12,858
-``scw_wmem``      12,968           90,382           90,346
-``scw_proc.0``    10,013           29,532           27,722
-``scw_proc.1``    11,497           35,297           35,231
-``scw_ohp``       3,474            6,785            6,548
-``scw_stat``      576              1,088            1,088
-``scw_txfrm``     5,387            5,027            5,020
-``scw_enc``       171              5,512            5,402
-================  ===============  ===============  =================
+===============  ==============  =============  =================
+Unit             Compare points  RTL registers  Netlist registers
+===============  ==============  =============  =================
+``scw_regs``     2,576           9,878          9,793
+``scw_rxalign``  977             10,718         10,289
+``scw_wctl``     1,484           18,854         18,688
+``scw_proc.0``   11,293          32,012         30,038
+``scw_stat``     576             1,088          1,088
+===============  ==============  =============  =================
+
+The check of ``scw_regs`` ended 311 s inside its budget of 3,600 s
+(``PNR_EQ_WALL``), after 1,978 s of processor time, so on a busier machine it
+can end with no answer, which fails the unit. The row flag copies of
+``scw_cnp``, which carry keep, stay in the netlist of ``scw_proc.0`` and are
+matched as free registers like every other.
 
 Three units ran at a time, each with two threads, on a machine of 8 cores
-that other jobs shared. The whole run took 26 minutes. The run times of
-each unit and the peak memory of its largest process are listed below. The
-layout time is the sum of the flow's steps, and the unit's time runs from the
-start of its synthesis to the end of its equivalence check.
+that other jobs shared, with a load average between 15 and 43 during the run.
+The steps ran at about a third of one core per thread, so every time below is
+several times that of a machine of its own. The run times of each unit and the
+peak memory of its largest process are listed below. The layout time is the
+sum of the flow's steps, and the unit's time runs from the start of its
+synthesis to the end of its equivalence check.
 
-================  =========  ==========  ===========  ==========  ===========  ================
-Unit              Synthesis  Layout      Equivalence  Unit        Layout peak  Equivalence peak
-================  =========  ==========  ===========  ==========  ===========  ================
-``scw_regs``      9 s        1.4 min     45 s         2.8 min     0.8 GB       1.1 GB
-``scw_rxalign``   9 s        1.7 min     71 s         3.4 min     1.0 GB       1.5 GB
-``scw_wctl``      1 s        0.6 min     7 s          1.2 min     0.6 GB       0.6 GB
-``scw_wmem``      23 s       6.1 min     64 s         8.1 min     4.8 GB       3.3 GB
-``scw_proc.0``    42 s       13.2 min    181 s        17.8 min    4.9 GB       3.4 GB
-``scw_proc.1``    83 s       17.7 min    331 s        25.6 min    7.2 GB       4.6 GB
-``scw_ohp``       4 s        2.0 min     24 s         3.1 min     1.0 GB       0.9 GB
-``scw_stat``      0.5 s      0.3 min     2 s          0.9 min     0.4 GB       0.2 GB
-``scw_txfrm``     4 s        2.2 min     15 s         3.1 min     0.9 GB       0.8 GB
-``scw_enc``       8 s        2.7 min     21 s         3.9 min     1.0 GB       0.9 GB
-================  =========  ==========  ===========  ==========  ===========  ================
-
-A processor unit leaves 8 to 12 GB in its build folder (``scw_proc.0`` and
-``scw_proc.1``).
+===============  =========  ============  ============  ============  ============  ================
+Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
+===============  =========  ============  ============  ============  ============  ================
+``scw_regs``     84 s       12.7 min      3,289 s       71.6 min      0.9 GB        1.5 GB
+``scw_rxalign``  23 s       5.3 min       150 s         9.3 min       0.9 GB        1.5 GB
+``scw_wctl``     5 s        1.5 min       17 s          2.4 min       0.7 GB        0.8 GB
+``scw_wmem``     36 s       not finished  not finished  not finished  not finished  not finished
+``scw_proc.0``   503 s      65.7 min      238 s         80.9 min      4.8 GB        3.6 GB
+``scw_proc.1``   679 s      not finished  not finished  not finished  not finished  not finished
+``scw_ohp``      9 s        not finished  not finished  not finished  not finished  not finished
+``scw_stat``     1 s        0.9 min       5 s           1.9 min       0.4 GB        0.2 GB
+``scw_txfrm``    13 s       not finished  not finished  not finished  not finished  not finished
+===============  =========  ============  ============  ============  ============  ================
 
 6 Top Netlist
 =============
@@ -299,38 +291,23 @@ the same libraries and constraints as the units. The testbench runs it in
 place of the RTL inside a shell of the same name and parameters, which
 refuses any parameters other than those that the netlist was built with. The
 cell models of the platform run without their specify blocks, and the register
-file macros run from the project's own models. The results are listed below.
+file macros run from the project's own models.
 
-==========================  ==========================  ====================  ============================
-Check                       Target                      Result                Measured by
-==========================  ==========================  ====================  ============================
-Top netlist                 one netlist of the top      1,392,858 cells       ``make pnr-netlist-synth``
-                                                        (230,643 registers,
-                                                        163 macros)
-Test ``regs_basic_z40p3``   passes                      passes at cycle 6496  ``make pnr-netlist-test``
-Test ``e2e_awgn_z40p3``     passes                      passes at cycle 3439  ``make pnr-netlist-test``
-Reset from X                every control output known  known for 256 cycles  ``make pnr-netlist-reset``
-==========================  ==========================  ====================  ============================
-
-The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level
-test list, with their seed and watchdog there, and each must be a test of the
+The run had not reached the top netlist when the figures were taken, so
+``make pnr-netlist-synth``, ``make pnr-netlist-test`` and
+``make pnr-netlist-reset`` have no result on this commit (section 8). The
+tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level test
+list, with their seed and watchdog there, and each must be a test of the
 reduced build (``z40p3``). ``regs_basic_z40p3`` works the registers over APB
 and carries no client traffic. ``e2e_awgn_z40p3`` sends rate 5/6 client
 traffic through the transmitter, the model's AWGN channel at 6.0 dB and the
-receiver, with the decoder at 3 iterations. On the netlist it checked 348
-transmitted positions against their checks and the model, matched 76 client
-blocks and 17 counter words with the model (299,520 decoded bits, 1,407
-corrected), and lost or duplicated no block, and every delivery left at the
-cycle of the Interface Specification.
+receiver, with the decoder at 3 iterations.
 
 The reset check starts every register of the netlist at X, holds ``rst_n`` low
 for 16 cycles with the APB, client and line controls idle and every data input
 at X, and then watches the control outputs (``pready``, ``pslverr``, ``irq``,
 ``s_axis_tready``, ``tx_valid``, ``m_axis_tvalid``, ``m_axis_tuser``) for 256
 cycles. Any X or Z on any of them at any sample fails it.
-
-The synthesis of the top took 239 s with a peak of 3.4 GB, and each test and
-the reset check took under a minute.
 
 7 Hold Chains and Limits
 ========================
@@ -342,22 +319,23 @@ path from an input port needs a chain of hold cells at BC. The entry delay of
 registers that feed each other directly and need them too. The hold cells
 that each repair inserted are listed below. Besides the ends that miss hold,
 each repair pads ends that meet it narrowly. Units without the hook after the
-clock tree show no figure in its column.
+clock tree show no figure in its column, and units that had not finished
+their layout are left out.
 
-================  ============  ============  ==============  =============
-Unit              Clock tree    Hook after    Global routing  Limit repair
-================  ============  ============  ==============  =============
-``scw_regs``      7,946                       7,216           141
-``scw_rxalign``   10,340                      10,582          93
-``scw_wctl``      6,209         9,177         653             472
-``scw_wmem``      53,943        141,697       21,741          5,421
-``scw_proc.0``    28,298        0             8,104           2,492
-``scw_proc.1``    66,996        0             16,371          4,161
-``scw_ohp``       10,160                      5,420           689
-``scw_stat``      1,079                       1,065           4
-``scw_txfrm``     7,046                       4,410           4,554
-``scw_enc``       11,634                      5,831           99
-================  ============  ============  ==============  =============
+===============  ==========  ==========  ==============  ============
+Unit             Clock tree  Hook after  Global routing  Limit repair
+===============  ==========  ==========  ==============  ============
+``scw_regs``     9,838                   8,335           142
+``scw_rxalign``  10,343                  8,620           191
+``scw_wctl``     8,663       14,132      975             576
+``scw_proc.0``   33,959      0           7,981           1,842
+``scw_stat``     1,079                   1,065           4
+===============  ==========  ==========  ==============  ============
+
+In this run the hook after the clock tree inserted 14,132 cells in
+``scw_wctl`` and none in ``scw_proc.0``. In ``scw_proc.1``, whose layout had
+not finished, the clock tree step's own repair inserted 82,503 cells and left
+14 ends below the hold margin, and the hook inserted 8,711 more.
 
 The hook after the clock tree (``hold_repair.tcl``) is needed where the clock
 tree step's own repair stops at its limit of inserted cells, which it did in
@@ -395,9 +373,9 @@ Slew margin 20 %, no hold buffers        ``scw_proc.1``: one inverter (INVx4) dr
 Slew margin 40 %, no hold buffers        no violation in any unit
 =======================================  ==============================================
 
-In the sign-off run the slew repair of the step found 1,152 pins within its
-margin (and 23 within the capacitance margin) in ``scw_txfrm``, 1,011 in ``scw_proc.1``, 279 in ``scw_proc.0``, 229
-in ``scw_wmem`` and at most 71 in each other unit. The hold cells that the
+In this run the slew repair of the step found 727 pins within its margin in
+``scw_proc.0``, 51 in ``scw_rxalign`` and at most 8 in each other unit that
+finished, and none within the capacitance margin. The hold cells that the
 step inserted afterwards are in the last column of the table above.
 
 8 Not Run
@@ -405,7 +383,13 @@ step inserted afterwards are in the last column of the table above.
 
 The following were not run or are not covered:
 
-- The layout of the top level with the units as blocks. The units are laid
+- The layout of ``scw_wmem`` on this commit. Its first attempt stopped at pin
+  placement, because its 32,799 pins did not fit the 26,796 places on the
+  edge of a 40 % die. The second attempt, at 24 % (section 2), was not run,
+  because the three job slots of the run stayed busy until the figures were
+  taken.
+- The units that had not finished when the figures were taken (``scw_proc.1``, ``scw_ohp``, ``scw_txfrm`` and ``scw_enc``) and
+  the checks of the top netlist (section 6).- The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3.
 - A fanout limit. Neither the libraries nor the constraints set one, so the
