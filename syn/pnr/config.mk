@@ -145,3 +145,11 @@ override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            OAI31xp67_ASAP7* SDF* ICG*
 export DONT_USE_CELLS
 endif
+
+# The hold chains of scw_txfrm took WC setup to -18.01 ps after extraction,
+# on a path from the from_enc.phase input to u_line.scrambled that carried
+# about 1,430 ps of hold cells. Hold cells keep 50 ps of setup slack, as in the
+# processors.
+ifeq ($(DESIGN_NICKNAME),scw_txfrm)
+export SETUP_SLACK_MARGIN = 50
+endif
