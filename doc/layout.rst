@@ -15,7 +15,7 @@ in the simulator. The tools that run each step are named in ``tools/``.
 Every result of this document comes from one run of ``make pnr`` on commit
 ``484eb4f``, started as ``make pnr PNR_JOBS=3``, so that three units ran side
 by side and the two processors started first. The figures were taken
-88 minutes into the run, before it had finished, and a unit without
+103 minutes into the run, before it had finished, and a unit without
 figures had not finished that step by then (section 8). Figures of earlier
 runs appear only as the reason for a setting (sections 2 and 7).
 
@@ -101,7 +101,8 @@ Variable                   Value                   Reason
                                                    edge
 ``TNS_END_PERCENT``        100                     Every failing end is repaired
 ``SETUP_SLACK_MARGIN``     0, and 50 ps in         Hold cells are placed only where 50 ps
-                           ``scw_wmem`` and the    of setup slack stays for the routes
+                           ``scw_wmem``,           of setup slack stays for the routes
+                           ``scw_txfrm`` and the   (section 5 for ``scw_txfrm``)
                            processors
 ``HOLD_SLACK_MARGIN``      20 ps, and 10 ps in     Hold repair works on global-route
                            ``scw_wctl`` and the    parasitics, and extraction after
@@ -179,15 +180,18 @@ layout, with the size of their netlists before layout and after routing, are
 listed below. Routed cells are standard cells other than fill, including the
 tap, clock tree and repair cells.
 
-===============  =============================  ===========  =======  ======  =========
-Unit             Function                       Synthesized  Routed   Macros  Die (um2)
-===============  =============================  ===========  =======  ======  =========
-``scw_regs``     APB4 registers, profile slots  41,401       67,516   0       15,709
-``scw_rxalign``  Alignment hunt, descrambling   45,376       70,924   0       17,842
-``scw_wctl``     Chain and window control       38,111       67,662   0       16,970
-``scw_proc.0``   Check processor 0              265,958      365,400  28      92,432
-``scw_stat``     Counters and histogram         4,321        7,549    0       1,782
-===============  =============================  ===========  =======  ======  =========
+===============  ===============================  ===========  =======  ======  =========
+Unit             Function                         Synthesized  Routed   Macros  Die (um2)
+===============  ===============================  ===========  =======  ======  =========
+``scw_regs``     APB4 registers, profile slots    41,401       67,516   0       15,709
+``scw_rxalign``  Alignment hunt, descrambling     45,376       70,924   0       17,842
+``scw_wctl``     Chain and window control         38,111       67,662   0       16,970
+``scw_proc.0``   Check processor 0                265,958      365,400  28      92,432
+``scw_ohp``      Syndromes, vote, client blocks   46,588       75,744   23      23,306
+``scw_stat``     Counters and histogram           4,321        7,549    0       1,782
+``scw_txfrm``    Client FIFO, framer, line stage  24,140       48,779   36      29,398
+``scw_enc``      Coupled encoder                  58,765       85,227   0       20,601
+===============  ===============================  ===========  =======  ======  =========
 
 The other units had not finished their layout when the figures were taken.
 
@@ -211,7 +215,10 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalenc
 ``scw_rxalign``  918.92    81.50    1,254.56  14.94    0    0         proved
 ``scw_wctl``     54.15     78.09    268.39    9.03     0    0         proved
 ``scw_proc.0``   76.45     44.83    852.86    6.49     0    0         proved
+``scw_ohp``      363.98    79.39    430.36    9.59     0    0         proved
 ``scw_stat``     176.25    77.88    869.61    18.80    0    0         proved
+``scw_txfrm``    -18.01    22.88    258.86    17.10    0    0         proved
+``scw_enc``      465.09    88.79    1,037.64  17.51    0    0         proved
 ===============  ========  =======  ========  =======  ===  ========  ===========
 
 The limit violations of each of these units after extraction are listed below,
@@ -224,20 +231,32 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ``scw_rxalign``  0        0       0        0       no limit
 ``scw_wctl``     0        0       0        0       no limit
 ``scw_proc.0``   0        0       0        0       no limit
+``scw_ohp``      0        0       0        0       no limit
 ``scw_stat``     0        0       0        0       no limit
+``scw_txfrm``    0        0       0        0       no limit
+``scw_enc``      0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
 
-The thinnest margins are at BC hold and WC setup. The BC hold slack of
-``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
-write data of a sign macro of ``u_new_signs``, and that of ``scw_wctl``
-9.03 ps, between two registers of its entry delay (``llr_q[0][497]`` to
-``llr_q[1][497]``). The WC setup slack of ``scw_wctl`` is 54.15 ps, from the
-``arm.frame_idx`` input to the ``rxctl.claim`` output, that of ``scw_regs``
-68.50 ps, from the ``rst`` input to the ``apb.pready`` output, and that of
-``scw_proc.0`` 76.45 ps, from a ``port.rd_post`` input through the
-permutation network to ``u_perm.picked_q``. The WC hold slack of
-``scw_proc.0`` is 44.83 ps, from a register of ``new_rows`` to the same bit
-of ``out_rows``.
+One slack misses its target. The WC setup slack of ``scw_txfrm`` in its first
+attempt is -18.01 ps, from the ``from_enc.phase`` input to
+``u_line.scrambled``, on a path of about 600 ps of logic and about 1,430 ps
+of hold cells that the hold repairs inserted while the estimate of setup still
+passed. Its second attempt keeps 50 ps of setup slack in those repairs
+(section 2). The second attempt had not finished
+when the figures were taken, so the table gives the first.
+
+Of the other units, the thinnest margins are at BC hold and WC setup. The BC
+hold slack of ``scw_proc.0`` is 6.49 ps, from a register of
+``u_cnp.form_signs`` to the write data of a sign macro of ``u_new_signs``,
+that of ``scw_wctl`` 9.03 ps, between two registers of its entry delay
+(``llr_q[0][497]`` to ``llr_q[1][497]``), and that of ``scw_ohp`` 9.59 ps,
+from ``u_asm.shifted`` to the write data of a block macro. The WC setup slack
+of ``scw_wctl`` is 54.15 ps, from the ``arm.frame_idx`` input to the
+``rxctl.claim`` output, that of ``scw_regs`` 68.50 ps, from the ``rst`` input
+to the ``apb.pready`` output, and that of ``scw_proc.0`` 76.45 ps, from a
+``port.rd_post`` input through the permutation network to
+``u_perm.picked_q``. The WC hold slack of ``scw_txfrm`` is 22.88 ps, from a
+macro of the client FIFO to ``u_fifo.queue``.
 
 The compare points of each equivalence check that ended (outputs and macro
 pins) and the registers of the two sides are listed below. The check leaves
@@ -252,7 +271,10 @@ Unit             Compare points  RTL registers  Netlist registers
 ``scw_rxalign``  977             10,718         10,289
 ``scw_wctl``     1,484           18,854         18,688
 ``scw_proc.0``   11,293          32,012         30,038
+``scw_ohp``      3,474           7,470          7,224
 ``scw_stat``     576             1,088          1,088
+``scw_txfrm``    5,387           5,037          5,030
+``scw_enc``      171             5,705          5,595
 ===============  ==============  =============  =================
 
 The check of ``scw_regs`` ended 311 s inside its budget of 3,600 s
@@ -262,7 +284,7 @@ can end with no answer, which fails the unit. The row flag copies of
 matched as free registers like every other.
 
 Three units ran at a time, each with two threads, on a machine of 8 cores
-that other jobs shared, with a load average between 15 and 43 during the run.
+that other jobs shared, with a load average between 11 and 43 during the run.
 The steps ran at about a third of one core per thread, so every time below is
 several times that of a machine of its own. The run times of each unit and the
 peak memory of its largest process are listed below. The layout time is the
@@ -278,9 +300,10 @@ Unit             Synthesis  Layout        Equivalence   Unit          Layout pea
 ``scw_wmem``     36 s       not finished  not finished  not finished  not finished  not finished
 ``scw_proc.0``   503 s      65.7 min      238 s         80.9 min      4.8 GB        3.6 GB
 ``scw_proc.1``   679 s      not finished  not finished  not finished  not finished  not finished
-``scw_ohp``      9 s        not finished  not finished  not finished  not finished  not finished
+``scw_ohp``      9 s        5.1 min       58 s          7.2 min       1.0 GB        1.0 GB
 ``scw_stat``     1 s        0.9 min       5 s           1.9 min       0.4 GB        0.2 GB
-``scw_txfrm``    13 s       not finished  not finished  not finished  not finished  not finished
+``scw_txfrm``    13 s       4.9 min       52 s          not kept      0.9 GB        0.8 GB
+``scw_enc``      17 s       7.4 min       81 s          10.3 min      1.1 GB        1.0 GB
 ===============  =========  ============  ============  ============  ============  ================
 
 6 Top Netlist
@@ -291,12 +314,23 @@ the same libraries and constraints as the units. The testbench runs it in
 place of the RTL inside a shell of the same name and parameters, which
 refuses any parameters other than those that the netlist was built with. The
 cell models of the platform run without their specify blocks, and the register
-file macros run from the project's own models.
+file macros run from the project's own models. The results are listed below.
 
-The run had not reached the top netlist when the figures were taken, so
-``make pnr-netlist-synth``, ``make pnr-netlist-test`` and
-``make pnr-netlist-reset`` have no result on this commit (section 8). The
-tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level test
+A check marked not finished had not ended when the figures were taken
+(section 8).
+
+=========================  ==========================  ====================  ==========================
+Check                      Target                      Result                Measured by
+=========================  ==========================  ====================  ==========================
+Top netlist                one netlist of the top      1,462,348 cells       ``make pnr-netlist-synth``
+                                                       (255,138 registers,
+                                                       163 macros)
+Test ``regs_basic_z40p3``  passes                      passes at cycle 8440  ``make pnr-netlist-test``
+Test ``e2e_awgn_z40p3``    passes                      not finished          ``make pnr-netlist-test``
+Reset from X               every control output known  not finished          ``make pnr-netlist-reset``
+=========================  ==========================  ====================  ==========================
+
+The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level test
 list, with their seed and watchdog there, and each must be a test of the
 reduced build (``z40p3``). ``regs_basic_z40p3`` works the registers over APB
 and carries no client traffic. ``e2e_awgn_z40p3`` sends rate 5/6 client
@@ -308,6 +342,8 @@ for 16 cycles with the APB, client and line controls idle and every data input
 at X, and then watches the control outputs (``pready``, ``pslverr``, ``irq``,
 ``s_axis_tready``, ``tx_valid``, ``m_axis_tvalid``, ``m_axis_tuser``) for 256
 cycles. Any X or Z on any of them at any sample fails it.
+
+The synthesis of the top took 508 s with a peak of 3.3 GB.
 
 7 Hold Chains and Limits
 ========================
@@ -329,7 +365,10 @@ Unit             Clock tree  Hook after  Global routing  Limit repair
 ``scw_rxalign``  10,343                  8,620           191
 ``scw_wctl``     8,663       14,132      975             576
 ``scw_proc.0``   33,959      0           7,981           1,842
+``scw_ohp``      11,680                  4,868           783
 ``scw_stat``     1,079                   1,065           4
+``scw_txfrm``    6,947                   4,911           1,853
+``scw_enc``      13,728                  2,848           0
 ===============  ==========  ==========  ==============  ============
 
 In this run the hook after the clock tree inserted 14,132 cells in
@@ -373,10 +412,11 @@ Slew margin 20 %, no hold buffers        ``scw_proc.1``: one inverter (INVx4) dr
 Slew margin 40 %, no hold buffers        no violation in any unit
 =======================================  ==============================================
 
-In this run the slew repair of the step found 727 pins within its margin in
-``scw_proc.0``, 51 in ``scw_rxalign`` and at most 8 in each other unit that
-finished, and none within the capacitance margin. The hold cells that the
-step inserted afterwards are in the last column of the table above.
+In this run the slew repair of the step found 1,394 pins within its margin in
+the first attempt of ``scw_txfrm``, 727 in ``scw_proc.0`` and at most 52 in
+each other unit that finished, and none within the capacitance margin. The
+hold cells that the step inserted afterwards are in the last column of the
+table above.
 
 8 Not Run
 =========
@@ -385,10 +425,9 @@ The following were not run or are not covered:
 
 - The layout of ``scw_wmem`` on this commit. Its first attempt stopped at pin
   placement, because its 32,799 pins did not fit the 26,796 places on the
-  edge of a 40 % die. The second attempt, at 24 % (section 2), was not run,
-  because the three job slots of the run stayed busy until the figures were
-  taken.
-- The units that had not finished when the figures were taken (``scw_proc.1``, ``scw_ohp``, ``scw_txfrm`` and ``scw_enc``) and
+  edge of a 40 % die. The second attempt, at 24 % (section 2), had not finished when the figures were taken.
+- A closed layout of ``scw_txfrm`` (section 5). Its second attempt had not finished when the figures were taken.
+- The units that had not finished when the figures were taken (``scw_proc.1``) and
   the checks of the top netlist (section 6).- The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3.
