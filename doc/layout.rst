@@ -14,10 +14,13 @@ in the simulator. The tools that run each step are named in ``tools/``.
 
 Every result of this document comes from one run of ``make pnr`` on commit
 ``484eb4f``, started as ``make pnr PNR_JOBS=3``, so that three units ran side
-by side and the two processors started first. The figures were taken
-103 minutes into the run, before it had finished, and a unit without
-figures had not finished that step by then (section 8). Figures of earlier
-runs appear only as the reason for a setting (sections 2 and 7).
+by side and the two processors started first. The second attempts of
+``scw_txfrm`` and ``scw_wmem`` ran as ``make pnr-unit-UNIT`` with the settings
+of section 2, on commits ``5478e06`` and ``305382e``, which change only those
+settings. The figures were taken 109 minutes into the run, before it had
+finished, and a unit without figures had not finished that step by then
+(section 8). Figures of earlier runs appear only as the reason for a setting
+(sections 2 and 7).
 
 1 Flow
 ======
@@ -187,13 +190,14 @@ Unit             Function                         Synthesized  Routed   Macros  
 ``scw_rxalign``  Alignment hunt, descrambling     45,376       70,924   0       17,842
 ``scw_wctl``     Chain and window control         38,111       67,662   0       16,970
 ``scw_proc.0``   Check processor 0                265,958      365,400  28      92,432
+``scw_proc.1``   Check processors 1 and 2         365,861      545,823  42      128,867
 ``scw_ohp``      Syndromes, vote, client blocks   46,588       75,744   23      23,306
 ``scw_stat``     Counters and histogram           4,321        7,549    0       1,782
-``scw_txfrm``    Client FIFO, framer, line stage  24,140       48,779   36      29,398
+``scw_txfrm``    Client FIFO, framer, line stage  24,140       47,855   36      29,398
 ``scw_enc``      Coupled encoder                  58,765       85,227   0       20,601
 ===============  ===============================  ===========  =======  ======  =========
 
-The other units had not finished their layout when the figures were taken.
+``scw_wmem`` had not finished its layout when the figures were taken.
 
 ``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
 the names of the RTL, because the equivalence check of their routed netlists
@@ -208,18 +212,19 @@ The results of each unit that finished its layout are listed below, as
 of every slack is 0 ps or more, and of the DRC and unrouted counts zero.
 Slacks are in picoseconds.
 
-===============  ========  =======  ========  =======  ===  ========  ===========
+===============  ========  =======  ========  =======  ===  ========  ============
 Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
-===============  ========  =======  ========  =======  ===  ========  ===========
+===============  ========  =======  ========  =======  ===  ========  ============
 ``scw_regs``     68.50     94.65    273.93    15.95    0    0         proved
 ``scw_rxalign``  918.92    81.50    1,254.56  14.94    0    0         proved
 ``scw_wctl``     54.15     78.09    268.39    9.03     0    0         proved
 ``scw_proc.0``   76.45     44.83    852.86    6.49     0    0         proved
+``scw_proc.1``   -40.24    63.24    821.49    0.54     0    0         not finished
 ``scw_ohp``      363.98    79.39    430.36    9.59     0    0         proved
 ``scw_stat``     176.25    77.88    869.61    18.80    0    0         proved
-``scw_txfrm``    -18.01    22.88    258.86    17.10    0    0         proved
+``scw_txfrm``    23.00     21.49    283.32    12.47    0    0         proved
 ``scw_enc``      465.09    88.79    1,037.64  17.51    0    0         proved
-===============  ========  =======  ========  =======  ===  ========  ===========
+===============  ========  =======  ========  =======  ===  ========  ============
 
 The limit violations of each of these units after extraction are listed below,
 against a target of zero for each. No pin has a fanout limit (section 3).
@@ -231,32 +236,42 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ``scw_rxalign``  0        0       0        0       no limit
 ``scw_wctl``     0        0       0        0       no limit
 ``scw_proc.0``   0        0       0        0       no limit
+``scw_proc.1``   4        0       1        0       no limit
 ``scw_ohp``      0        0       0        0       no limit
 ``scw_stat``     0        0       0        0       no limit
 ``scw_txfrm``    0        0       0        0       no limit
 ``scw_enc``      0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
 
-One slack misses its target. The WC setup slack of ``scw_txfrm`` in its first
-attempt is -18.01 ps, from the ``from_enc.phase`` input to
+One slack missed its target in a first attempt. The WC setup slack of
+``scw_txfrm`` was -18.01 ps, from the ``from_enc.phase`` input to
 ``u_line.scrambled``, on a path of about 600 ps of logic and about 1,430 ps
 of hold cells that the hold repairs inserted while the estimate of setup still
-passed. Its second attempt keeps 50 ps of setup slack in those repairs
-(section 2). The second attempt had not finished
-when the figures were taken, so the table gives the first.
+passed. Its second attempt kept 50 ps of setup slack in those repairs
+(section 2) and closed, and the tables give that attempt.
 
-Of the other units, the thinnest margins are at BC hold and WC setup. The BC
-hold slack of ``scw_proc.0`` is 6.49 ps, from a register of
-``u_cnp.form_signs`` to the write data of a sign macro of ``u_new_signs``,
-that of ``scw_wctl`` 9.03 ps, between two registers of its entry delay
-(``llr_q[0][497]`` to ``llr_q[1][497]``), and that of ``scw_ohp`` 9.59 ps,
-from ``u_asm.shifted`` to the write data of a block macro. The WC setup slack
-of ``scw_wctl`` is 54.15 ps, from the ``arm.frame_idx`` input to the
-``rxctl.claim`` output, that of ``scw_regs`` 68.50 ps, from the ``rst`` input
-to the ``apb.pready`` output, and that of ``scw_proc.0`` 76.45 ps, from a
-``port.rd_post`` input through the permutation network to
-``u_perm.picked_q``. The WC hold slack of ``scw_txfrm`` is 22.88 ps, from a
-macro of the client FIFO to ``u_fifo.queue``.
+``scw_proc.1`` misses its targets, and no second attempt had been run when
+the figures were taken. Its WC setup slack is -40.24 ps, from the
+``port.rd_post[1799]`` input through the lane select to
+``u_perm.picked_q[4][24][4]``, on a path of about 370 ps of logic and about
+1,900 ps of hold cells, with the clock reaching the register 455 ps after
+the clock port. Four pins miss the slew limit at WC, by up to 51.01 ps
+(``rebuffer36357/A``), and the same pin misses it at BC by 11.11 ps. Its BC
+hold slack is 0.54 ps.
+
+The thinnest margins are at BC hold and WC setup. The BC hold slack of
+``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
+write data of a sign macro of ``u_new_signs``, that of ``scw_wctl`` 9.03 ps,
+between two registers of its entry delay (``llr_q[0][497]`` to
+``llr_q[1][497]``), and that of ``scw_ohp`` 9.59 ps, from ``u_asm.shifted`` to
+the write data of a block macro. The WC setup slack of ``scw_txfrm`` is 23.00
+ps, on the path that missed in its first attempt (to
+``u_line.scrambled[87]``), that of ``scw_wctl`` 54.15 ps, from the
+``arm.frame_idx`` input to the ``rxctl.claim`` output, that of ``scw_regs``
+68.50 ps, from the ``rst`` input to the ``apb.pready`` output, and that of
+``scw_proc.0`` 76.45 ps, from a ``port.rd_post`` input through the permutation
+network to ``u_perm.picked_q``. The WC hold slack of ``scw_txfrm`` is 21.49
+ps, from a macro of the client FIFO to ``u_fifo.queue``.
 
 The compare points of each equivalence check that ended (outputs and macro
 pins) and the registers of the two sides are listed below. The check leaves
@@ -285,8 +300,8 @@ matched as free registers like every other.
 
 Three units ran at a time, each with two threads, on a machine of 8 cores
 that other jobs shared, with a load average between 11 and 43 during the run.
-The steps ran at about a third of one core per thread, so every time below is
-several times that of a machine of its own. The run times of each unit and the
+Each step got about a third of one core for its two threads, so every time
+below is several times that of a machine of its own. The run times of each unit and the
 peak memory of its largest process are listed below. The layout time is the
 sum of the flow's steps, and the unit's time runs from the start of its
 synthesis to the end of its equivalence check.
@@ -297,12 +312,12 @@ Unit             Synthesis  Layout        Equivalence   Unit          Layout pea
 ``scw_regs``     84 s       12.7 min      3,289 s       71.6 min      0.9 GB        1.5 GB
 ``scw_rxalign``  23 s       5.3 min       150 s         9.3 min       0.9 GB        1.5 GB
 ``scw_wctl``     5 s        1.5 min       17 s          2.4 min       0.7 GB        0.8 GB
-``scw_wmem``     36 s       not finished  not finished  not finished  not finished  not finished
+``scw_wmem``     61 s       not finished  not finished  not finished  not finished  not finished
 ``scw_proc.0``   503 s      65.7 min      238 s         80.9 min      4.8 GB        3.6 GB
-``scw_proc.1``   679 s      not finished  not finished  not finished  not finished  not finished
+``scw_proc.1``   679 s      92.6 min      not finished  not finished  7.2 GB        not finished
 ``scw_ohp``      9 s        5.1 min       58 s          7.2 min       1.0 GB        1.0 GB
 ``scw_stat``     1 s        0.9 min       5 s           1.9 min       0.4 GB        0.2 GB
-``scw_txfrm``    13 s       4.9 min       52 s          not kept      0.9 GB        0.8 GB
+``scw_txfrm``    9 s        3.7 min       45 s          5.4 min       0.9 GB        0.7 GB
 ``scw_enc``      17 s       7.4 min       81 s          10.3 min      1.1 GB        1.0 GB
 ===============  =========  ============  ============  ============  ============  ================
 
@@ -326,8 +341,8 @@ Top netlist                one netlist of the top      1,462,348 cells       ``m
                                                        (255,138 registers,
                                                        163 macros)
 Test ``regs_basic_z40p3``  passes                      passes at cycle 8440  ``make pnr-netlist-test``
-Test ``e2e_awgn_z40p3``    passes                      not finished          ``make pnr-netlist-test``
-Reset from X               every control output known  not finished          ``make pnr-netlist-reset``
+Test ``e2e_awgn_z40p3``    passes                      passes at cycle 3827  ``make pnr-netlist-test``
+Reset from X               every control output known  known for 256 cycles  ``make pnr-netlist-reset``
 =========================  ==========================  ====================  ==========================
 
 The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level test
@@ -365,16 +380,17 @@ Unit             Clock tree  Hook after  Global routing  Limit repair
 ``scw_rxalign``  10,343                  8,620           191
 ``scw_wctl``     8,663       14,132      975             576
 ``scw_proc.0``   33,959      0           7,981           1,842
+``scw_proc.1``   82,503      8,711       5,788           1,155
 ``scw_ohp``      11,680                  4,868           783
 ``scw_stat``     1,079                   1,065           4
-``scw_txfrm``    6,947                   4,911           1,853
+``scw_txfrm``    6,971                   3,628           2,046
 ``scw_enc``      13,728                  2,848           0
 ===============  ==========  ==========  ==============  ============
 
 In this run the hook after the clock tree inserted 14,132 cells in
-``scw_wctl`` and none in ``scw_proc.0``. In ``scw_proc.1``, whose layout had
-not finished, the clock tree step's own repair inserted 82,503 cells and left
-14 ends below the hold margin, and the hook inserted 8,711 more.
+``scw_wctl`` and none in ``scw_proc.0``. In ``scw_proc.1`` the clock tree
+step's own repair inserted 82,503 cells and left 14 ends below the hold
+margin, and the hook inserted 8,711 more.
 
 The hook after the clock tree (``hold_repair.tcl``) is needed where the clock
 tree step's own repair stops at its limit of inserted cells, which it did in
@@ -412,9 +428,9 @@ Slew margin 20 %, no hold buffers        ``scw_proc.1``: one inverter (INVx4) dr
 Slew margin 40 %, no hold buffers        no violation in any unit
 =======================================  ==============================================
 
-In this run the slew repair of the step found 1,394 pins within its margin in
-the first attempt of ``scw_txfrm``, 727 in ``scw_proc.0`` and at most 52 in
-each other unit that finished, and none within the capacitance margin. The
+In this run the slew repair of the step found 1,252 pins within its margin in
+``scw_proc.1``, 922 in the second attempt of ``scw_txfrm``, 727 in
+``scw_proc.0`` and at most 52 in each other unit that finished, and none within the capacitance margin. The
 hold cells that the step inserted afterwards are in the last column of the
 table above.
 
@@ -425,10 +441,12 @@ The following were not run or are not covered:
 
 - The layout of ``scw_wmem`` on this commit. Its first attempt stopped at pin
   placement, because its 32,799 pins did not fit the 26,796 places on the
-  edge of a 40 % die. The second attempt, at 24 % (section 2), had not finished when the figures were taken.
-- A closed layout of ``scw_txfrm`` (section 5). Its second attempt had not finished when the figures were taken.
-- The units that had not finished when the figures were taken (``scw_proc.1``) and
-  the checks of the top netlist (section 6).- The layout of the top level with the units as blocks. The units are laid
+  edge of a 40 % die. The second attempt, at 24 % (section 2), placed its
+  pins in 34,532 places and was in global placement when the figures were
+  taken.
+- A closed layout of ``scw_proc.1`` (section 5), and its equivalence check,
+  which had not ended when the figures were taken.
+- The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3.
 - A fanout limit. Neither the libraries nor the constraints set one, so the
