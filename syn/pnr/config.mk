@@ -93,6 +93,14 @@ export PLACE_DENSITY      = 0.45
 export SETUP_SLACK_MARGIN = 50
 endif
 
+# The four-to-one lane select sits between the rd_post inputs and the read
+# register of scw_proc.1, so those input paths carry the select as well as
+# the hold chains, and the run with a 50 ps margin missed WC setup by
+# 40.24 ps on one of them. Its hold repair keeps a wider setup margin.
+ifeq ($(DESIGN_NICKNAME),scw_proc.1)
+export SETUP_SLACK_MARGIN = 120
+endif
+
 # The posterior conveyor of scw_wmem passes from one segment to the next
 # through an inverter alone, and detailed routing took at least 12 ps of hold
 # slack at BC from such a path after repair had left it 10 ps. Its hold
