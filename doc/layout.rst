@@ -13,9 +13,13 @@ equivalence checker. The whole reduced top is also synthesized flat and run
 in the simulator. The tools that run each step are named in ``tools/``.
 
 Every result of this document comes from one run of ``make pnr`` on commit
-``f250903``, started as ``make pnr PNR_JOBS=3 PNR_LONG_UNITS="scw_proc.1
-scw_wmem"``, so that three units ran side by side and these two started
-first. Figures of earlier runs appear only as the reason for a setting
+``484eb4f``, started as ``make pnr PNR_JOBS=3``, so that three units ran side
+by side and the two processors started first. The second attempts of
+``scw_txfrm`` and ``scw_wmem`` ran as ``make pnr-unit-UNIT`` with the settings
+of section 2, on commits ``5478e06`` and ``305382e``, which change only those
+settings. The figures were taken 109 minutes into the run, before it had
+finished, and a unit without figures had not finished that step by then
+(section 8). Figures of earlier runs appear only as the reason for a setting
 (sections 2 and 7).
 
 1 Flow
@@ -83,7 +87,9 @@ differ from the platform's defaults are listed below.
 Variable                   Value                   Reason
 =========================  ======================  ======================================
 ``CORNERS``                ``WC BC``               Slow and fast corner sign-off
-``CORE_UTILIZATION``       40 %                    Room for macros, hold cells and repair
+``CORE_UTILIZATION``       40 %, and 24 % in       Room for macros, hold cells and repair.
+                           ``scw_wmem``            The 32,799 pins of ``scw_wmem`` need a
+                                                   die edge of 1,574 um or more
 ``CORE_ASPECT_RATIO``      1
 ``PLACE_DENSITY``          0.60, and 0.45 in       Room beside the hold chains at the
                            ``scw_wmem`` and the    inputs (section 7)
@@ -98,7 +104,8 @@ Variable                   Value                   Reason
                                                    edge
 ``TNS_END_PERCENT``        100                     Every failing end is repaired
 ``SETUP_SLACK_MARGIN``     0, and 50 ps in         Hold cells are placed only where 50 ps
-                           ``scw_wmem`` and the    of setup slack stays for the routes
+                           ``scw_wmem``,           of setup slack stays for the routes
+                           ``scw_txfrm`` and the   (section 5 for ``scw_txfrm``)
                            processors
 ``HOLD_SLACK_MARGIN``      20 ps, and 10 ps in     Hold repair works on global-route
                            ``scw_wctl`` and the    parasitics, and extraction after
@@ -171,25 +178,26 @@ pin to check, and the report check gives it as ``no_limit``.
 The layout units are those of the reduced build's synthesis partition, less
 the top level, read from one make variable (``PNR_UNITS``). ``scw_proc.N`` is
 ``scw_proc`` with ``PROC_INDEX`` N, and processors 1 and 2 of the build are
-alike, so ``scw_proc.1`` stands for both. The units, with the size of their
-netlists before layout and after routing, are listed below. Routed cells are
-standard cells other than fill, including the tap, clock tree and repair
-cells.
+alike, so ``scw_proc.1`` stands for both. The units that finished their
+layout, with the size of their netlists before layout and after routing, are
+listed below. Routed cells are standard cells other than fill, including the
+tap, clock tree and repair cells.
 
-================  ================================  ===========  ==========  ======  =========
-Unit              Function                          Synthesized  Routed      Macros  Die (um2)
-================  ================================  ===========  ==========  ======  =========
-``scw_regs``      APB4 registers, profile slots     33,094       55,045      0       12,713
-``scw_rxalign``   Alignment hunt, descrambling      45,454       72,752      0       17,854
-``scw_wctl``      Chain and window control          26,435       47,559      0       11,902
-``scw_wmem``      Window memory                     229,867      492,665     6       95,256
-``scw_proc.0``    Check processor 0                 255,135      343,345     28      88,754
-``scw_proc.1``    Check processors 1 and 2          354,932      519,624     42      124,890
-``scw_ohp``       Syndromes, vote, client blocks    39,890       67,054      23      21,087
-``scw_stat``      Counters and histogram            4,321        7,549       0       1,782
-``scw_txfrm``     Client FIFO, framer, line stage   24,106       51,502      36      29,384
-``scw_enc``       Coupled encoder                   48,805       75,817      0       17,359
-================  ================================  ===========  ==========  ======  =========
+===============  ===============================  ===========  =======  ======  =========
+Unit             Function                         Synthesized  Routed   Macros  Die (um2)
+===============  ===============================  ===========  =======  ======  =========
+``scw_regs``     APB4 registers, profile slots    41,401       67,516   0       15,709
+``scw_rxalign``  Alignment hunt, descrambling     45,376       70,924   0       17,842
+``scw_wctl``     Chain and window control         38,111       67,662   0       16,970
+``scw_proc.0``   Check processor 0                265,958      365,400  28      92,432
+``scw_proc.1``   Check processors 1 and 2         365,861      545,823  42      128,867
+``scw_ohp``      Syndromes, vote, client blocks   46,588       75,744   23      23,306
+``scw_stat``     Counters and histogram           4,321        7,549    0       1,782
+``scw_txfrm``    Client FIFO, framer, line stage  24,140       47,855   36      29,398
+``scw_enc``      Coupled encoder                  58,765       85,227   0       20,601
+===============  ===============================  ===========  =======  ======  =========
+
+``scw_wmem`` had not finished its layout when the figures were taken.
 
 ``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
 the names of the RTL, because the equivalence check of their routed netlists
@@ -199,97 +207,119 @@ free to merge and recode them.
 5 Results
 =========
 
-The results of each unit are listed below, as ``make pnr`` measured them
-(``make pnr-unit-UNIT`` for one unit). The target of every slack is 0 ps or
-more, and of the DRC and unrouted counts zero. Slacks are in picoseconds.
+The results of each unit that finished its layout are listed below, as
+``make pnr`` measured them (``make pnr-unit-UNIT`` for one unit). The target
+of every slack is 0 ps or more, and of the DRC and unrouted counts zero.
+Slacks are in picoseconds.
 
-================  ========  =======  ========  =======  =====  ========  ===========
-Unit              WC setup  WC hold  BC setup  BC hold  DRC    Unrouted  Equivalence
-================  ========  =======  ========  =======  =====  ========  ===========
-``scw_regs``      70.24     91.55    257.70    15.03    0      0         proved
-``scw_rxalign``   886.61    83.09    1,249.37  16.00    0      0         proved
-``scw_wctl``      86.11     75.59    284.96    8.75     0      0         proved
-``scw_wmem``      40.04     55.21    878.01    5.56     0      0         proved
-``scw_proc.0``    286.28    58.80    976.18    5.83     0      0         proved
-``scw_proc.1``    60.91     62.82    856.85    8.18     0      0         proved
-``scw_ohp``       119.40    84.38    301.69    11.87    0      0         proved
-``scw_stat``      176.25    77.88    869.61    18.80    0      0         proved
-``scw_txfrm``     80.13     22.97    308.93    16.32    0      0         proved
-``scw_enc``       538.13    86.87    1,071.70  16.01    0      0         proved
-================  ========  =======  ========  =======  =====  ========  ===========
+===============  ========  =======  ========  =======  ===  ========  ============
+Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
+===============  ========  =======  ========  =======  ===  ========  ============
+``scw_regs``     68.50     94.65    273.93    15.95    0    0         proved
+``scw_rxalign``  918.92    81.50    1,254.56  14.94    0    0         proved
+``scw_wctl``     54.15     78.09    268.39    9.03     0    0         proved
+``scw_proc.0``   76.45     44.83    852.86    6.49     0    0         proved
+``scw_proc.1``   -40.24    63.24    821.49    0.54     0    0         not finished
+``scw_ohp``      363.98    79.39    430.36    9.59     0    0         proved
+``scw_stat``     176.25    77.88    869.61    18.80    0    0         proved
+``scw_txfrm``    23.00     21.49    283.32    12.47    0    0         proved
+``scw_enc``      465.09    88.79    1,037.64  17.51    0    0         proved
+===============  ========  =======  ========  =======  ===  ========  ============
 
-The limit violations of each unit after extraction are listed below, against
-a target of zero for each. No pin has a fanout limit (section 3).
+The limit violations of each of these units after extraction are listed below,
+against a target of zero for each. No pin has a fanout limit (section 3).
 
-================  =======  ======  =======  ======  ========
-Unit              Slew WC  Cap WC  Slew BC  Cap BC  Fanout
-================  =======  ======  =======  ======  ========
-``scw_regs``      0        0       0        0       no limit
-``scw_rxalign``   0        0       0        0       no limit
-``scw_wctl``      0        0       0        0       no limit
-``scw_wmem``      0        0       0        0       no limit
-``scw_proc.0``    0        0       0        0       no limit
-``scw_proc.1``    0        0       0        0       no limit
-``scw_ohp``       0        0       0        0       no limit
-``scw_stat``      0        0       0        0       no limit
-``scw_txfrm``     0        0       0        0       no limit
-``scw_enc``       0        0       0        0       no limit
-================  =======  ======  =======  ======  ========
+===============  =======  ======  =======  ======  ========
+Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
+===============  =======  ======  =======  ======  ========
+``scw_regs``     0        0       0        0       no limit
+``scw_rxalign``  0        0       0        0       no limit
+``scw_wctl``     0        0       0        0       no limit
+``scw_proc.0``   0        0       0        0       no limit
+``scw_proc.1``   4        0       1        0       no limit
+``scw_ohp``      0        0       0        0       no limit
+``scw_stat``     0        0       0        0       no limit
+``scw_txfrm``    0        0       0        0       no limit
+``scw_enc``      0        0       0        0       no limit
+===============  =======  ======  =======  ======  ========
+
+One slack missed its target in a first attempt. The WC setup slack of
+``scw_txfrm`` was -18.01 ps, from the ``from_enc.phase`` input to
+``u_line.scrambled``, on a path of about 600 ps of logic and about 1,430 ps
+of hold cells that the hold repairs inserted while the estimate of setup still
+passed. Its second attempt kept 50 ps of setup slack in those repairs
+(section 2) and closed, and the tables give that attempt.
+
+``scw_proc.1`` misses its targets, and no second attempt had been run when
+the figures were taken. Its WC setup slack is -40.24 ps, from the
+``port.rd_post[1799]`` input through the lane select to
+``u_perm.picked_q[4][24][4]``, on a path of about 370 ps of logic and about
+1,900 ps of hold cells, with the clock reaching the register 455 ps after
+the clock port. Four pins miss the slew limit at WC, by up to 51.01 ps
+(``rebuffer36357/A``), and the same pin misses it at BC by 11.11 ps. Its BC
+hold slack is 0.54 ps.
 
 The thinnest margins are at BC hold and WC setup. The BC hold slack of
-``scw_wmem`` is 5.56 ps, from one cell of the posterior conveyor to the next
-(``g_seg[0].u_seg.cell_q[12][62]`` to ``cell_q[13][62]``). That of
-``scw_proc.0`` is 5.83 ps and that of ``scw_proc.1`` 8.18 ps, each from a
-register of ``new_rows`` to the same bit of ``out_rows``, and that of
-``scw_wctl`` 8.75 ps, between two registers of its entry delay. The WC setup
-slack of ``scw_wmem`` is 40.04 ps, from the ``entry.flush`` input to
-``g_seg[1].u_seg.bin_q[0][0]``, and that of ``scw_proc.1`` 60.91 ps, from a
-``port.rd_post`` input through the permutation network to
-``u_perm.clamped_q``. The WC hold slack of ``scw_txfrm`` is 22.97 ps.
+``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
+write data of a sign macro of ``u_new_signs``, that of ``scw_wctl`` 9.03 ps,
+between two registers of its entry delay (``llr_q[0][497]`` to
+``llr_q[1][497]``), and that of ``scw_ohp`` 9.59 ps, from ``u_asm.shifted`` to
+the write data of a block macro. The WC setup slack of ``scw_txfrm`` is 23.00
+ps, on the path that missed in its first attempt (to
+``u_line.scrambled[87]``), that of ``scw_wctl`` 54.15 ps, from the
+``arm.frame_idx`` input to the ``rxctl.claim`` output, that of ``scw_regs``
+68.50 ps, from the ``rst`` input to the ``apb.pready`` output, and that of
+``scw_proc.0`` 76.45 ps, from a ``port.rd_post`` input through the permutation
+network to ``u_perm.picked_q``. The WC hold slack of ``scw_txfrm`` is 21.49
+ps, from a macro of the client FIFO to ``u_fifo.queue``.
 
-The compare points of each equivalence check (outputs and macro pins) and the
-registers of the two sides are listed below. The check leaves registers free,
-so they need not pair one to one. The RTL side holds more registers, because
-synthesis removes those that are unread, constant or equal to another.
+The compare points of each equivalence check that ended (outputs and macro
+pins) and the registers of the two sides are listed below. The check leaves
+registers free, so they need not pair one to one. The RTL side can hold more
+registers, because synthesis removes those that are unread, constant or equal
+to another.
 
-================  ===============  ===============  =================
-Unit              Compare points   RTL registers    Netlist registers
-================  ===============  ===============  =================
-``scw_regs``      2,572            8,098            8,015
-``scw_rxalign``   977              10,718           10,289
-``scw_wctl``      1,481            13,023           12,858
-``scw_wmem``      12,968           90,382           90,346
-``scw_proc.0``    10,013           29,532           27,722
-``scw_proc.1``    11,497           35,297           35,231
-``scw_ohp``       3,474            6,785            6,548
-``scw_stat``      576              1,088            1,088
-``scw_txfrm``     5,387            5,027            5,020
-``scw_enc``       171              5,512            5,402
-================  ===============  ===============  =================
+===============  ==============  =============  =================
+Unit             Compare points  RTL registers  Netlist registers
+===============  ==============  =============  =================
+``scw_regs``     2,576           9,878          9,793
+``scw_rxalign``  977             10,718         10,289
+``scw_wctl``     1,484           18,854         18,688
+``scw_proc.0``   11,293          32,012         30,038
+``scw_ohp``      3,474           7,470          7,224
+``scw_stat``     576             1,088          1,088
+``scw_txfrm``    5,387           5,037          5,030
+``scw_enc``      171             5,705          5,595
+===============  ==============  =============  =================
+
+The check of ``scw_regs`` ended 311 s inside its budget of 3,600 s
+(``PNR_EQ_WALL``), after 1,978 s of processor time, so on a busier machine it
+can end with no answer, which fails the unit. The row flag copies of
+``scw_cnp``, which carry keep, stay in the netlist of ``scw_proc.0`` and are
+matched as free registers like every other.
 
 Three units ran at a time, each with two threads, on a machine of 8 cores
-that other jobs shared. The whole run took 26 minutes. The run times of
-each unit and the peak memory of its largest process are listed below. The
-layout time is the sum of the flow's steps, and the unit's time runs from the
-start of its synthesis to the end of its equivalence check.
+that other jobs shared, with a load average between 11 and 43 during the run.
+Each step got about a third of one core for its two threads, so every time
+below is several times that of a machine of its own. The run times of each unit and the
+peak memory of its largest process are listed below. The layout time is the
+sum of the flow's steps, and the unit's time runs from the start of its
+synthesis to the end of its equivalence check.
 
-================  =========  ==========  ===========  ==========  ===========  ================
-Unit              Synthesis  Layout      Equivalence  Unit        Layout peak  Equivalence peak
-================  =========  ==========  ===========  ==========  ===========  ================
-``scw_regs``      9 s        1.4 min     45 s         2.8 min     0.8 GB       1.1 GB
-``scw_rxalign``   9 s        1.7 min     71 s         3.4 min     1.0 GB       1.5 GB
-``scw_wctl``      1 s        0.6 min     7 s          1.2 min     0.6 GB       0.6 GB
-``scw_wmem``      23 s       6.1 min     64 s         8.1 min     4.8 GB       3.3 GB
-``scw_proc.0``    42 s       13.2 min    181 s        17.8 min    4.9 GB       3.4 GB
-``scw_proc.1``    83 s       17.7 min    331 s        25.6 min    7.2 GB       4.6 GB
-``scw_ohp``       4 s        2.0 min     24 s         3.1 min     1.0 GB       0.9 GB
-``scw_stat``      0.5 s      0.3 min     2 s          0.9 min     0.4 GB       0.2 GB
-``scw_txfrm``     4 s        2.2 min     15 s         3.1 min     0.9 GB       0.8 GB
-``scw_enc``       8 s        2.7 min     21 s         3.9 min     1.0 GB       0.9 GB
-================  =========  ==========  ===========  ==========  ===========  ================
-
-A processor unit leaves 8 to 12 GB in its build folder (``scw_proc.0`` and
-``scw_proc.1``).
+===============  =========  ============  ============  ============  ============  ================
+Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
+===============  =========  ============  ============  ============  ============  ================
+``scw_regs``     84 s       12.7 min      3,289 s       71.6 min      0.9 GB        1.5 GB
+``scw_rxalign``  23 s       5.3 min       150 s         9.3 min       0.9 GB        1.5 GB
+``scw_wctl``     5 s        1.5 min       17 s          2.4 min       0.7 GB        0.8 GB
+``scw_wmem``     61 s       not finished  not finished  not finished  not finished  not finished
+``scw_proc.0``   503 s      65.7 min      238 s         80.9 min      4.8 GB        3.6 GB
+``scw_proc.1``   679 s      92.6 min      not finished  not finished  7.2 GB        not finished
+``scw_ohp``      9 s        5.1 min       58 s          7.2 min       1.0 GB        1.0 GB
+``scw_stat``     1 s        0.9 min       5 s           1.9 min       0.4 GB        0.2 GB
+``scw_txfrm``    9 s        3.7 min       45 s          5.4 min       0.9 GB        0.7 GB
+``scw_enc``      17 s       7.4 min       81 s          10.3 min      1.1 GB        1.0 GB
+===============  =========  ============  ============  ============  ============  ================
 
 6 Top Netlist
 =============
@@ -301,27 +331,26 @@ refuses any parameters other than those that the netlist was built with. The
 cell models of the platform run without their specify blocks, and the register
 file macros run from the project's own models. The results are listed below.
 
-==========================  ==========================  ====================  ============================
-Check                       Target                      Result                Measured by
-==========================  ==========================  ====================  ============================
-Top netlist                 one netlist of the top      1,392,858 cells       ``make pnr-netlist-synth``
-                                                        (230,643 registers,
-                                                        163 macros)
-Test ``regs_basic_z40p3``   passes                      passes at cycle 6496  ``make pnr-netlist-test``
-Test ``e2e_awgn_z40p3``     passes                      passes at cycle 3439  ``make pnr-netlist-test``
-Reset from X                every control output known  known for 256 cycles  ``make pnr-netlist-reset``
-==========================  ==========================  ====================  ============================
+A check marked not finished had not ended when the figures were taken
+(section 8).
 
-The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level
-test list, with their seed and watchdog there, and each must be a test of the
+=========================  ==========================  ====================  ==========================
+Check                      Target                      Result                Measured by
+=========================  ==========================  ====================  ==========================
+Top netlist                one netlist of the top      1,462,348 cells       ``make pnr-netlist-synth``
+                                                       (255,138 registers,
+                                                       163 macros)
+Test ``regs_basic_z40p3``  passes                      passes at cycle 8440  ``make pnr-netlist-test``
+Test ``e2e_awgn_z40p3``    passes                      passes at cycle 3827  ``make pnr-netlist-test``
+Reset from X               every control output known  known for 256 cycles  ``make pnr-netlist-reset``
+=========================  ==========================  ====================  ==========================
+
+The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level test
+list, with their seed and watchdog there, and each must be a test of the
 reduced build (``z40p3``). ``regs_basic_z40p3`` works the registers over APB
 and carries no client traffic. ``e2e_awgn_z40p3`` sends rate 5/6 client
 traffic through the transmitter, the model's AWGN channel at 6.0 dB and the
-receiver, with the decoder at 3 iterations. On the netlist it checked 348
-transmitted positions against their checks and the model, matched 76 client
-blocks and 17 counter words with the model (299,520 decoded bits, 1,407
-corrected), and lost or duplicated no block, and every delivery left at the
-cycle of the Interface Specification.
+receiver, with the decoder at 3 iterations.
 
 The reset check starts every register of the netlist at X, holds ``rst_n`` low
 for 16 cycles with the APB, client and line controls idle and every data input
@@ -329,8 +358,7 @@ at X, and then watches the control outputs (``pready``, ``pslverr``, ``irq``,
 ``s_axis_tready``, ``tx_valid``, ``m_axis_tvalid``, ``m_axis_tuser``) for 256
 cycles. Any X or Z on any of them at any sample fails it.
 
-The synthesis of the top took 239 s with a peak of 3.4 GB, and each test and
-the reset check took under a minute.
+The synthesis of the top took 508 s with a peak of 3.3 GB.
 
 7 Hold Chains and Limits
 ========================
@@ -342,22 +370,27 @@ path from an input port needs a chain of hold cells at BC. The entry delay of
 registers that feed each other directly and need them too. The hold cells
 that each repair inserted are listed below. Besides the ends that miss hold,
 each repair pads ends that meet it narrowly. Units without the hook after the
-clock tree show no figure in its column.
+clock tree show no figure in its column, and units that had not finished
+their layout are left out.
 
-================  ============  ============  ==============  =============
-Unit              Clock tree    Hook after    Global routing  Limit repair
-================  ============  ============  ==============  =============
-``scw_regs``      7,946                       7,216           141
-``scw_rxalign``   10,340                      10,582          93
-``scw_wctl``      6,209         9,177         653             472
-``scw_wmem``      53,943        141,697       21,741          5,421
-``scw_proc.0``    28,298        0             8,104           2,492
-``scw_proc.1``    66,996        0             16,371          4,161
-``scw_ohp``       10,160                      5,420           689
-``scw_stat``      1,079                       1,065           4
-``scw_txfrm``     7,046                       4,410           4,554
-``scw_enc``       11,634                      5,831           99
-================  ============  ============  ==============  =============
+===============  ==========  ==========  ==============  ============
+Unit             Clock tree  Hook after  Global routing  Limit repair
+===============  ==========  ==========  ==============  ============
+``scw_regs``     9,838                   8,335           142
+``scw_rxalign``  10,343                  8,620           191
+``scw_wctl``     8,663       14,132      975             576
+``scw_proc.0``   33,959      0           7,981           1,842
+``scw_proc.1``   82,503      8,711       5,788           1,155
+``scw_ohp``      11,680                  4,868           783
+``scw_stat``     1,079                   1,065           4
+``scw_txfrm``    6,971                   3,628           2,046
+``scw_enc``      13,728                  2,848           0
+===============  ==========  ==========  ==============  ============
+
+In this run the hook after the clock tree inserted 14,132 cells in
+``scw_wctl`` and none in ``scw_proc.0``. In ``scw_proc.1`` the clock tree
+step's own repair inserted 82,503 cells and left 14 ends below the hold
+margin, and the hook inserted 8,711 more.
 
 The hook after the clock tree (``hold_repair.tcl``) is needed where the clock
 tree step's own repair stops at its limit of inserted cells, which it did in
@@ -395,16 +428,24 @@ Slew margin 20 %, no hold buffers        ``scw_proc.1``: one inverter (INVx4) dr
 Slew margin 40 %, no hold buffers        no violation in any unit
 =======================================  ==============================================
 
-In the sign-off run the slew repair of the step found 1,152 pins within its
-margin (and 23 within the capacitance margin) in ``scw_txfrm``, 1,011 in ``scw_proc.1``, 279 in ``scw_proc.0``, 229
-in ``scw_wmem`` and at most 71 in each other unit. The hold cells that the
-step inserted afterwards are in the last column of the table above.
+In this run the slew repair of the step found 1,252 pins within its margin in
+``scw_proc.1``, 922 in the second attempt of ``scw_txfrm``, 727 in
+``scw_proc.0`` and at most 52 in each other unit that finished, and none within the capacitance margin. The
+hold cells that the step inserted afterwards are in the last column of the
+table above.
 
 8 Not Run
 =========
 
 The following were not run or are not covered:
 
+- The layout of ``scw_wmem`` on this commit. Its first attempt stopped at pin
+  placement, because its 32,799 pins did not fit the 26,796 places on the
+  edge of a 40 % die. The second attempt, at 24 % (section 2), placed its
+  pins in 34,532 places and was in global placement when the figures were
+  taken.
+- A closed layout of ``scw_proc.1`` (section 5), and its equivalence check,
+  which had not ended when the figures were taken.
 - The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3.

@@ -93,12 +93,27 @@ export PLACE_DENSITY      = 0.45
 export SETUP_SLACK_MARGIN = 50
 endif
 
+# The four-to-one lane select sits between the rd_post inputs and the read
+# register of scw_proc.1, so those input paths carry the select as well as
+# the hold chains, and the run with a 50 ps margin missed WC setup by
+# 40.24 ps on one of them. Its hold repair keeps a wider setup margin.
+ifeq ($(DESIGN_NICKNAME),scw_proc.1)
+export SETUP_SLACK_MARGIN = 120
+endif
+
 # The posterior conveyor of scw_wmem passes from one segment to the next
 # through an inverter alone, and detailed routing took at least 12 ps of hold
 # slack at BC from such a path after repair had left it 10 ps. Its hold
 # margin goes back to 20 ps.
 ifeq ($(DESIGN_NICKNAME),scw_wmem)
 export HOLD_SLACK_MARGIN  = 20
+endif
+
+# scw_wmem now has 32,799 pins, and the die of 40 % utilization gives
+# 26,796 pin places on its 1,292 um edge, so pin placement stops. At 24 %
+# the edge is about 1,664 um and gives some 34,500 places, 5 % to spare.
+ifeq ($(DESIGN_NICKNAME),scw_wmem)
+export CORE_UTILIZATION   = 24
 endif
 
 # ----------------------------------------------------------------------------
@@ -137,4 +152,12 @@ override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
                            OAI31xp67_ASAP7* SDF* ICG*
 export DONT_USE_CELLS
+endif
+
+# The hold chains of scw_txfrm took WC setup to -18.01 ps after extraction,
+# on a path from the from_enc.phase input to u_line.scrambled that carried
+# about 1,430 ps of hold cells. Hold cells keep 50 ps of setup slack, as in the
+# processors.
+ifeq ($(DESIGN_NICKNAME),scw_txfrm)
+export SETUP_SLACK_MARGIN = 50
 endif
