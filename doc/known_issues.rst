@@ -131,3 +131,40 @@ it is by design. An open item is still to be closed.
        reads one cycle high.
      - Every latency run uses offset 0, so no figure is affected, and the
        error is on the safe side.
+   * - 14
+     - Open
+     - The layout of ``scw_proc.1`` does not close after two attempts. Its
+       second attempt meets setup and hold at both corners (46.45 ps WC
+       setup, 2.00 ps BC hold) and has no DRC or unrouted net, but five pins
+       miss the slew limit at WC and one at BC after extraction. The first
+       attempt missed WC setup by 40.24 ps (Layout Results, section 5).
+     - The four-to-one lane select now sits between the ``rd_post`` inputs
+       and the read register, so those input paths carry the select as well
+       as the hold chains that the input delays need. Registering the inputs
+       ahead of the select would part the two, which was not tried.
+   * - 15
+     - Open
+     - The scoreboard of the top-level testbench infers an untrusted overhead
+       from every delivered block of a frame being marked, and takes a
+       corrupt marked block inside a gap to stand for one missing block.
+     - The model's interface to the testbench does not report whether a
+       frame's overhead was trusted. Every delivered block is still compared
+       with the model block for block, which catches a real loss that this
+       rule would excuse.
+   * - 16
+     - Open
+     - The equivalence check of the routed ``scw_regs`` took 3,289 s of its
+       3,600 s budget on a loaded machine, against 45 s in release 1.0, and
+       the BC hold slack of ``scw_proc.1`` is 2.00 ps.
+     - The cause of the longer check is not found. A check that ends with no
+       answer fails the unit, and the budget is kept.
+   * - 17
+     - Open
+     - The layout of ``scw_wmem`` has no finished run on the memory-3 RTL.
+       The first attempt stopped at pin placement, because its 32,799 pins
+       did not fit the edge of a die at 40 % utilization. The second, at
+       24 %, was stopped in global placement on a loaded machine, and a third
+       had not finished (Layout Results, section 8).
+     - The window memory gained a stage, the shared read cells and the
+       two-delta taps, so its pin count and area grew. It closed in release
+       1.0 with 40.04 ps of WC setup slack.

@@ -15,9 +15,10 @@ in the simulator. The tools that run each step are named in ``tools/``.
 Every result of this document comes from one run of ``make pnr`` on commit
 ``484eb4f``, started as ``make pnr PNR_JOBS=3``, so that three units ran side
 by side and the two processors started first. The second attempts of
-``scw_txfrm`` and ``scw_wmem`` ran as ``make pnr-unit-UNIT`` with the settings
-of section 2, on commits ``5478e06`` and ``305382e``, which change only those
-settings. The figures were taken 109 minutes into the run, before it had
+``scw_txfrm``, ``scw_wmem`` and ``scw_proc.1`` ran as ``make pnr-unit-UNIT``
+with the settings of section 2, on commits ``5478e06``, ``305382e`` and
+``f3b0a17``, which change only those settings. The second attempt of
+``scw_proc.1`` and a third of ``scw_wmem`` ran on an otherwise quiet machine. The figures were taken 109 minutes into the run, before it had
 finished, and a unit without figures had not finished that step by then
 (section 8). Figures of earlier runs appear only as the reason for a setting
 (sections 2 and 7).
@@ -219,7 +220,7 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalenc
 ``scw_rxalign``  918.92    81.50    1,254.56  14.94    0    0         proved
 ``scw_wctl``     54.15     78.09    268.39    9.03     0    0         proved
 ``scw_proc.0``   76.45     44.83    852.86    6.49     0    0         proved
-``scw_proc.1``   -40.24    63.24    821.49    0.54     0    0         not finished
+``scw_proc.1``   46.45     58.72    865.35    2.00     0    0         proved
 ``scw_ohp``      363.98    79.39    430.36    9.59     0    0         proved
 ``scw_stat``     176.25    77.88    869.61    18.80    0    0         proved
 ``scw_txfrm``    23.00     21.49    283.32    12.47    0    0         proved
@@ -236,7 +237,7 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ``scw_rxalign``  0        0       0        0       no limit
 ``scw_wctl``     0        0       0        0       no limit
 ``scw_proc.0``   0        0       0        0       no limit
-``scw_proc.1``   4        0       1        0       no limit
+``scw_proc.1``   5        0       1        0       no limit
 ``scw_ohp``      0        0       0        0       no limit
 ``scw_stat``     0        0       0        0       no limit
 ``scw_txfrm``    0        0       0        0       no limit
@@ -250,14 +251,17 @@ of hold cells that the hold repairs inserted while the estimate of setup still
 passed. Its second attempt kept 50 ps of setup slack in those repairs
 (section 2) and closed, and the tables give that attempt.
 
-``scw_proc.1`` misses its targets, and no second attempt had been run when
-the figures were taken. Its WC setup slack is -40.24 ps, from the
+``scw_proc.1`` missed WC setup in its first attempt, by 40.24 ps from the
 ``port.rd_post[1799]`` input through the lane select to
 ``u_perm.picked_q[4][24][4]``, on a path of about 370 ps of logic and about
 1,900 ps of hold cells, with the clock reaching the register 455 ps after
-the clock port. Four pins miss the slew limit at WC, by up to 51.01 ps
-(``rebuffer36357/A``), and the same pin misses it at BC by 11.11 ps. Its BC
-hold slack is 0.54 ps.
+the clock port. Four pins also missed the slew limit at WC. Its second
+attempt kept 120 ps of setup slack in the hold repairs (section 2) and met
+setup and hold at both corners, and the tables give that attempt. It still
+misses the slew limit of 320 ps on five pins at WC, by up to 42.47 ps
+(``hold90180/A``, a hold cell, and ``rebuffer64214/A`` by 41.63 ps), and on
+the first of them at BC by 3.48 ps, so ``scw_proc.1`` does not close. Two
+attempts were made, and the miss is listed in the Known Issues.
 
 The thinnest margins are at BC hold and WC setup. The BC hold slack of
 ``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
@@ -286,6 +290,7 @@ Unit             Compare points  RTL registers  Netlist registers
 ``scw_rxalign``  977             10,718         10,289
 ``scw_wctl``     1,484           18,854         18,688
 ``scw_proc.0``   11,293          32,012         30,038
+``scw_proc.1``   12,777          not counted    not counted
 ``scw_ohp``      3,474           7,470          7,224
 ``scw_stat``     576             1,088          1,088
 ``scw_txfrm``    5,387           5,037          5,030
@@ -304,7 +309,8 @@ Each step got about a third of one core for its two threads, so every time
 below is several times that of a machine of its own. The run times of each unit and the
 peak memory of its largest process are listed below. The layout time is the
 sum of the flow's steps, and the unit's time runs from the start of its
-synthesis to the end of its equivalence check.
+synthesis to the end of its equivalence check. The rows give the run of
+``make pnr``, and the times of the second attempts are not listed.
 
 ===============  =========  ============  ============  ============  ============  ================
 Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
@@ -443,9 +449,10 @@ The following were not run or are not covered:
   placement, because its 32,799 pins did not fit the 26,796 places on the
   edge of a 40 % die. The second attempt, at 24 % (section 2), placed its
   pins in 34,532 places and was in global placement when the figures were
-  taken.
-- A closed layout of ``scw_proc.1`` (section 5), and its equivalence check,
-  which had not ended when the figures were taken.
+  taken. A third attempt with the same settings, on a quieter machine, had
+  passed its clock tree but not finished when this document was written.
+- A closed layout of ``scw_proc.1``, whose second attempt misses the slew
+  limit (section 5).
 - The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3.

@@ -1,10 +1,11 @@
-# Scawtite-SCLDPC 1.0
+# Scawtite-SCLDPC 1.1
 
 One lane of a soft-decision spatially coupled LDPC FEC subsystem in
 SystemVerilog: framer, encoder, aligner, a window decoder of twelve pipelined
 check processors, deframer, APB4 registers and statistics, with profile and
 iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
-384 MHz clock. This is release 1.0.
+384 MHz clock. This is release 1.1, which adds profiles with coupling memory
+3 to release 1.0.
 
 ```
  s_axis 1024b --> scw_txfrm (FIFO, framer, gearbox) --> scw_enc
@@ -21,18 +22,20 @@ iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
 
 ## Features
 
-- Coupled code with circulant size 160 and coupling memory 2, two run-time
-  profiles (rate 5/6 and 7/8) loaded by firmware into two shadowed slots,
-  with legality checks and lane tables derived at load.
-- Encoder with a bidiagonal parity solve closing one position per slot, and
-  chain termination.
+- Coupled code with circulant size 160 and coupling memory 2 or 3. Two
+  run-time profile slots, each loaded by firmware with any legal protograph
+  of rate 5/6 or 7/8 and either memory, with legality checks and lane tables
+  derived at load. Four reference profiles (both rates at both memories).
+- Hitless switches between any two loaded profiles, also between memories.
+- Encoder with a bidiagonal parity solve closing one position per slot, four
+  accumulator sets, and chain termination by M positions under memory M.
 - Line frame of 12 positions with alignment word, announcements, valid map,
   last-frame CRC and PRBS31 scrambling.
 - Aligner that hunts at every bit offset, locks after three hits and drops
   after four misses.
-- Window decoder: a 39-stage posterior conveyor and N_PROC offset min-sum
-  processors with the fixed update schedule of the specification, one
-  position every 6 cycles at any iteration count.
+- Window decoder: a posterior conveyor of 3 N_PROC + 4 stages and N_PROC
+  offset min-sum processors with the fixed update schedule of the
+  specification, one position every 6 cycles at any iteration count.
 - Deframer with syndrome check, trust and marker rules, a three-vote
   announcement arm, and client delivery without TREADY.
 - Profile switch announced in overhead, terminated at a frame boundary and
@@ -59,7 +62,7 @@ make ci
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
 | `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test`; fails under 90% of lines or branches, on a bin never hit, or on missing data |
 | `make formal` | proofs of the window schedule, slot ownership and client block order, and simulator runs of the same properties as bound assertions |
-| `make formal-full` | the block order proof at Z = 160, bounded at 72 cycles |
+| `make formal-full` | the block order proof at Z = 160, bounded at 84 cycles |
 | `make mutants` | every row of the mutant table |
 | `make model` | Murphi models of the profile switch protocol (Debian package rumur) |
 | `make tb-test BUILD_NAME=z160p12` | top-level smoke, throughput and latency at full size |
@@ -74,37 +77,37 @@ from the same bench builds as the tests. The coverage report is written to
 
 ## Measured results
 
-The figures below were measured on the release RTL. The layout figures come
-from commit `f250903`, and every other figure from commit `70964f3`. The
-commits between them change only the layout settings and checks, the
-synthesis rules' checks and the documents.
+The figures below were measured on the memory-3 RTL, whose units have not
+changed since commit `484eb4f`. Each row names the target that measured it,
+and the commit where it differs from that one. The results of release 1.0
+are in the documents of the datasheet that give them.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Fixed against floating point at BER 1e-5, rate 5/6 | at most 0.15 dB | 0.025 dB | `make -C dv/model test` |
-| Fixed against floating point at BER 1e-5, rate 7/8 | at most 0.15 dB | 0.014 dB | `make -C dv/model test` |
-| Throughput at 12 iterations, rate 5/6, full build | one position per 6 cycles | 0.9986 positions per 6 cycles over a window that cuts frames | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
-| Latency, last LLR in to last payload bit out, rate 5/6, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full` |
-| Throughput at 12 iterations, rate 7/8, full build | one position per 6 cycles | 1.0003 positions per 6 cycles from delivered blocks, 0.9967 from the decoded-bit counter | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full_78` |
-| Latency, rate 7/8, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_full_78` |
-| Throughput across a profile switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles (290 positions in 290 slots) | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
-| Latency across a profile switch, full build | at most 360 cycles | 279 cycles | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
-| Profile switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model | `make tb-test BUILD_NAME=z160p12 TESTS=perf_switch_full` |
-| Top-level tests at full size | all pass | 4 of 4 pass | `make tb-test BUILD_NAME=z160p12` |
-| Murphi models of the profile switch | every model and case passes | 8 of 8 pass | `make model` |
-| Top-level tests at Z = 40, 12 processors | all pass | 56 of 56 pass | `make tb-test BUILD_NAME=z40p12` |
-| Top-level tests of the receive-only build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p12_rxonly` |
-| Top-level tests of the reduced build | all pass | 2 of 2 pass | `make tb-test BUILD_NAME=z40p3` |
-| Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 74 of 74 cover points hit | `make coverage` |
-| Formal proofs | every proof passes | window schedule and held profile proved by k-induction, slot ownership by PDR, block order at Z = 40 by k-induction, all unbounded; block order without the priming rule proved to 76 cycles from reset; the same properties pass as assertions in four top-level tests | `make formal` |
-| Mutants | none survives untested | 30 rows: 25 killed, 5 proved equivalent, none survives or is waived | `make mutants` |
-| CI run on two cores | half an hour | 4,090 s, every check passed (missed) | `.ci/run` on a clean clone held to two cores |
-| Largest unit of the reduced build | at most 400,000 cells | 356,243 cells (check processors 1 and 2) | `make synth-units` |
-| Reduced build size | none | 1,420,086 cells by the sum of its units | `make synth-units` |
-| Timing of the reduced units at 384 MHz | no negative slack | worst slack 4.5 ps (check processor 1), by the layout estimate | `make synth-units` |
-| Full build size and timing | `make synth` completes at 384 MHz | 21,369,389 cells as a sum of unit runs, worst slack 4.9 ps | `make synth` |
-| Layout of the reduced build | every unit closes at WC and BC | 10 of 10 units close in one run: every net routed, no DRC violation, no slew or capacitance violation, every routed netlist proved equal to its RTL; worst slack 40.04 ps WC setup (`scw_wmem`), 5.56 ps BC hold (`scw_wmem`) | `make pnr` |
-| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,392,858 cells; `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X | `make pnr` |
+| Fixed against floating point at BER 1e-5, rate 5/6, memory 2 | at most 0.15 dB | 0.025 dB, commit `920185c` | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 7/8, memory 2 | at most 0.15 dB | 0.014 dB, commit `920185c` | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 5/6, memory 3 | at most 0.15 dB | 0.019 dB, commit `920185c` | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 7/8, memory 3 | at most 0.15 dB | 0.011 dB, commit `920185c` | `make -C dv/model test` |
+| Throughput at 12 iterations, full build, rate 5/6 at memory 2 and 3 | one position per 6 cycles | 0.9986 positions per 6 cycles over a window that cuts frames, under each memory | `make tb-test BUILD_NAME=z160p12 TESTS="perf_full perf_full_m3_56"` |
+| Throughput at 12 iterations, full build, rate 7/8 at memory 2 and 3 | one position per 6 cycles | 1.0035 positions per 6 cycles from delivered blocks, 0.9967 from the decoded-bit counter, under each memory | `make tb-test BUILD_NAME=z160p12 TESTS="perf_full_78 perf_full_m3_78"` |
+| Throughput across a switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles: 278 in 278 slots (memory 2 to 2 and 2 to 3), 374 in 374 (3 to 2) | `make tb-test BUILD_NAME=z160p12 TESTS="perf_switch_full perf_switch_full_m2_m3 perf_switch_full_m3_m2"` |
+| Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 297 cycles in every run above, for each rate and memory and across each switch | the same runs |
+| Switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model, in the three switch runs | the same runs |
+| Top-level tests at full size | all pass | 8 of 8 pass | `make tb-test BUILD_NAME=z160p12` |
+| Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays pass | `make model` |
+| Top-level tests at Z = 40, 12 processors | all pass | 97 of 97 pass, commit `920185c` | `make tb-test BUILD_NAME=z40p12` |
+| Top-level tests of the receive-only build | all pass | 3 of 3 pass, commit `920185c` | `make tb-test BUILD_NAME=z40p12_rxonly` |
+| Top-level tests of the reduced build | all pass | 3 of 3 pass, commit `c1453ac` | `make tb-test BUILD_NAME=z40p3` |
+| Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 94 of 94 cover points hit, commit `920185c` | `make coverage` |
+| Formal proofs | every proof passes | window schedule with a memory-3 profile and switches between memories (k-induction, depth 44), held profile (k-induction) and slot ownership (PDR), block order at Z = 40 (k-induction), all unbounded; block order without the priming rule proved to 88 cycles from reset; the same properties pass as assertions in four top-level tests, commit `920185c` | `make formal` |
+| Mutants | none survives untested | 36 rows: 31 killed, 5 proved equivalent, none survives or is waived, commit `920185c` | `make mutants` |
+| CI run | half an hour on two cores | 1,634 s on a clean clone of commit `920185c` on eight cores that layout runs shared, every check passed; not measured on two cores (Known Issues) | `.ci/run` |
+| Largest unit of the reduced build | at most 400,000 cells | 365,178 cells (check processors 1 and 2), commit `6a28d78` | `make synth-units` |
+| Reduced build size | none | 1,501,929 cells by the sum of its units, commit `6a28d78` | `make synth-units` |
+| Timing of the reduced units at 384 MHz | no negative slack | worst slack 8.5 ps (top level), 86.9 ps without it (check processor 1), by the layout estimate, commit `6a28d78` | `make synth-units` |
+| Full build size and timing | `make synth` completes at 384 MHz | 21,871,446 cells as a sum of unit runs, worst slack 12.6 ps (last check processor), commit `ba522c8` | `make synth` |
+| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC violation, no slew or capacitance violation, no negative setup or hold slack, every routed netlist proved equal to its RTL. `scw_proc.1` meets setup and hold (46.45 ps WC setup, 2.00 ps BC hold) and is proved equal, but misses the slew limit on five pins after two attempts. The layout of `scw_wmem` has not finished (missed, Known Issues) | `make pnr` on commit `484eb4f`, second attempts by `make pnr-unit-UNIT` |
+| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,462,348 cells; `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X | `make pnr` on commit `484eb4f` |
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
 unproved property and missing part, and each document of the datasheet says
