@@ -130,7 +130,7 @@ Target                                      Checks
                                             of ``make test``
 ``make formal``                             Window schedule, slot ownership and block order
                                             proofs, and their checkers in the simulator
-``make mutants``                            The 30 rows of the mutant table
+``make mutants``                            The 36 rows of the mutant table
 ``make tb-test BUILD_NAME=z160p12``         Smoke, throughput and latency at full size
 ``make tb-test BUILD_NAME=z40p3``           Two tests of the reduced build
 ``make model``                              Murphi models of the profile switch
