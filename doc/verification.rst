@@ -132,7 +132,7 @@ Target                                      Checks
                                             proofs, and their checkers in the simulator
 ``make mutants``                            The 36 rows of the mutant table
 ``make tb-test BUILD_NAME=z160p12``         Smoke, throughput and latency at full size
-``make tb-test BUILD_NAME=z40p3``           Two tests of the reduced build
+``make tb-test BUILD_NAME=z40p3``           Three tests of the reduced build
 ``make model``                              Murphi models of the profile switch
 ``make synth``, ``make synth-units``        Cell counts and timing estimates
 ``make pnr``                                Layout of the reduced build, unit by unit, and
