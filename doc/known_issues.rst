@@ -163,8 +163,10 @@ it is by design. An open item is still to be closed.
      - The layout of ``scw_wmem`` has no finished run on the memory-3 RTL.
        The first attempt stopped at pin placement, because its 32,799 pins
        did not fit the edge of a die at 40 % utilization. The second, at
-       24 %, was stopped in global placement on a loaded machine, and a third
-       had not finished (Layout Results, section 8).
+       24 %, was stopped in global placement on a loaded machine, and the
+       third stopped in hold repair after the clock tree at the flow's buffer
+       limit, with 209,381 hold buffers and a worst hold slack of -522.93 ps
+       (Layout Results, section 8).
      - The window memory gained a stage, the shared read cells and the
        two-delta taps, so its pin count and area grew. It closed in release
        1.0 with 40.04 ps of WC setup slack.

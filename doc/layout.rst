@@ -449,8 +449,14 @@ The following were not run or are not covered:
   placement, because its 32,799 pins did not fit the 26,796 places on the
   edge of a 40 % die. The second attempt, at 24 % (section 2), placed its
   pins in 34,532 places and was in global placement when the figures were
-  taken. A third attempt with the same settings, on a quieter machine, had
-  passed its clock tree but not finished when this document was written.
+  taken. A third attempt with the same settings, on a quieter machine,
+  failed in the hold repair after the clock tree. It inserted 209,381 hold
+  buffers, reached the flow's buffer limit and stopped with a worst hold
+  slack of -522.93 ps, into a conveyor register of segment 1
+  (``g_seg[1].u_seg.cell_q[16][1055]``). The larger die of the lower
+  utilization spreads the conveyor, and the clock tree's skew between
+  neighbouring cells grew with it. ``scw_wmem`` therefore has no layout on
+  the memory-3 RTL.
 - A closed layout of ``scw_proc.1``, whose second attempt misses the slew
   limit (section 5).
 - The layout of the top level with the units as blocks. The units are laid

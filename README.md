@@ -106,7 +106,7 @@ are in the documents of the datasheet that give them.
 | Reduced build size | none | 1,501,929 cells by the sum of its units, commit `6a28d78` | `make synth-units` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 8.5 ps (top level), 86.9 ps without it (check processor 1), by the layout estimate, commit `6a28d78` | `make synth-units` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,871,446 cells as a sum of unit runs, worst slack 12.6 ps (last check processor), commit `ba522c8` | `make synth` |
-| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC violation, no slew or capacitance violation, no negative setup or hold slack, every routed netlist proved equal to its RTL. `scw_proc.1` meets setup and hold (46.45 ps WC setup, 2.00 ps BC hold) and is proved equal, but misses the slew limit on five pins after two attempts. The layout of `scw_wmem` has not finished (missed, Known Issues) | `make pnr` on commit `484eb4f`, second attempts by `make pnr-unit-UNIT` |
+| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC violation, no slew or capacitance violation, no negative setup or hold slack, every routed netlist proved equal to its RTL. `scw_proc.1` meets setup and hold (46.45 ps WC setup, 2.00 ps BC hold) and is proved equal, but misses the slew limit on five pins after two attempts. `scw_wmem` has no layout after three attempts: the last stopped in hold repair after the clock tree at -522.93 ps (missed, Known Issues) | `make pnr` on commit `484eb4f`, second attempts by `make pnr-unit-UNIT` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,462,348 cells; `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X | `make pnr` on commit `484eb4f` |
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
