@@ -453,10 +453,8 @@ The following were not run or are not covered:
   failed in the hold repair after the clock tree. It inserted 209,381 hold
   buffers, reached the flow's buffer limit and stopped with a worst hold
   slack of -522.93 ps, into a conveyor register of segment 1
-  (``g_seg[1].u_seg.cell_q[16][1055]``). The larger die of the lower
-  utilization spreads the conveyor, and the clock tree's skew between
-  neighbouring cells grew with it. ``scw_wmem`` therefore has no layout on
-  the memory-3 RTL.
+  (``g_seg[1].u_seg.cell_q[16][1055]``). Its cause was not traced, and
+  ``scw_wmem`` therefore has no layout on the memory-3 RTL.
 - A closed layout of ``scw_proc.1``, whose second attempt misses the slew
   limit (section 5).
 - The layout of the top level with the units as blocks. The units are laid
