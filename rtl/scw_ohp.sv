@@ -19,8 +19,6 @@ module scw_ohp
   localparam int SLOT_CNT_W = 4;
   localparam int TRUST_W = 2;
   localparam logic [MEM_W-1:0] MEMORY_M3 = MEM_W'(MAX_MEMORY);
-  localparam logic [POS_W-1:0] CRC_LAST_M2 = POS_W'(POS_PER_FRAME - 1 - MIN_MEMORY);
-  localparam logic [POS_W-1:0] CRC_LAST_M3 = POS_W'(POS_PER_FRAME - 1 - MAX_MEMORY);
   localparam logic [SLOT_CNT_W-1:0] ARM_LEAD_ENDS = SLOT_CNT_W'(ARM_DELAY_SLOTS - 2);
   localparam logic [COL_W-1:0] ALL_COLS = COL_W'(NUM_COLS);
   localparam logic [COL_W-1:0] WORD_COLS = COL_W'(GROUP_COLS);
@@ -280,7 +278,7 @@ module scw_ohp
         current.valid;
 
     // Distance from the judged position to the last CRC position
-    crc_last = (oldest.tag.memory == MEMORY_M3) ? CRC_LAST_M3 : CRC_LAST_M2;
+    crc_last = crc_last_pos(oldest.tag.memory);
     distance = crc_last - oldest.tag.pos;
     crc_position = oldest.tag.pos <= crc_last && distance < POS_W'(oldest.tag.memory);
     case (distance)

@@ -18,17 +18,11 @@ module scw_ohp_crc
     output logic                 crc_ok
 );
 
-  // The CRC positions of a memory-M frame are 12 - 2M to 11 - M.
-  localparam logic [POS_W-1:0] FIRST_POS_M2 = POS_W'(POS_PER_FRAME - 2 * MIN_MEMORY);
-  localparam logic [POS_W-1:0] LAST_POS_M2 = POS_W'(POS_PER_FRAME - 1 - MIN_MEMORY);
-  localparam logic [POS_W-1:0] FIRST_POS_M3 = POS_W'(POS_PER_FRAME - 2 * MAX_MEMORY);
-  localparam logic [POS_W-1:0] LAST_POS_M3 = POS_W'(POS_PER_FRAME - 1 - MAX_MEMORY);
-
   logic [POS_W-1:0] first_pos;
   logic [POS_W-1:0] last_pos;
 
-  assign first_pos = (memory == MEM_W'(MAX_MEMORY)) ? FIRST_POS_M3 : FIRST_POS_M2;
-  assign last_pos  = (memory == MEM_W'(MAX_MEMORY)) ? LAST_POS_M3 : LAST_POS_M2;
+  assign first_pos = crc_first_pos(memory);
+  assign last_pos  = crc_last_pos(memory);
 
   typedef logic [CRC_W-1:0] crc_t;
   typedef crc_t [CRC_W-1:0] matrix_t;

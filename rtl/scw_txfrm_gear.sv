@@ -233,19 +233,15 @@ module scw_txfrm_gear
   logic                 crc_update;
 
   // Termination and CRC places of the frame's memory M
-  logic                 g1_deep;
   logic [    POS_W-1:0] g1_term_pos;
   logic [    POS_W-1:0] g1_crc_first_pos;
   logic [    POS_W-1:0] g1_crc_last_pos;
   logic [  PHASE_W-1:0] g1_crc_last_phase;
   logic                 g1_crc_word;
 
-  assign g1_deep = g1_frame.memory == MEM_W'(MAX_MEMORY);
-  assign g1_term_pos = POS_W'(g1_deep ? POS_PER_FRAME - MAX_MEMORY : POS_PER_FRAME - MIN_MEMORY);
-  assign g1_crc_first_pos = POS_W'(g1_deep ? POS_PER_FRAME - 2 * MAX_MEMORY :
-                                             POS_PER_FRAME - 2 * MIN_MEMORY);
-  assign g1_crc_last_pos = POS_W'(g1_deep ? POS_PER_FRAME - 1 - MAX_MEMORY :
-                                            POS_PER_FRAME - 1 - MIN_MEMORY);
+  assign g1_term_pos = term_first_pos(g1_frame.memory);
+  assign g1_crc_first_pos = crc_first_pos(g1_frame.memory);
+  assign g1_crc_last_pos = crc_last_pos(g1_frame.memory);
   assign g1_crc_last_phase = PHASE_W'(g1_frame.short_rows ? LAST_PHASE : LAST_PHASE - 1);
   assign g1_crc_word = g1_pos >= g1_crc_first_pos && g1_pos <= g1_crc_last_pos &&
       (g1_phase != PHASE_W'(LAST_PHASE) || g1_frame.short_rows);

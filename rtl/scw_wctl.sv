@@ -46,17 +46,6 @@ module scw_wctl
     return PHASE_W'(word_idx - WORD_IDX_W'(word_pos(word_idx)) * NUM_PHASES[WORD_IDX_W-1:0]);
   endfunction
 
-  // Coupling memory of a slot. Only an invalid slot can hold a value other
-  // than 2 or 3, and its frames enter invalid, so that value is read as 2.
-  function automatic logic [MEM_W-1:0] slot_memory(logic [MEM_W-1:0] field);
-    return (int'(field) == MAX_MEMORY) ? MEM_W'(MAX_MEMORY) : MEM_W'(MIN_MEMORY);
-  endfunction
-
-  // First termination position of a frame, 12 - M
-  function automatic logic [POS_W-1:0] term_first(logic [MEM_W-1:0] memory);
-    return POS_W'(POS_PER_FRAME) - POS_W'(memory);
-  endfunction
-
   function automatic logic [PHASE_W-1:0] phase_add(logic [PHASE_W-1:0] phase,
                                                    logic [PHASE_W-1:0] step);
     logic [PHASE_W:0] sum;
@@ -153,13 +142,15 @@ module scw_wctl
   logic                frame_start;
   logic                term_point;
   logic  [  MEM_W-1:0] frame_mem_q;
+  logic  [  POS_W-1:0] term_pos;
 
   assign enter       = side_q[DELAY-1];
   assign enter_valid = enter.valid && !flush;
   assign enter_pos   = word_pos(enter.word_idx);
   assign enter_word  = word_phase(enter.word_idx);
   assign frame_start = enter_valid && (enter.word_idx == '0);
-  assign term_point  = enter_valid && (enter_pos == term_first(frame_mem_q)) && (enter_word == '0);
+  assign term_pos    = term_first_pos(frame_mem_q);
+  assign term_point  = enter_valid && (enter_pos == term_pos) && (enter_word == '0);
 
   // ==========================================================================
   // Arm
@@ -196,7 +187,7 @@ module scw_wctl
   assign new_priming = enter.lock_start || !frame_valid_q;
   assign new_chain = new_valid && !new_priming && (new_slot != frame_slot_q);
   assign new_announced = new_arm_hit && (arm_seen.slot == new_slot);
-  assign new_mem = slot_memory(cfg.prof[new_slot].memory);
+  assign new_mem = MEM_W'(frame_memory(cfg.prof[new_slot].memory));
 
   // Termination, from the rule 1 slot of the next frame, as position 12 - M
   // enters. The aligner then delivers word 0 of that frame under memory 3 and
@@ -289,7 +280,7 @@ module scw_wctl
   assign cur_chain   = frame_start ? new_chain : frame_chain_q;
   assign cur_idx     = frame_start ? new_idx : frame_idx_q;
   assign cur_mem     = frame_start ? new_mem : frame_mem_q;
-  assign cur_term    = (enter_pos >= term_first(cur_mem)) && (term_point ? term_new : frame_term_q);
+  assign cur_term    = (enter_pos >= term_pos) && (term_point ? term_new : frame_term_q);
   assign rows        = cfg.prof[cur_slot].rows;
 
   // Information columns of the entering word, K = 24 - rows
