@@ -78,8 +78,10 @@ from the same bench builds as the tests. The coverage report is written to
 ## Measured results
 
 The figures below were measured on the memory-3 RTL, whose units have not
-changed since commit `484eb4f`. Each row names the target that measured it,
-and the commit where it differs from that one. The results of release 1.0
+changed since commit `484eb4f` but for commit `a97221e`, which moved the
+last-frame positions of the window control, the framer and the deframer into
+package functions with the same values. Each row names the target that
+measured it, and the commit where it differs from `484eb4f`. The results of release 1.0
 are in the documents of the datasheet that give them.
 
 | Figure | Target | Result | Measured by |
