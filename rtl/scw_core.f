@@ -1,5 +1,6 @@
 rtl/scw_pkg.sv
 rtl/scw_regmap_pkg.sv
+rtl/scw_frame_pkg.sv
 rtl/scw_apb_if.sv
 rtl/scw_cfg_if.sv
 rtl/scw_txctl_if.sv

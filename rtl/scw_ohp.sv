@@ -3,7 +3,7 @@
 // ============================================================================
 
 module scw_ohp
-  import scw_pkg::*;
+  import scw_pkg::*, scw_frame_pkg::*;
 (
     input logic            clk,
     input logic            rst,

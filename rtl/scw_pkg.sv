@@ -102,26 +102,6 @@ package scw_pkg;
   localparam int TX_MAP_LEAD      = 48;
   localparam int TX_FIFO_DEPTH    = 80;
 
-  // Last-frame places under coupling memory M. A memory field other than 3
-  // counts as 2, because only an invalid slot can hold one.
-  function automatic int frame_memory(logic [MEM_W-1:0] memory);
-    return (int'(memory) == MAX_MEMORY) ? MAX_MEMORY : MIN_MEMORY;
-  endfunction
-
-  // First termination position, 12 - M
-  function automatic logic [POS_W-1:0] term_first_pos(logic [MEM_W-1:0] memory);
-    return POS_W'(POS_PER_FRAME - frame_memory(memory));
-  endfunction
-
-  // CRC positions, 12 - 2M to 11 - M
-  function automatic logic [POS_W-1:0] crc_first_pos(logic [MEM_W-1:0] memory);
-    return POS_W'(POS_PER_FRAME - 2 * frame_memory(memory));
-  endfunction
-
-  function automatic logic [POS_W-1:0] crc_last_pos(logic [MEM_W-1:0] memory);
-    return POS_W'(POS_PER_FRAME - 1 - frame_memory(memory));
-  endfunction
-
   // --------------------------------------------------------------------------
   // Aligner rules
   // --------------------------------------------------------------------------

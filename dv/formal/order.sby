@@ -38,11 +38,11 @@ full: smtbmc bitwuzla
 full_cover: smtbmc bitwuzla
 
 [script]
-prove: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal
-bmc: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
-cover: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
-full: read_slang -DSCW_Z=160 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
-full_cover: read_slang -DSCW_Z=160 -DSCW_N_PROC=1 scw_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
+prove: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal
+bmc: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
+cover: read_slang -DSCW_Z=40 -DSCW_N_PROC=1 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
+full: read_slang -DSCW_Z=160 -DSCW_N_PROC=1 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
+full_cover: read_slang -DSCW_Z=160 -DSCW_N_PROC=1 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_exit_if.sv scw_arm_if.sv scw_axis_if.sv scw_rxctl_if.sv scw_event_if.sv fakeregfile_32x46.sv fakeregfile_64x64.sv scw_ram_1r1w.sv scw_ohp_syn.sv scw_ohp_crc.sv scw_ohp_vote.sv scw_ohp_asm.sv scw_ohp.sv scw_order_formal.sv --top scw_order_formal -G PRIMED=0
 prep -top scw_order_formal
 memory_map
 opt -fast
@@ -54,6 +54,7 @@ opt_clean
 
 [files]
 ../../rtl/scw_pkg.sv
+../../rtl/scw_frame_pkg.sv
 ../../rtl/scw_cfg_if.sv
 ../../rtl/scw_exit_if.sv
 ../../rtl/scw_arm_if.sv

@@ -41,7 +41,7 @@ extra_files() {
       "rtl/scw_rxalign_prbs.sv rtl/scw_rxalign_search.sv dv/mutants/eqy/rxalign_top.sv" ;;
     M30) echo "rtl/scw_entry_if.sv rtl/scw_exit_if.sv rtl/scw_event_if.sv rtl/scw_ram_1r1w.sv" \
       "rtl/scw_wmem_seg.sv dv/mutants/eqy/wmem_top.sv" ;;
-    M31) echo "rtl/scw_cfg_if.sv rtl/scw_rxword_if.sv rtl/scw_arm_if.sv rtl/scw_rxctl_if.sv" \
+    M31) echo "rtl/scw_frame_pkg.sv rtl/scw_cfg_if.sv rtl/scw_rxword_if.sv rtl/scw_arm_if.sv rtl/scw_rxctl_if.sv" \
       "rtl/scw_event_if.sv rtl/scw_entry_if.sv rtl/scw_ram_1r1w.sv" ;;
   esac
 }

@@ -8,6 +8,7 @@ Z         ?= 40
 MODEL_DIR := $(ROOT)/dv/model
 
 RTL := $(ROOT)/rtl/scw_pkg.sv \
+       $(ROOT)/rtl/scw_frame_pkg.sv \
        $(ROOT)/rtl/scw_cfg_if.sv \
        $(ROOT)/rtl/scw_exit_if.sv \
        $(ROOT)/rtl/scw_arm_if.sv \

@@ -9,7 +9,7 @@ MODEL   := $(ROOT)/dv/model
 SW      := $(ROOT)/sw
 PKG     ?= $(RTL)/scw_pkg.sv
 
-SOURCES := $(PKG) $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_if.sv \
+SOURCES := $(PKG) $(RTL)/scw_frame_pkg.sv $(RTL)/scw_cfg_if.sv $(RTL)/scw_txword_if.sv $(RTL)/scw_axis_if.sv \
            $(RTL)/scw_txctl_if.sv $(RTL)/scw_event_if.sv \
            $(RTL)/macros/fakeregfile_32x46.sv $(RTL)/macros/fakeregfile_64x64.sv \
            $(RTL)/scw_ram_1r1w.sv \

@@ -9,6 +9,7 @@ VERILATOR ?= verilator
 RTL = $(ROOT)/rtl
 SCW_PKG ?= $(RTL)/scw_pkg.sv
 PKG = $(SCW_PKG) \
+      $(RTL)/scw_frame_pkg.sv \
       $(RTL)/scw_cfg_if.sv \
       $(RTL)/scw_rxword_if.sv \
       $(RTL)/scw_arm_if.sv \
