@@ -65,10 +65,10 @@ fi
 # One row
 # ----------------------------------------------------------------------------
 run_row() {
-  local id=$1 unit file line old new test waiver copy steps step failed_step
+  local id=$1 unit file line old new test waiver text copy steps step failed_step
   local started status elapsed
-  IFS=$'\037' read -r id unit file line old new test waiver < <(awk -F'\t' -v id="$id" \
-    '$1 == id { printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9 }' "$table")
+  IFS=$'\037' read -r id unit file line old new test waiver text < <(awk -F'\t' -v id="$id" \
+    '$1 == id { printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9, $10 }' "$table")
   [ -n "${file:-}" ] || { echo "broken $1 not in the table"; return; }
   copy=$work/$id
   rm -rf "$copy"
@@ -90,8 +90,8 @@ run_row() {
   esac
 
   started=$SECONDS
-  if ! python3 "$here/apply.py" "$copy/$file" "$line" "$old" "$new"; then
-    echo "broken $id $file:$line line gone"
+  if ! python3 "$here/apply.py" "$copy/$file" "$line" "$old" "$new" "$text"; then
+    echo "broken $id $file:$line line gone or changed"
   elif ! failed_step=$(for step in "${steps[@]}"; do
       # shellcheck disable=SC2086
       timeout -k 30 "$time_limit" make -s -C "$copy/$test" $step >> "$copy/build.log" 2>&1 ||
