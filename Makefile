@@ -109,11 +109,13 @@ elab-%: tool-check-$(SYNTH_TOOL)
 # Formal proofs and the simulation run of their assertions
 # ----------------------------------------------------------------------------
 # Proofs run at Z = 1 and N_PROC = 1, the smallest build that elaborates. The
-# deframer proof runs at Z = 40, because its valid map must lie in the first
-# exit word. The same properties, as bound assertions, run in top-level tests
-# of the reduced build.
+# conveyor proof runs at N_PROC = 2, the smallest build with a shared read cell
+# and a tap that takes two write-backs. The deframer proof runs at Z = 40,
+# because its valid map must lie in the first exit word. The window, slot and
+# order properties, as bound assertions, also run in top-level tests of the
+# reduced build.
 FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover order:prove order:bmc \
-                    order:cover
+                    order:cover conveyor:prove conveyor:rule5 conveyor:cover conveyor:rule5_cover
 FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv dv/sva/scw_order_sva.sv
 FORMAL_SIM_FILES := rtl/scw_reduced.f
 FORMAL_SIM_RUNS  := switch regs_basic relock unannounced
