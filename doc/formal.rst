@@ -4,13 +4,15 @@ Formal Proofs
 
 The window control, the register block and the deframer are proved by
 SymbiYosys on small builds, against properties taken from the Functional
-Specification (sections 5.2, 5.4, 5.5 and 5.6) and the Interface
+Specification (sections 5.2 to 5.6 and 6.2) and the Interface
 Specification (sections 2.5, 3 and 4).
 Each proof reads the RTL through the SystemVerilog front end of Yosys, with
 its properties written as immediate assertions in a harness under
-``dv/formal``. The same properties are written as concurrent assertions in
-checker modules under ``dv/sva``, bound into the units and run in the
-simulator on four top-level tests. ``make formal`` runs both. It fails on a
+``dv/formal``. The properties of the window, slot and order proofs are also
+written as concurrent assertions in checker modules under ``dv/sva``, bound
+into the units and run in the simulator on four top-level tests. The
+conveyor proof has no such checker (section 7). ``make formal`` runs the
+proofs and the simulation runs. It fails on a
 proof that does not pass, on a time-out of 900 s per task, on a missing tool
 and on a failed simulation.
 
@@ -18,7 +20,9 @@ and on a failed simulation.
 ==============
 
 The proofs run at the smallest build that elaborates, set by the file-list
-defines ``SCW_Z`` and ``SCW_N_PROC`` of the package. The deframer proof runs
+defines ``SCW_Z`` and ``SCW_N_PROC`` of the package. The conveyor proof runs
+at N_PROC = 2, the smallest build in which two processors share a read cell
+and a tap. The deframer proof runs
 at Z = 40, the reduced build, because the valid map must lie in the first
 exit word of a frame. A bounded task and a cover task of it also run at
 Z = 160, outside ``make formal`` (``make formal-full``). The builds are
@@ -28,6 +32,7 @@ listed below.
 Proof      Units                                 Z      N_PROC      Script
 =========  ====================================  =====  ==========  ===============
 window     ``scw_wctl``, ``scw_wmem``            1      1           ``window.sby``
+conveyor   ``scw_wctl``, ``scw_wmem``            1      2           ``conveyor.sby``
 slots      ``scw_regs``, ``scw_regs_load``       1      1           ``slots.sby``
 order      ``scw_ohp`` and its four submodules   40     1           ``order.sby``
 order      the same, tasks ``full*``             160    1           ``order.sby``
@@ -110,10 +115,76 @@ Property                Statement
 
 Every position therefore leaves 6 (3 N_PROC + 4) cycles after it enters, word
 for word. This is 42 cycles in the proof build and 240 cycles at N_PROC = 12.
-The bound is exact. The proof does not check which frame rule 5 marks for
-termination against the slot of the next frame, because that depends on the
-AW result and an arm that can arrive between rule 5 and the next frame. The
-window testbench checks it against its own model of the rules.
+The bound is exact. The window proof does not check which frame rule 5 marks
+for termination against the slot of the next frame. The conveyor proof
+(section 2.1) checks it where no arm is involved.
+
+2.1 Conveyor with two processors
+--------------------------------
+
+The conveyor proof connects to the same two units in the same way, with the
+same rules for the aligned words and the profile memories, at N_PROC = 2.
+This build has three conveyor segments, the shared read cell 23 and the tap
+of cell 40 that takes the B3 write-back of processor 0 and the B0 write-back
+of processor 1 (Functional Specification, section 6.2). The write-backs are
+free in every cycle, except for two rules that a processor must keep
+(sections 5.3 and 6.2): the write-back phase is the timer phase less WB_LAG,
+modulo 6, and every delta lies within -120 to 120.
+
+One word is watched. The solver chooses the cycle t0 in which it sits in cell
+0, the entry register of the window control, and the harness follows it from
+cell to cell. At every tap the harness adds each valid write-back that
+reaches the word, in full precision, and limits the sum once to -127 to 127.
+A reset or a flush ends the watch, because the words on the conveyor are then
+undefined. The watched word need not belong to a valid position, so words of
+invalid and priming positions are checked as well.
+
+The conveyor properties are listed below, for processor i and matrix m.
+
+===================  ===============================================================
+Property             Statement
+===================  ===============================================================
+``read_stage``       Processor i reads the watched word through Bm in cycle
+                     t0 + 18i + 6m + 5, as it leaves stage 3i+m. The word read
+                     carries every write-back that reached it at an earlier tap.
+``read_shared``      In every cycle, B3 of processor 0 and B0 of processor 1 read
+                     the same word.
+``read_phase``       The read phase of every processor is the slot timer phase.
+``read_desc``        In slot u, processor i is given the descriptor of row block
+                     u - 3i - 1, or an invalid one when that row block did not
+                     enter valid or was cleared by a loss of lock.
+``exit_hard``        In cycle t0 + 18 N_PROC + 23 the exit carries the hard
+                     decisions of the watched word after its last tap.
+``exit_zero``        In the same cycle the exit carries its zero flags.
+===================  ===============================================================
+
+The write-back timing is proved through these reads. A write-back of Bm by
+processor i must reach the word in cell 18i + 6m + 21 in the cycle in which
+it is sent, or a later read or the exit differs. At cell 40 both write-backs
+must be added before the one limit, so that a posterior of 120 with
+write-backs of +20 and -15 becomes 125.
+
+Rule 5 is checked as position 0 of frame F+1 enters directly after a valid
+position 11 of frame F. The aligner then delivers word 23 of F+1, which
+carries the AW result of F+1. Two properties compare the termination flag of
+position 11 of F with the slot that rule 1 gives F+1.
+
+===================  ===============================================================
+Property             Statement
+===================  ===============================================================
+``rule5_hit``        When the AW of F+1 hit, F entered with termination positions
+                     exactly when the AW polarity of F+1 differs from the slot of F.
+``rule5_miss``       When the AW of F+1 missed, and no arm was offered or held
+                     (``rxctl.armed``) from the entry of position 0 of F to that of
+                     position 0 of F+1, F entered without termination positions.
+===================  ===============================================================
+
+For its induction the rule 5 task also proves six entry properties of
+section 2 at N_PROC = 2, checked in the last phase of each slot. They are
+``frame_memory``, ``frame_term``, ``frame_order``, ``frame_slot``,
+``frame_same_memory`` and ``frame_term_span``. The rule 5 check also waits
+until the aligner has delivered 42 words without a gap. Every valid position
+11 implies this, because delivery starts at word 0 of a frame.
 
 3 Slot ownership
 ================
@@ -290,6 +361,30 @@ uses, an accepted slot write and an accepted load, each reached at step 3.
 The order events are a clear while the watched block waits (step 55) and
 the watched block leaving (step 81).
 
+The conveyor tasks of section 2.1 were added after the two runs above and
+are not part of them. Each ran once through ``dv/formal/run.sh``, as
+``make formal`` calls it, one after the other and beside one bounded run of
+a faulty copy (see below), on the same shared machine. It then carried about
+two and a half times as many jobs as it has cores. Their results are listed
+below.
+
+=========  ===============  ======================  ========================  =====  ======  ======  =====
+Proof      Task             Properties              Kind                      Depth  Result  Wall s  CPU s
+=========  ===============  ======================  ========================  =====  ======  ======  =====
+conveyor   ``prove``        reads, taps and exit    unbounded, k-induction    20     pass    73      31
+conveyor   ``rule5``        rule 5 and frame        unbounded, k-induction    44     pass    48      21
+conveyor   ``cover``        4 events                cover                     64     pass    209     91
+conveyor   ``rule5_cover``  2 events                cover                     110    pass    193     79
+=========  ===============  ======================  ========================  =====  ======  ======  =====
+
+The conveyor events are a tap that takes two valid write-backs (step 42),
+one at which a limit after each write-back would give another result (step
+42), a read of the shared cell while both processors are given a valid
+row block (step 44) and the watched word at the exit (step 62). The rule 5
+events are a frame with termination positions before a frame whose AW hit
+with the other polarity, and a frame without them before a frame whose AW
+missed with no arm, both at step 97.
+
 The tasks at Z = 160 run with ``make formal-full``, not in CI. Both tasks
 were run on the same tree between the two runs above, each through
 ``dv/formal/run.sh`` as that target calls it, partly at the same time as
@@ -352,6 +447,40 @@ in a bmc run to 70 steps, at step 69. Both copies were run before the verdict
 moved to row block p+3. With the verdict there, a copy of the harness that
 expects a slot end delay of 25 cycles failed ``block_slot_time`` in the bmc
 task at step 81.
+
+Each property of section 2.1 was also shown to fail on a deliberate test
+bug. Each bug was planted in a throwaway copy of the RTL outside the
+repository, and the copy was run in a bounded task of the same harness, to
+66 steps for the conveyor properties and to 110 steps for rule 5. The bugs
+are listed below with the property that failed first and its step.
+
+==================================================================  ========================  ====
+Deliberate test bug                                                 Failed property           Step
+==================================================================  ========================  ====
+B3 of processor i read from the second read cell of segment i+1     ``read_shared``           3
+Every read cell one cell early                                      ``read_stage``, 0 B0      8
+Shared tap limits after each write-back                             ``read_stage``, 1 B3      44
+Shared tap drops the B3 write-back                                  ``read_stage``, 1 B3      44
+Hard decision 1 for a posterior of 0                                ``exit_hard``             62
+Zero flag for every posterior of 0 or less                          ``exit_zero``             62
+Read phase taken from the timer phase of the next cycle             ``read_phase``            3
+Descriptor taken from the second record stage of the segment        ``read_desc``             26
+AW polarity of the next frame inverted at rule 5                    ``rule5_hit``             97
+Slot of the frame inverted at rule 5 on a missed AW without an arm  ``rule5_miss``            97
+First termination position one earlier                              ``frame_term``            73
+Memory of every tag one higher                                      ``frame_memory``          25
+Frame index of position 5 one higher                                ``frame_order``           55
+Slot of position 5 inverted                                         ``frame_slot``            55
+Position 5 given memory 2                                           ``frame_same_memory``     55
+Position 10 never a termination position                            ``frame_term_span``       85
+==================================================================  ========================  ====
+
+The two faults of the shared tap fail at the read of cell 41 by processor 1
+through B3, the first read after the tap. The first of them limits after
+the B0 write-back of processor 1 and again after the B3 write-back of
+processor 0. An earlier draft of the harness, which expected every read one
+cycle later than section 6.2 of the Functional Specification gives, failed
+``read_stage`` at step 13 under PDR.
 
 6 Simulation runs
 =================
@@ -442,11 +571,20 @@ document.
 
 The proofs leave out the following, which are listed as known issues:
 
-* The window proof runs with one processor, which gives two conveyor
-  segments and one hand-over between them, no tap that takes two
-  write-backs and no check of posterior values. Builds with more processors
-  are checked by the simulation runs only, and the shared read cell and the
-  two-delta tap by the window testbench only.
+* The window schedule of section 2 is proved with one processor. The
+  conveyor proof adds a second one, so it has one shared read cell and one
+  tap that takes two write-backs. Builds with more processors are checked by
+  the window testbench (N_PROC = 3 and 12) and the simulation runs only.
+* The conveyor proof takes the write-backs as free words, so it checks no
+  check processor arithmetic, and it does not check the histogram bins that
+  the processors' satisfied flags set. Its properties have no concurrent
+  form in the checker modules, so the simulation runs of ``make formal`` do
+  not run them. The window testbench checks the same reads and taps against
+  its own model.
+* Rule 5 is checked against the next frame's slot only where the AW of that
+  frame hit or no arm was offered or held. A missed AW with an arm, where
+  the time at which the arm arrives decides the slot, is checked by the
+  window testbench only.
 * The slot-use bound is proved in two parts. The window proof proves the hold
   of five slots after the last exit word (``release_hold`` and
   ``release_free``), and ``block_slot_time`` proves the deframer's part at
