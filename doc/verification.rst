@@ -340,6 +340,64 @@ minimum, and keep their cases. The latency of a last frame takes its block
 slots from the last-frame rule of the Functional Specification (section 2.3),
 computed in the testbench for each memory.
 
+4.1 Memory checks of the encoder and framer
+-------------------------------------------
+
+The encoder and the framer check the memory rules of the Functional
+Specification (sections 2.1, 2.3, 3.1, 3.4, 4.1 and 4.2) at their own ports
+and state, in the bound checkers ``scw_enc_sva`` and ``scw_txfrm_sva``. These
+run in the encoder bench and in the framer bench, which also holds the
+encoder, and not in the top-level testbench. A chain's memory is read from its
+slot as the chain starts, and a frame's memory, rows and last-frame flag at
+its word 0 on the encoder port, where the overhead is not yet scrambled. The
+assertions are listed below.
+
+=============================  =======  ==========================================================
+Assertion                      Unit     Rule
+=============================  =======  ==========================================================
+``a_slot_memory``              encoder  The slot of every chain holds memory 2 or 3
+``a_slot_no_b3``               encoder  A chain under a memory-2 slot finds no B3 edge in the
+                                        slot's lane tables
+``a_chain_no_b3``              encoder  The tables copied for a memory-2 chain hold no B3 edge
+``a_chain_frame``,             encoder  A chain starts at position 0 and keeps its slot until
+``a_chain_slot``                        the next chain starts
+``a_m2_info_no_b3``,           encoder  Under memory 2 no information edge and no parity
+``a_m2_feedback_no_b3``                 feedback is added into the set of row block t+3
+``a_m2_t3_clear``              encoder  Under memory 2 the set of row block t+3 is clear in
+                                        phases 1 to 5 of position t
+``a_term_first``,              encoder  Termination words start at word 0 of position 12-M
+``a_term_held``                         and last to the end of the frame
+``a_term_chain_end``,          encoder  A chain starts right after the last termination word,
+``a_chain_after_term``                  and every chain after the first since reset starts
+                                        only there
+``a_term_no_feedback``         encoder  The last termination position feeds no row block
+``a_frame_memory``             framer   The memory fixed at a frame start is 2 or 3 and is that
+                                        of the frame's slot
+``a_chain_first``,             framer   A chain starts with the first frame after reset and
+``a_chain_after_last``                  with every frame after a last frame, and only there
+``a_chain_memory``             framer   A frame that starts no chain keeps the slot and memory
+                                        of its chain
+``a_port_chain_first``,        framer   The same three rules on the encoder port, from the
+``a_port_chain_after_last``,            last-frame flag of the overhead and the word flags
+``a_port_chain_memory``
+``a_term_exact``               framer   A word is flagged for termination exactly in positions
+                                        12-M to 11 of a last frame
+``a_last_slots``               framer   The valid map of a last frame marks only slots that end
+                                        at or before bit (12-M)KZ - 32
+``a_crc``                      framer   The last 32 information bits of position 11-M hold the
+                                        CRC of positions 12-2M to 11-M
+=============================  =======  ==========================================================
+
+Each assertion of the table was seen to fail with a one-line fault in a copy
+of the encoder or the framer, and the two slot checks of the encoder with a
+copy of its bench that loads memory 0 and 1, or memory 2 for a memory-3
+profile. A fault that takes the memory of a new chain's first frame from the
+old slot fails ``a_frame_memory`` and ``a_chain_memory`` but passes the framer
+bench's frame comparison, because the framer reads that memory only in a last
+frame. Cover properties count last frames, CRC words and termination runs
+under each memory and chain starts that change the memory in both directions.
+The two benches hit each of them.
+
 5 Cover Points
 ==============
 
