@@ -48,8 +48,7 @@ TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SV) $(TB_DIR)/tb_tests.svh $(TB_DIR)/tb_feature_tests.svh \
-          $(TB_DIR)/tb_random_tests.svh $(TB_DIR)/tb_memory_tests.svh $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+$(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 	@test -n "$(TB_FILES)" || { echo "tb: unknown build $(TB_NAME)"; exit 1; }
 	@test -f "$(TB_FILES)" || { echo "tb: file list $(TB_FILES) missing"; exit 1; }
 	mkdir -p $(TB_OUT)
