@@ -304,10 +304,23 @@ function automatic void probe_mutate(probe_mutation_t kind);
       if (index >= 0) probe_next[index][7:0] = 8'(Z - 1 + int'(random_below(2)));
     end
     PROBE_MUT_PARITY: begin
-      int j, c;
-      j = int'(random_below(32'(rows)));
+      // Move one entry of a B0 parity column to a free row of the same
+      // column, so that the column degree and the edge count stay as they
+      // were and the parity rule is the first to fail
+      int c, from, to, start;
       c = PROBE_COLS - rows + int'(random_below(32'(rows)));
-      probe_set(0, j, c, !probe_nz(0, j, c), int'(random_below(32'(Z))));
+      from = -1;
+      to = -1;
+      start = int'(random_below(32'(rows)));
+      for (int step = 0; step < rows; step++) begin
+        int j = (start + step) % rows;
+        if (probe_nz(0, j, c) && from < 0) from = j;
+        if (!probe_nz(0, j, c) && to < 0) to = j;
+      end
+      if (from >= 0 && to >= 0) begin
+        probe_set(0, to, c, 1, int'(random_below(32'(Z))));
+        probe_set(0, from, c, 0, 0);
+      end
     end
     PROBE_MUT_EXTRA_EDGE: begin
       // One more entry in a column of degree 3, away from the B0 parity
