@@ -912,6 +912,7 @@ module tb_top;
   `include "tb_random_tests.svh"
   `include "tb_memory_tests.svh"
   `include "tb_regs_probe_tests.svh"
+  `include "tb_review_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -928,6 +929,7 @@ module tb_top;
       run_random_test(test_name, found);
       if (!found) run_memory_test(test_name, found);
       if (!found) run_regs_probe_test(test_name, found);
+      if (!found) run_review_test(test_name, found);
       if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
