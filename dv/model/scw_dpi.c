@@ -3,6 +3,7 @@
 /* DPI-C entry points of the reference model                                  */
 /* ========================================================================== */
 
+#include <stdint.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -26,6 +27,22 @@ typedef struct {
 /* The DPI layer keeps one table for the whole simulation */
 static handle_t   handles[MAX_HANDLES];
 static scw_prof_t profiles[MAX_PROFILES];
+
+/* Overhead trust of every frame that a receive handle has judged whole, as
+   the model's deframer decided it: 1 trusted, 0 untrusted, -1 not known */
+typedef struct {
+    signed char *trusted;
+    long long    size;
+} trust_log_t;
+
+static trust_log_t trust_logs[MAX_HANDLES];
+
+static void trust_log_clear(int h)
+{
+    free(trust_logs[h].trusted);
+    trust_logs[h].trusted = NULL;
+    trust_logs[h].size = 0;
+}
 
 /* -------------------------------------------------------------------------- */
 /* Handles                                                                    */
@@ -54,7 +71,10 @@ void scw_dpi_free(int h)
     if (h <= 0 || h >= MAX_HANDLES) return;
     switch (handles[h].kind) {
     case KIND_TX:   scw_tx_free((scw_tx_t *)handles[h].object); break;
-    case KIND_RX:   scw_rx_free((scw_rx_t *)handles[h].object); break;
+    case KIND_RX:
+        scw_rx_free((scw_rx_t *)handles[h].object);
+        trust_log_clear(h);
+        break;
     case KIND_CHAN: scw_chan_free((scw_chan_t *)handles[h].object); break;
     default: break;
     }
@@ -299,9 +319,41 @@ int scw_dpi_chan_word(int h, const svBitVecVal *line, svBitVecVal *llr)
 /* Receive path                                                               */
 /* -------------------------------------------------------------------------- */
 
+/* The model trusts an overhead when position 0 of a delivered frame is not
+   uncorrectable, and that verdict is final before the frame hook runs */
+static void log_trust(void *user, long long frame_number, int slot, int last,
+                      const unsigned char *info_bits, const int *uncorrectable, int k)
+{
+    int h = (int)(intptr_t)user;
+    trust_log_t *log = &trust_logs[h];
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    scw_rx_frame_info_t info;
+
+    (void)slot;
+    (void)last;
+    (void)info_bits;
+    (void)k;
+    if (!rx || frame_number < 0 || scw_rx_frame_info(rx, frame_number, &info) != 0) return;
+    if (frame_number >= log->size) {
+        long long size = log->size ? 2 * log->size : 256;
+        while (size <= frame_number) size *= 2;
+        log->trusted = (signed char *)realloc(log->trusted, (size_t)size);
+        memset(log->trusted + log->size, -1, (size_t)(size - log->size));
+        log->size = size;
+    }
+    log->trusted[frame_number] = (signed char)(info.deliver && !uncorrectable[0]);
+}
+
 int scw_dpi_rx_new(int z, int n_proc)
 {
-    return new_handle(KIND_RX, z, scw_rx_new(z, n_proc));
+    scw_rx_t *rx = scw_rx_new(z, n_proc);
+    int h = new_handle(KIND_RX, z, rx);
+
+    if (h > 0) {
+        trust_log_clear(h);
+        scw_rx_set_frame_hook(rx, log_trust, (void *)(intptr_t)h);
+    }
+    return h;
 }
 
 void scw_dpi_rx_set_slot(int h, int slot, int id, int valid)
@@ -526,4 +578,10 @@ long long scw_dpi_rx_last_cycle(int h)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
     return rx ? scw_rx_last_cycle(rx) : -1;
+}
+
+int scw_dpi_rx_frame_trusted(int h, long long number)
+{
+    if (!object_of(h, KIND_RX) || number < 0 || number >= trust_logs[h].size) return -1;
+    return trust_logs[h].trusted[number];
 }
