@@ -242,6 +242,10 @@ package tb_pkg;
     output longint after
   );
   import "DPI-C" function longint scw_dpi_rx_words(input int h);
+  import "DPI-C" function int scw_dpi_rx_frame_trusted(
+    input int     h,
+    input longint number
+  );
 
   localparam int BURST_ZERO = 1;
   localparam int BURST_NOISE = 2;
@@ -333,9 +337,10 @@ package tb_pkg;
     block_gap_t      held[$];
     longint          model_frame[int unsigned];
     int              model_slot[int unsigned];
-    bit              model_intact[int unsigned];
     int unsigned     frame_blocks[longint];
-    int unsigned     frame_marked[longint];
+    bit              placed_marked[longint];
+    bit              placed_intact[longint];
+    longint          first_seq[longint];
 
     function new();
       num_sent = 0;
@@ -402,14 +407,20 @@ package tb_pkg;
                next_seq);
         return;
       end
-      if (seq > next_seq && seq - next_seq <= marked_since) begin
-        next_seq = seq;
-      end
+      // A gap that the corrupt marked blocks before it may cover takes no
+      // allowance. It passes while an allowance is open, because the frames
+      // of a loss or reset window have no model verdict to place their
+      // blocks by, and is otherwise judged against the model's blocks at the
+      // end.
       if (seq > next_seq) begin
-        if (!started || gaps_allowed > 0) begin
+        if (seq - next_seq <= marked_since && (!started || gaps_allowed > 0)) begin
+          next_seq = seq;
+        end else if (!started) begin
           lost_allowed += seq - next_seq;
-          if (started) gaps_allowed--;
-          else startup_lost = seq - next_seq;
+          startup_lost = seq - next_seq;
+        end else if (seq - next_seq > marked_since && gaps_allowed > 0) begin
+          lost_allowed += seq - next_seq;
+          gaps_allowed--;
         end else begin
           block_gap_t gap;
           gap.first = next_seq;
@@ -426,113 +437,169 @@ package tb_pkg;
     endfunction
 
     // Frame keys carry the model handle, so that frames of a model made
-    // after rst_n never meet those of the one before
+    // after rst_n never meet those of the one before. Every model block is
+    // kept by frame and block slot as well.
     function void add_model(block_t data, bit tuser, int model, longint frame_number, int slot);
       int unsigned seq;
       bit          framed;
       longint      key;
+      longint      place;
       key = (longint'(model) <<< 40) + frame_number;
-      if (!frame_blocks.exists(key)) begin
-        frame_blocks[key] = 0;
-        frame_marked[key] = 0;
-      end
+      if (!frame_blocks.exists(key)) frame_blocks[key] = 0;
       frame_blocks[key]++;
-      if (tuser) frame_marked[key]++;
 
       // A block whose header still frames keeps its sequence number even
       // when its payload is corrupt
       framed = block_seq(data, seq);
+      place = (key <<< 6) + slot;
+      placed_marked[place] = tuser;
+      placed_intact[place] = 0;
       if (framed && sent.exists(seq)) begin
         model_frame[seq] = key;
         model_slot[seq] = slot;
-        model_intact[seq] = sent[seq] == data;
+        placed_intact[place] = sent[seq] == data;
       end
     endfunction
 
-    // Every selected block of a frame with an untrusted overhead is marked
-    function bit untrusted(longint key);
-      return frame_blocks.exists(key) && frame_blocks[key] == frame_marked[key];
+    // Overhead trust of a model frame as the model decided it: 1 trusted,
+    // 0 untrusted, -1 when the model has not judged the whole frame
+    function int trust(longint key);
+      return scw_dpi_rx_frame_trusted(int'(key >>> 40), key & 64'hff_ffff_ffff);
     endfunction
 
-    function string neighbour(int unsigned seq);
-      return $sformatf("block %0d in model frame %0d slot %0d, %0s, frame %0d of %0d marked",
-                       seq, model_frame[seq] & 40'hff_ffff_ffff, model_slot[seq],
-                       model_intact[seq] ? "intact" : "corrupt", frame_marked[model_frame[seq]],
-                       frame_blocks[model_frame[seq]]);
-    endfunction
-
-    // A missing block is left out when the model left it out too and it lies
-    // in a frame with an untrusted overhead, where its block slot was not
-    // selected by its decoded map bit. A transmitter fills the block slots of
-    // a frame from slot 0 in sequence order, so a delivered block with
-    // sequence number s in slot b puts slot 0 of its frame at s - b. The
-    // block lies in the frame of the nearest later delivery when it is at or
-    // after that frame's slot 0, and otherwise in the frame of the nearest
-    // earlier delivery when the two frames are adjacent. When frames lie
-    // between them, every frame it may lie in must be untrusted.
-    function bit untrusted_drop(int unsigned seq, output string why);
-      int unsigned earlier;
-      int unsigned later;
-      bit          has_earlier;
-      bit          has_later;
-      int unsigned last_index;
-      longint      first_key;
-      longint      last_key;
-      why = "";
-      if (model_frame.exists(seq)) begin
-        why = "the model delivered it";
+    // Priming and invalid frames deliver nothing and are never trusted
+    function bit delivered_frame(longint key);
+      int     slot, valid, deliver, lock_start, blocks;
+      longint closing;
+      if (scw_dpi_rx_frame(int'(key >>> 40), key & 64'hff_ffff_ffff, slot, valid, deliver,
+                           lock_start, closing, blocks) == 0)
         return 0;
-      end
-      // Searched by hand, because the simulator's prev() and next() find
-      // nothing from an index that the array does not hold
-      has_earlier = 0;
-      has_later = 0;
-      for (longint index = longint'(seq) - 1; index >= 0 && !has_earlier; index--)
-        if (model_frame.exists(32'(index))) begin
-          earlier = 32'(index);
-          has_earlier = 1;
-        end
-      if (model_frame.last(last_index) != 0)
-        for (longint index = longint'(seq) + 1; index <= longint'(last_index) && !has_later;
-             index++)
-          if (model_frame.exists(32'(index))) begin
-            later = 32'(index);
-            has_later = 1;
-          end
-      if (has_earlier) why = {"after ", neighbour(earlier)};
-      if (has_later) why = {why, has_earlier ? ", before " : "before ", neighbour(later)};
-      if (!has_later) return 0;
-      if (longint'(seq) >= longint'(later) - longint'(model_slot[later]))
-        return untrusted(model_frame[later]);
-      if (!has_earlier) return 0;
-      first_key = model_frame[earlier];
-      last_key = model_frame[later] - 1;
-      if ((first_key >>> 40) != (last_key >>> 40) || first_key > last_key) return 0;
-      for (longint key = first_key; key <= last_key; key++) if (!untrusted(key)) return 0;
-      return 1;
+      return deliver != 0;
     endfunction
 
-    // Judges the held gaps once the model's deliveries around them are known.
-    // The corrupt marked blocks that the design delivered inside a gap stand
-    // for as many of its blocks, so only the rest of the blocks that were not
-    // left out count as lost.
+    // Sequence number of block slot 0 of every model frame that can be
+    // placed. A transmitter fills the block slots of a frame from slot 0 in
+    // sequence order, so a model block with sequence number s in slot b puts
+    // slot 0 at s - b. Under a trusted overhead the model delivers every
+    // sent block of the frame, so the frame's model blocks count its sent
+    // blocks and place its neighbours, across frames that deliver nothing.
+    function void place_frames();
+      longint first_key[longint];
+      longint last_key[longint];
+      bit     changed;
+      first_seq.delete();
+      foreach (model_frame[seq])
+        if (!first_seq.exists(model_frame[seq]))
+          first_seq[model_frame[seq]] = longint'(seq) - longint'(model_slot[seq]);
+
+      // Frames of each model from its first to its last model block
+      foreach (frame_blocks[key]) begin
+        longint model = key >>> 40;
+        if (!first_key.exists(model)) first_key[model] = key;
+        last_key[model] = key;
+      end
+
+      changed = 1;
+      while (changed) begin
+        changed = 0;
+        foreach (first_key[model])
+          for (longint frame = first_key[model]; frame < last_key[model]; frame++) begin
+            if (trust(frame) != 1) continue;
+            if (first_seq.exists(frame) && !first_seq.exists(frame + 1)) begin
+              first_seq[frame+1] = first_seq[frame] + longint'(blocks_of(frame));
+              changed = 1;
+            end
+            if (!first_seq.exists(frame) && first_seq.exists(frame + 1)) begin
+              first_seq[frame] = first_seq[frame+1] - longint'(blocks_of(frame));
+              changed = 1;
+            end
+          end
+      end
+    endfunction
+
+    function int unsigned blocks_of(longint key);
+      return frame_blocks.exists(key) ? frame_blocks[key] : 0;
+    endfunction
+
+    // Model frame and block slot that sent block seq was framed into. The
+    // frame is the one whose slot 0 is the last at or before seq, when the
+    // next frame's slot 0 or the frame's own trusted count bounds it.
+    function bit place_block(int unsigned seq, output longint key, output int slot);
+      key  = -1;
+      slot = -1;
+      if (model_frame.exists(seq)) begin
+        key  = model_frame[seq];
+        slot = model_slot[seq];
+        return 1;
+      end
+      foreach (first_seq[frame]) begin
+        longint offset;
+        offset = longint'(seq) - first_seq[frame];
+        if (offset < 0) continue;
+        if (first_seq.exists(frame + 1) && ((frame + 1) >>> 40) == (frame >>> 40)) begin
+          if (longint'(seq) >= first_seq[frame+1]) continue;
+        end else if (trust(frame) != 1 || offset >= longint'(blocks_of(frame))) begin
+          continue;
+        end
+        key  = frame;
+        slot = int'(offset);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // Judges the held gaps once the model's blocks around them are known.
+    // A missing block is placed in its model frame and block slot. It is
+    // stood for when the model delivered a corrupt marked block in that slot,
+    // and only as many blocks as the design delivered corrupt and marked in
+    // the gap can be. It is left out when the model delivered the frame but
+    // nothing in that slot, and did not trust the frame's overhead
+    // (Functional Specification, section 5.4). Every other missing block is
+    // lost.
     function void settle();
+      if (held.size() > 0) place_frames();
       while (held.size() > 0) begin
         block_gap_t  gap;
         int unsigned size;
         int unsigned dropped;
+        int unsigned stood;
         int unsigned missing;
         gap = held.pop_front();
         size = gap.last - gap.first + 1;
         dropped = 0;
+        stood = 0;
         for (longint seq = longint'(gap.first); seq <= longint'(gap.last); seq++) begin
-          string why;
-          bit    left_out;
-          left_out = untrusted_drop(32'(seq), why);
-          if (left_out) dropped++;
-          $display("sb: block %0d missing, %0s%0s", seq, left_out ? "left out, " : "", why);
+          longint key;
+          int     slot;
+          string  verdict;
+          if (!place_block(32'(seq), key, slot)) begin
+            verdict = "not placed in a model frame";
+          end else begin
+            longint place;
+            int     trusted;
+            place   = (key <<< 6) + slot;
+            trusted = trust(key);
+            verdict = $sformatf("model frame %0d slot %0d, overhead %0s, ", key & 40'hff_ffff_ffff,
+                                slot, trusted == 1 ? "trusted" : trusted == 0 ? "untrusted" :
+                                "not judged");
+            if (placed_marked.exists(place)) begin
+              if (placed_marked[place] && !placed_intact[place]) begin
+                stood++;
+                verdict = {verdict, "model block corrupt and marked"};
+              end else begin
+                verdict = {verdict, "model block delivered"};
+              end
+            end else if (trusted == 0 && delivered_frame(key)) begin
+              dropped++;
+              verdict = {verdict, "left out by the model"};
+            end else begin
+              verdict = {verdict, "no model block"};
+            end
+          end
+          $display("sb: block %0d missing, %0s", seq, verdict);
         end
-        missing = size - dropped > gap.stand_ins ? size - dropped - gap.stand_ins : 0;
+        if (stood > gap.stand_ins) stood = gap.stand_ins;
+        missing = size - dropped - stood;
         lost_untrusted += dropped;
         if (dropped != 0)
           $display("sb: cycle %0d %0d of blocks %0d to %0d left out under an untrusted overhead",
@@ -540,8 +607,8 @@ package tb_pkg;
         if (missing != 0) begin
           lost += missing;
           errors++;
-          $error("sb: cycle %0d %0d of blocks %0d to %0d lost, %0d corrupt blocks stood for others",
-                 gap.cycle, missing, gap.first, gap.last, gap.stand_ins);
+          $error("sb: cycle %0d %0d of blocks %0d to %0d lost, %0d stood for by corrupt marked blocks of %0d delivered",
+                 gap.cycle, missing, gap.first, gap.last, stood, gap.stand_ins);
         end
       end
     endfunction
