@@ -111,10 +111,11 @@ typedef struct {
 
 function automatic latency_t frame_latency(longint base, longint take[$], int frames, int last_frame,
                                            bit last_short, int prof_before, int prof_after);
-  latency_t    result;
-  int unsigned seq = 0;
-  int unsigned first_seq;
-  bit          any = 0;
+  latency_t        result;
+  int unsigned     seq = 0;
+  int unsigned     first_seq;
+  bit              any = 0;
+  longint unsigned end_cycle[longint];
 
   result.worst = -1;
   result.worst_last = -1;
@@ -126,6 +127,7 @@ function automatic latency_t frame_latency(longint base, longint take[$], int fr
     any = 1;
   end
   if (!any) return result;
+  foreach (rx_word_tag[i]) if (rx_word_tag[i] >= 0) end_cycle[rx_word_tag[i]] = rx_word_cycle[i];
 
   for (int frame = 0; frame < frames; frame++) begin
     longint start;
@@ -153,13 +155,13 @@ function automatic latency_t frame_latency(longint base, longint take[$], int fr
         if (last_bit < OH_BITS || last_bit < first_bit) continue;
         block = int'((last_bit - OH_BITS) / CLIENT_W);
         tag   = base + longint'(frame) * WORDS_PER_FRAME + NUM_PHASES * pos + NUM_PHASES - 1;
-        if (!rx_cycle_of_tag.exists(tag)) continue;
+        if (!end_cycle.exists(tag)) continue;
         if (!sb.out_cycle.exists(seq + block)) begin
           result.missing++;
           if (frame == last_frame) result.missing_last++;
           continue;
         end
-        latency = int'(sb.out_cycle[seq+block] - rx_cycle_of_tag[tag]);
+        latency = int'(sb.out_cycle[seq+block] - end_cycle[tag]);
         result.positions++;
         if (latency > result.worst) result.worst = latency;
         if (frame == last_frame && latency > result.worst_last) result.worst_last = latency;
@@ -171,10 +173,14 @@ function automatic latency_t frame_latency(longint base, longint take[$], int fr
 endfunction
 
 task automatic report_latency(string name, latency_t figures);
-  $display("perf: %s latency %0d cycles over %0d positions, last frame %0d, limit 360", name,
-           figures.worst, figures.positions, figures.worst_last);
+  $display("perf: %s latency %0d cycles over %0d positions, last frame %0d, limit 360, bound %0d at bit offset %0d",
+           name, figures.worst, figures.positions, figures.worst_last, latency_bound(),
+           line.bit_offset);
   if (figures.positions == 0) fail("perf: no latency measured");
   if (figures.worst > 360) fail($sformatf("perf: latency %0d above 360 cycles", figures.worst));
+  if (figures.worst > latency_bound())
+    fail($sformatf("perf: latency %0d above the bound of %0d cycles", figures.worst,
+                   latency_bound()));
   if (figures.missing != 0)
     fail($sformatf("perf: %0d positions whose last block never left (%0d in the last frame)",
                    figures.missing, figures.missing_last));

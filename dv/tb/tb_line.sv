@@ -22,6 +22,7 @@ module tb_line
     llr_bits_t llr;
     bit        valid;
     longint    tag;
+    longint    end_tag;
     bit        frame_start;
     bit        source;
   } line_entry_t;
@@ -84,22 +85,28 @@ module tb_line
   // --------------------------------------------------------------------------
   // The tag of an rx_llr word is the cycle of its tx_data word in loopback
   // and the generator cycle in injection, or -1 for a word with no source.
+  // At a nonzero bit offset a word starts with the last bits of the source
+  // word before its own, so rx_end_tag names the source word whose last LLR
+  // it carries, or -1.
   // rx_frame_start marks the word that holds bit 0 of a source frame, and
   // rx_source is low for a word sent while the source had no word.
   line_entry_t                     pipe                                [$];
   longint                          rx_tag;
+  longint                          rx_end_tag;
   bit                              rx_frame_start;
   bit                              rx_source;
   longint unsigned                 loop_words = 0;
   longint unsigned                 words_out = 0;
   bit              [WORD_BITS-1:0] previous = '0;
-  bit                              previous_valid = 0;
+  longint                          previous_tag = -1;
 
   initial begin
     rx_llr         = '0;
     rx_valid       = 1'b0;
+    rx_end_tag     = -1;
     rx_frame_start = 1'b0;
     rx_source      = 1'b0;
+    void'($value$plusargs("line_offset=%d", bit_offset));
   end
 
   function automatic void set_generator_load(int unsigned ppm, int unsigned slots);
@@ -162,6 +169,7 @@ module tb_line
 
     // Offset, channel and delay
     entry.tag         = tag;
+    entry.end_tag     = !word_valid ? -1 : bit_offset == 0 ? tag : previous_tag;
     entry.frame_start = frame_start;
     entry.source      = word_valid;
     entry.valid       = 0;
@@ -191,6 +199,7 @@ module tb_line
       end
     end
     previous = word_valid ? word : '0;
+    previous_tag = word_valid ? tag : -1;
     pipe.push_back(entry);
 
     if (pipe.size() > delay) begin
@@ -198,6 +207,7 @@ module tb_line
       rx_llr         <= entry.llr;
       rx_valid       <= entry.valid;
       rx_tag         <= entry.tag;
+      rx_end_tag     <= entry.end_tag;
       rx_frame_start <= entry.frame_start;
       rx_source      <= entry.source;
       words_out++;

@@ -223,9 +223,10 @@ module tb_top;
   longint unsigned tx_first_word = 0;
   bit              tx_check = 1;
 
-  // Tags of rx words pushed into the receive model, for latency, the
-  // closing words of the frames that the line fed, and the words that it
-  // sent with no source word behind them
+  // For latency, the tag of the source word whose last LLR each rx word
+  // pushed into the receive model carries. Also the closing words of the
+  // frames that the line fed, and the words that it sent with no source
+  // word behind them.
   longint          rx_word_tag       [$];
   longint unsigned rx_word_cycle     [$];
   longint unsigned rx_words = 0;
@@ -364,7 +365,7 @@ module tb_top;
     // Receive input
     if (rst_n && rx_model >= 0 && ctrl_q[CTRL_RX_EN] && !ctrl_q[CTRL_RX_SRST]) begin
       scw_dpi_rx_push_at(rx_model, longint'(cycle), rx_llr, int'(rx_valid));
-      rx_word_tag.push_back(line.rx_tag);
+      rx_word_tag.push_back(line.rx_end_tag);
       rx_word_cycle.push_back(cycle);
       if (line.rx_frame_start) line_closing[longint'(cycle)+1] = 1;
       if (!line.rx_source) line_idle[longint'(cycle)] = 1;
@@ -529,6 +530,20 @@ module tb_top;
     position = (OH_BITS + CLIENT_W * block + CLIENT_W - 1) / ((NUM_COLS - rows) * Z);
     return closing + longint'(NUM_PHASES * position) + WINDOW_ENTRY_DELAY +
            longint'(NUM_PHASES * (EXIT_SLOTS + 1) - 1 + EXIT_TO_CLIENT);
+  endfunction
+
+  // Receive latency bound of the Functional Specification (section 5.8),
+  // 18 N_PROC + 75 + 6d cycles. A 1,024-bit block reaches at most d
+  // positions past the one whose last payload bit it holds, taken at the
+  // build's smallest position of 20 information columns. The first step of
+  // the bound is one cycle at bit offset 0 and none at any other, where the
+  // word that carries the last LLR closes the aligner window itself.
+  function automatic int latency_bound();
+    int info_bits;
+    int reach;
+    info_bits = (NUM_COLS - MAX_ROWS) * Z;
+    reach = (CLIENT_W - 1 + info_bits - 1) / info_bits;
+    return 18 * N_PROC + 74 + 6 * reach + (line.bit_offset == 0 ? 1 : 0);
   endfunction
 
   // A block that the model marks at risk may be missing from the design, and
