@@ -522,8 +522,9 @@ package tb_pkg;
     endfunction
 
     // Model frame and block slot that sent block seq was framed into. The
-    // frame is the one whose slot 0 is the last at or before seq, when the
-    // next frame's slot 0 or the frame's own trusted count bounds it.
+    // frame is the one whose slot 0 is the last at or before seq, when a
+    // later model block of the same frame, the next frame's slot 0 or the
+    // frame's own trusted count bounds it.
     function bit place_block(int unsigned seq, output longint key, output int slot);
       key  = -1;
       slot = -1;
@@ -532,13 +533,21 @@ package tb_pkg;
         slot = model_slot[seq];
         return 1;
       end
+      // Block slots of a frame fit the six bits that a place key gives them
       foreach (first_seq[frame]) begin
         longint offset;
+        longint later;
+        bit     bounded;
         offset = longint'(seq) - first_seq[frame];
-        if (offset < 0) continue;
-        if (first_seq.exists(frame + 1) && ((frame + 1) >>> 40) == (frame >>> 40)) begin
+        if (offset < 0 || offset >= 64) continue;
+        bounded = 0;
+        for (later = longint'(seq) + 1; later < first_seq[frame] + 64; later++)
+          if (model_frame.exists(32'(later)) && model_frame[32'(later)] == frame) bounded = 1;
+        if (!bounded && first_seq.exists(frame + 1) && ((frame + 1) >>> 40) == (frame >>> 40))
+        begin
           if (longint'(seq) >= first_seq[frame+1]) continue;
-        end else if (trust(frame) != 1 || offset >= longint'(blocks_of(frame))) begin
+        end else if (!bounded &&
+                     (trust(frame) != 1 || offset >= longint'(blocks_of(frame)))) begin
           continue;
         end
         key  = frame;
