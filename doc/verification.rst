@@ -84,33 +84,77 @@ setup cycle (Interface Specification, section 2).
 The block scoreboard holds every block taken at the client input and checks
 that delivered blocks leave in the sent order, once each. A gap in the
 delivered order counts as lost unless a reset window, a loss of lock or the
-first lock allows it, or the Functional Specification lets an untrusted
-overhead leave the block out (section 5.4). When the overhead is untrusted,
-a block slot is selected by its decoded valid-map bit, and every block that
-the frame delivers is marked. The evidence for that case is the model's own
-verdict on the same line. A gap block is taken as left out only when the
-model did not deliver it either and the frame that holds it has every
-delivered block marked. Under a trusted overhead the model selects every sent
-block by its valid-map bit, so it never leaves one out there.
+first lock allows it, or the model's blocks account for it. A gap that the
+corrupt marked blocks delivered before it could cover takes no allowance. It
+passes while an allowance is open, because the frames of a loss or reset
+window have no model verdict to place its blocks by. Every other gap is
+judged at the end of the test, once the model's blocks around it are known.
 
-The frame of a gap block is found from the model's deliveries around it. A
-transmitter fills the block slots of a frame from slot 0 in sent order, so a
-model delivery with sequence number s in block slot b places slot 0 of its
-frame at s - b. A delivery is placed by its sequence number whenever its
-header still frames, even with a corrupt payload. The gap block lies in the
-frame of the nearest later delivery when it is at or after that frame's slot
-0, and otherwise in the frame of the nearest earlier delivery when the two
-frames are adjacent. When model frames lie between the two, every frame that
-may hold the block must have every delivered block marked.
+Each missing block is first placed in the model frame and block slot in
+which it was sent. A transmitter fills the block slots of a frame from slot 0
+in sent order, so a model block with sequence number s in block slot b places
+slot 0 of its frame at s - b. A block is placed by its sequence number
+whenever its header still frames, even with a corrupt payload. Under a trusted
+overhead the model delivers every sent block of a frame, so the number of its
+model blocks also places slot 0 of the next and of the previous frame, across
+frames that deliver nothing. A missing block lies in the frame whose slot 0
+is the last at or before it, when a later model block of that frame, slot 0
+of the next frame or the trusted count of the frame itself bounds the frame.
+A block that cannot be placed is lost.
 
-A corrupt marked block that the design delivers stands for one block of the
-gap that follows it. The blocks of a gap that are neither left out nor stood
-for count as lost. Left-out blocks are counted apart and listed in the test
-log with the model frame and block slot of their neighbours, and they never
-pass a test that asserts an error-free run, because the frame's other blocks
-are marked. A block that the design leaves out and the model delivers is
-lost, and it also fails the model comparison. The rule is judged at the end
-of the test, once the model's deliveries around each gap are known.
+Whether the model trusted a frame's overhead comes from the model itself,
+which reports the verdict of its deframer for every frame that it judged to
+the last position. A placed block gets one of the verdicts listed below.
+
+=============  ==================================================================
+Verdict        Case
+=============  ==================================================================
+Stood for      The model delivered a corrupt marked block in the same frame and
+               block slot. The design must have delivered at least as many
+               corrupt marked blocks within the gap, each standing for one
+               missing block.
+Left out       The model delivered the frame but no block in that slot, and did
+               not trust the frame's overhead. Under an untrusted overhead a slot
+               is selected only when its valid-map bit left the window as a one
+               or as a zero bit (Functional Specification, section 5.4).
+Lost           Every other case, also a slot in which the model delivered the
+               block intact, which then also fails the model comparison.
+=============  ==================================================================
+
+A corrupt marked block of an idle slot, which an untrusted overhead can
+select, lies in no slot of a sent block and so stands for none. Left-out
+blocks are counted apart and listed in the test log with their model frame
+and block slot, and they never pass a test that asserts an error-free run,
+because the frame's other blocks are marked.
+
+1.3 Receive latency
+-------------------
+
+The latency of a position is measured from the cycle in which its last LLR
+is on ``rx_llr`` to the cycle in which the block that holds its last payload
+bit leaves ``m_axis`` (Functional Specification, section 5.8). The line
+delays the source words by its bit offset, so at a nonzero offset the last
+LLRs of a source word arrive in the input word after it, and that word's
+cycle is taken. The ``exit_latency`` and ``perf_switch`` entries hold the
+worst latency to the requirement of 360 cycles and to the bound of the
+Functional Specification for the build, 18 N_PROC + 75 + 6d cycles, with
+d = 2 at Z = 40 and d = 1 at Z = 160. At a nonzero offset the bound is one
+cycle lower, because the input word that holds the last LLR then closes the
+aligner window itself. The ``perf`` entries hold their latency to 360 cycles
+only. The entries below run the exit latency test at a nonzero offset.
+
+============================  ====================================================
+Entry                         Case
+============================  ====================================================
+``exit_latency_offset``       Exit latency under memory 2, line at bit offset 37
+``exit_latency_m3_offset``    Exit latency under memory 3, line at bit offset 113
+============================  ====================================================
+
+At Z = 40 with 12 processors the worst exit latency is 303 cycles at bit
+offset 0, announced and unannounced, and 302 cycles at offsets 37 and 113,
+under each memory, against bounds of 303 and 302 cycles (``make tb-test
+BUILD_NAME=z40p12 TESTS="exit_latency exit_latency_unann exit_latency_m3
+exit_latency_m3_unann exit_latency_offset exit_latency_m3_offset"``).
 
 2 What Is Run
 =============
@@ -412,10 +456,23 @@ The following are not run or not checked:
   delivered blocks are all marked. The TX reset test counted its frames from
   the restarted chain, so it placed blocks of the reset window in the frames
   before L.
-- The exit latency of 303 cycles that ``exit_latency`` and
-  ``exit_latency_m3`` report at Z = 40 is checked against the requirement of
-  360 cycles only, not against the Functional Specification's bound of 297
-  cycles.
+- The latency of the ``perf`` entries at full size is checked against the
+  requirement of 360 cycles only, not against the bound of the Functional
+  Specification (section 1.3). The ``perf_switch`` entries at full size,
+  which are held to the bound, have not been run since.
+- The block scoreboard does not judge a gap that corrupt marked blocks
+  could cover while an allowance is open, and it counts a missing block as
+  lost when the model has no trust verdict for its frame, as in a frame cut
+  by a loss of lock or an RX reset (section 1.2).
+- The scoreboard rule of section 1.2 was run at Z = 40 with 12 processors
+  in the entries ``e2e_awgn_*`` and ``e2e_awgn_m3_*``, ``zero_burst_*``,
+  ``noise_burst``, ``noise_burst_minus32``, ``term_burst_m3``,
+  ``term_burst_m3_78``, ``switch_r10_lead8_m2``, ``switch_r10_lead8_m3`` and
+  ``random_ops_noise``, and all of them passed. ``e2e_awgn_m3_56_i6`` passed
+  only once a later model block of the same frame could place a missing
+  block, and it ran again with ``e2e_awgn_56_i6``, ``zero_burst_frame`` and
+  ``switch_r10_lead8_m3`` after that change. No other entry was run with the
+  new rule.
 - The two-delta tap saturation is counted in the window unit bench only, not
   at the top level (section 5).
 - The block order at the deframer is proved without bound at Z = 40 only,
