@@ -58,11 +58,11 @@ it is by design. An open item is still to be closed.
        firmware can load any other legal profile.
    * - 5
      - Open
-     - ``.ci/run`` misses the half-hour aim on two cores. It took 4,090 s
-       against 1,800 s on a clean clone of release 1.0 (commit ``70964f3``)
-       held to two cores of a machine that was running layout and synthesis
-       at the same time. It was not measured on two cores again after
-       memory 3, which adds 46 top-level tests and six mutant rows.
+     - ``.ci/run`` misses the half-hour aim on two cores. A clean clone of
+       commit ``6e4df4f`` held to two cores of this machine passed every check
+       in 5,627 s against 1,800 s, while the other six cores ran synthesis,
+       layout and simulation. Later commits add 24 top-level tests and four
+       proof tasks, and were not timed on two cores.
      - The time is processor time of the testbench builds, the top-level
        tests, the proofs and the mutant rows. No check is dropped or
        shortened to save time.
@@ -79,14 +79,17 @@ it is by design. An open item is still to be closed.
        checked for order by assertion.
    * - 7
      - Open
-     - The window schedule is proved with one processor only, so the proof
-       has no shared read cell, no tap that takes two write-backs and no
-       posterior values, and it does not check rule 5's choice of frame
-       against the next frame's slot.
-     - One processor gives two conveyor segments and one hand-over between
-       them. The shared read cell, the two-delta tap and rule 5 are checked
-       by the window testbench, and builds with more processors by the
-       simulation runs of the same properties in ``make formal``.
+     - The window schedule is proved with one processor, and the conveyor
+       reads, write-back taps and exit with two, so no proof covers three or
+       more processors or the processors' arithmetic. Rule 5 is proved
+       against the next frame's slot only where that frame's AW hit, or where
+       no arm was offered or held.
+     - The conveyor tasks of ``make formal`` prove the shared read cell, the
+       tap that takes two write-backs with its one limit, and rule 5 (Formal
+       Proofs, section 2.1). Builds with more processors and a missed AW with
+       an arm are checked by the window testbench and the simulation runs of
+       the bound assertions. The conveyor properties have no bound-assertion
+       form.
    * - 8
      - Open
      - That the window's hold and the deframer's share of the slot-use bound
@@ -117,21 +120,16 @@ it is by design. An open item is still to be closed.
        Results, section 8).
    * - 12
      - Open
-     - The encoder and the framer keep no memory check of their own. The
-       encoder takes termination from the framer's flag per word, the framer
-       takes any memory other than 3 as 2, and both rely on the register
-       block refusing B3 entries in a memory-2 profile, which no assertion
-       of theirs checks.
-     - The register block's load check and its bound assertion hold every
-       valid slot to memory 2 or 3 with no B3 entry under memory 2.
+     - The memory checks of the encoder and the framer (Verification
+       Summary, section 4.1) run in the encoder and framer benches only. The
+       top-level builds of ``make test`` compile no checker module, and the
+       simulation runs of ``make formal`` compile only the window, slot and
+       order checkers.
+     - The checkers hold the memory rules of the Functional Specification at
+       the units' own ports and state, and each was seen to fire on a planted
+       fault in a copy. Binding every checker into the top-level builds would
+       lengthen each build, which was not weighed.
    * - 13
-     - Open
-     - The testbench times a position's last LLR from the line word that
-       starts its source word, so at a nonzero bit offset a measured latency
-       reads one cycle high.
-     - Every latency run uses offset 0, so no figure is affected, and the
-       error is on the safe side.
-   * - 14
      - Open
      - The layout of ``scw_proc.1`` does not close after two attempts. Its
        second attempt meets setup and hold at both corners (46.45 ps WC
@@ -142,23 +140,24 @@ it is by design. An open item is still to be closed.
        and the read register, so those input paths carry the select as well
        as the hold chains that the input delays need. Registering the inputs
        ahead of the select would part the two, which was not tried.
-   * - 15
+   * - 14
      - Open
-     - The scoreboard of the top-level testbench infers an untrusted overhead
-       from every delivered block of a frame being marked, and takes a
-       corrupt marked block inside a gap to stand for one missing block.
-     - The model's interface to the testbench does not report whether a
-       frame's overhead was trusted. Every delivered block is still compared
-       with the model block for block, which catches a real loss that this
-       rule would excuse.
-   * - 16
+     - While an allowance for a loss, reset or burst is open, the block
+       scoreboard does not judge a gap that corrupt marked blocks could
+       cover. Where the model has no trust verdict for a block's frame, or
+       the block cannot be placed in a model frame, a missing block counts as
+       lost.
+     - The model judges no frame of a loss or reset window, nor a frame cut
+       by one, to its last position. Every delivered block is still compared
+       with the model block for block.
+   * - 15
      - Open
      - The equivalence check of the routed ``scw_regs`` took 3,289 s of its
        3,600 s budget on a loaded machine, against 45 s in release 1.0, and
        the BC hold slack of ``scw_proc.1`` is 2.00 ps.
      - The cause of the longer check is not found. A check that ends with no
        answer fails the unit, and the budget is kept.
-   * - 17
+   * - 16
      - Open
      - The layout of ``scw_wmem`` has no finished run on the memory-3 RTL.
        The first attempt stopped at pin placement, because its 32,799 pins
@@ -170,3 +169,14 @@ it is by design. An open item is still to be closed.
      - The window memory gained a stage, the shared read cells and the
        two-delta taps, so its pin count and area grew. It closed in release
        1.0 with 40.04 ps of WC setup slack.
+   * - 17
+     - Open
+     - An arm that the deframer vote has made, while it waits its four slots
+       before window entry, neither holds its slot in ``RX_IN_USE`` nor shows
+       in ``STATUS.RX_ARMED``. The model does the same. The Interface
+       Specification (section 2.5) does not say whether such an arm holds
+       the slot.
+     - Found by reading the window control, with no failing case. The arm
+       follows frames that the far end sent under the slot, and section 2.5
+       already asks firmware not to rewrite a slot that the far end may still
+       be receiving.
