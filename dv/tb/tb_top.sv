@@ -911,6 +911,7 @@ module tb_top;
   `include "tb_feature_tests.svh"
   `include "tb_random_tests.svh"
   `include "tb_memory_tests.svh"
+  `include "tb_probe_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -926,6 +927,7 @@ module tb_top;
       read_args();
       run_random_test(test_name, found);
       if (!found) run_memory_test(test_name, found);
+      if (!found) run_probe_test(test_name, found);
       if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
