@@ -928,6 +928,7 @@ module tb_top;
   `include "tb_memory_tests.svh"
   `include "tb_regs_probe_tests.svh"
   `include "tb_review_tests.svh"
+  `include "tb_probe_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -945,6 +946,7 @@ module tb_top;
       if (!found) run_memory_test(test_name, found);
       if (!found) run_regs_probe_test(test_name, found);
       if (!found) run_review_test(test_name, found);
+      if (!found) run_probe_test(test_name, found);
       if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
