@@ -442,6 +442,59 @@ frame. Cover properties count last frames, CRC words and termination runs
 under each memory and chain starts that change the memory in both directions.
 The two benches hit each of them.
 
+4.2 Probes of the switch, the register block and the chain boundaries
+---------------------------------------------------------------------
+
+Three groups of seeded top-level tests probe the places that the memory-3
+tests above leave thin. Each compares every block, counter snapshot and arm
+verdict with the model, and adds the checks of the specification named
+below. They are written from the specifications and the model, with no
+reading of the RTL, except the boundary tests, which follow a reading of the
+memory-3 RTL changes.
+
+=========================  =====  ======================================================
+Tests                      Lines  What they drive and check
+=========================  =====  ======================================================
+``probe_chain_*``          8      Two or three switches between the memories at random
+                                  leads of 8 to 15, each arm at or just after the chain
+                                  limit and after a refused arm one frame short of it,
+                                  with ``DEC`` writes, client load changes, snapshots
+                                  and refused arms between them. ``+edge=1`` writes
+                                  ``ITERS`` twice near a chain boundary, so that the
+                                  switch passes a full window at 1 to 3 iterations.
+                                  Switch and unannounced counts, port counts, no block
+                                  lost
+``probe_reset_*``          7      One TX, RX or ``rst_n`` reset at a random cycle of a
+                                  memory-3 chain, half of them in its last frame, with
+                                  the delivery windows of the Interface Specification
+                                  (sections 4.3 and 4.4)
+``probe_lost_*``           5      Erased overheads of chosen announcing frames and of
+                                  the target's AW, with the unannounced count from the
+                                  countdown rule and markers only in the frames that
+                                  the Functional Specification allows (section 5.5)
+``regs_probe_load*``       2      Random legal and illegal profiles over B0 to B3 and
+                                  the memory field in random write order and strobes,
+                                  with 13 directed cases where several rules fail. The
+                                  cause is computed by the test from the load rules and
+                                  checked against the model's, and every status and
+                                  error read of the busy window is checked by cycle
+``regs_probe_arm_*``       3      Arms one frame short of, at and past the 20- and
+                                  28-frame limits under each memory, with leads 7, 8,
+                                  15, 16 and random ones, partial strobes, pending and
+                                  invalid targets
+``regs_probe_in_use_m3``   1      Writes and loads to slots held by each path and by an
+                                  armed switch, an illegal load under traffic, and
+                                  counter sums over snapshots
+``last_frame_*``,          14     A line gap or RX reset from the termination positions
+``boundary_zero_*``,              of a memory-3 last frame, a last frame that primes the
+``late_vote_*`` and six           window, zero LLRs across a change of memory, a late
+memory-3 copies of older          third vote, and older tests run under memory 3
+tests
+=========================  =====  ======================================================
+
+None of them found a difference between the design and the model. The two
+``late_vote_*_z40p3`` entries run in the reduced build, outside CI.
+
 5 Cover Points
 ==============
 
