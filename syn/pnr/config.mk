@@ -109,6 +109,17 @@ ifeq ($(DESIGN_NICKNAME),scw_wmem)
 export HOLD_SLACK_MARGIN  = 20
 endif
 
+# The conveyor of scw_wmem pads about 98,000 register ends for the 50 ps
+# hold uncertainty, and its 16,800 input bits each take a chain of some
+# 580 ps against a clock tree of 340 to 640 ps latency at WC. Its repair
+# after the clock tree stopped at 60 % with 209,381 hold cells and ends
+# still 523 ps short, so its limit is twice that. The rows at those ends
+# were full, so its placement is spread further.
+ifeq ($(DESIGN_NICKNAME),scw_wmem)
+export HOLD_BUFFER_PERCENT = 120
+export PLACE_DENSITY       = 0.35
+endif
+
 # scw_wmem now has 32,799 pins, and the die of 40 % utilization gives
 # 26,796 pin places on its 1,292 um edge, so pin placement stops. At 24 %
 # the edge is about 1,664 um and gives some 34,500 places, 5 % to spare.
@@ -137,6 +148,16 @@ export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)signoff_report.tcl
 export POST_GLOBAL_ROUTE_TCL = $(LAYOUT_DIR)limit_repair.tcl
 export SLEW_MARGIN           = 20
 export CAP_MARGIN            = 20
+
+# Five pins of scw_proc.1 missed the slew limit after extraction at the far
+# end of single-load nets of 93 to 101 um in the rows along the die edge.
+# Detailed routing took them through full edge tracks on many layers, and
+# their slew came out at 1.5 to 2.6 times the global-route estimate, which
+# no slew margin covers. The last slew repair therefore cuts every wire
+# longer than this (um) in the two largest dies.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.1),)
+export LIMIT_WIRE_LENGTH     = 60
+endif
 
 # ----------------------------------------------------------------------------
 # Framer

@@ -12,11 +12,20 @@
 # net of scw_proc.1 from one inverter to two macro pins at 1.39 times its
 # slew on global-route parasitics, 344 ps after 248 ps, which the 20 %
 # margin had passed.
+#
+# Where LIMIT_WIRE_LENGTH is set, longer wires are buffered as well. The
+# hold cells that follow only split nets, so no later segment is longer.
 set limit_slew_margin 40
+set limit_wire_args {}
+if {[info exists ::env(LIMIT_WIRE_LENGTH)]} {
+  set limit_wire_args [list -max_wire_length $::env(LIMIT_WIRE_LENGTH)]
+}
+
 log_cmd estimate_parasitics -global_routing
 log_cmd repair_design \
   -slew_margin $limit_slew_margin \
   -cap_margin $::env(CAP_MARGIN) \
+  {*}$limit_wire_args \
   -verbose
 
 # The platform's hold buffers are kept out of this last hold repair. It put
