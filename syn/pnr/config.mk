@@ -110,13 +110,14 @@ export HOLD_SLACK_MARGIN  = 20
 endif
 
 # The conveyor of scw_wmem pads about 98,000 register ends for the 50 ps
-# hold uncertainty, and its 16,800 input bits each take a chain of some
-# 580 ps against a clock tree of 340 to 640 ps latency at WC. Its repair
-# after the clock tree stopped at 60 % with 209,381 hold cells and ends
-# still 523 ps short, so its limit is twice that. The rows at those ends
-# were full, so its placement is spread further.
+# hold uncertainty, and its 16,848 input bits take chains of up to 580 ps
+# against a clock tree of 340 to 640 ps latency at WC. Its repair after the
+# clock tree stopped at 60 % with 209,381 hold cells and ends still 523 ps
+# short, and it needs some 280,000, so it takes the most that repair_timing
+# accepts. The rows at those ends were full, so its placement is spread
+# further.
 ifeq ($(DESIGN_NICKNAME),scw_wmem)
-export HOLD_BUFFER_PERCENT = 120
+export HOLD_BUFFER_PERCENT = 100
 export PLACE_DENSITY       = 0.35
 endif
 
