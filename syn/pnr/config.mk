@@ -151,7 +151,7 @@ export SLEW_MARGIN           = 20
 export CAP_MARGIN            = 20
 
 # Five pins of scw_proc.1 missed the slew limit after extraction at the far
-# end of single-load nets of 93 to 103 um in the rows along the die edge.
+# end of single-load nets of 94 to 102 um in the rows along the die edge.
 # Detailed routing took them through full edge tracks on many layers, and
 # their slew came out at 1.5 to 2.6 times the global-route estimate, which
 # no slew margin covers. The last slew repair therefore cuts every wire
