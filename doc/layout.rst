@@ -18,10 +18,14 @@ by side and the two processors started first. The second attempts of
 ``scw_txfrm``, ``scw_wmem`` and ``scw_proc.1`` ran as ``make pnr-unit-UNIT``
 with the settings of section 2, on commits ``5478e06``, ``305382e`` and
 ``f3b0a17``, which change only those settings. The second attempt of
-``scw_proc.1`` and a third of ``scw_wmem`` ran on an otherwise quiet machine. The figures were taken 109 minutes into the run, before it had
-finished, and a unit without figures had not finished that step by then
-(section 8). Figures of earlier runs appear only as the reason for a setting
-(sections 2 and 7).
+``scw_proc.1`` and a third of ``scw_wmem`` ran on an otherwise quiet machine.
+A third attempt of ``scw_proc.1`` and a fourth of ``scw_wmem`` ran in the
+same way on commits ``2fa4130`` and ``6fca621``, which change only the
+settings of section 2, side by side with 2 and 1 threads on a machine that
+other jobs kept at a load average of about 20. The figures were taken 109
+minutes into the run, before it had finished, and a unit without figures had
+not finished that step by then (section 8). Figures of earlier runs appear
+only as the reason for a setting (sections 2 and 7).
 
 1 Flow
 ======
@@ -92,9 +96,9 @@ Variable                   Value                   Reason
                            ``scw_wmem``            The 32,799 pins of ``scw_wmem`` need a
                                                    die edge of 1,574 um or more
 ``CORE_ASPECT_RATIO``      1
-``PLACE_DENSITY``          0.60, and 0.45 in       Room beside the hold chains at the
-                           ``scw_wmem`` and the    inputs (section 7)
-                           processors
+``PLACE_DENSITY``          0.60, 0.45 in the       Room beside the hold chains at the
+                           processors, and 0.35    inputs and, in ``scw_wmem``, the
+                           in ``scw_wmem``         conveyor (section 7)
 ``PLACE_PINS_ARGS``        every track             ``scw_rxalign`` has 5,812 pins, more
                                                    than every second track of its edge
                                                    holds
@@ -123,8 +127,11 @@ Variable                   Value                   Reason
                            ``scw_wctl``,           stops at its cell limit
                            ``scw_wmem`` and the
                            processors
-``HOLD_BUFFER_PERCENT``    60 %                    Cell limit of that repair, as a share
-                                                   of the unit's cells
+``HOLD_BUFFER_PERCENT``    60 %, and 100 % in      Cell limit of that repair, as a share
+                           ``scw_wmem``            of the unit's cells. ``scw_wmem``
+                                                   needs some 280,000 hold cells
+                                                   (section 7), and 100 % is the most
+                                                   that the repair accepts
 ``POST_GLOBAL_ROUTE_TCL``  ``limit_repair.tcl``    The hold cells of the repair after
                            in every unit           global routing get no slew repair of
                                                    their own (section 7)
@@ -133,6 +140,12 @@ Variable                   Value                   Reason
                            ``limit_repair.tcl``    net 39 % above its global-route
                                                    estimate
 ``CAP_MARGIN``             20 %                    As for slew
+``LIMIT_WIRE_LENGTH``      60 um in ``scw_wmem``   Longest wire that the last slew
+                           and ``scw_proc.1``      repair of ``limit_repair.tcl``
+                                                   leaves. Edge nets of ``scw_proc.1``
+                                                   came out of extraction at up to 2.6
+                                                   times their global-route slew
+                                                   (section 5)
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS view
 =========================  ======================  ======================================
 
@@ -260,8 +273,32 @@ attempt kept 120 ps of setup slack in the hold repairs (section 2) and met
 setup and hold at both corners, and the tables give that attempt. It still
 misses the slew limit of 320 ps on five pins at WC, by up to 42.47 ps
 (``hold90180/A``, a hold cell, and ``rebuffer64214/A`` by 41.63 ps), and on
-the first of them at BC by 3.48 ps, so ``scw_proc.1`` does not close. Two
-attempts were made, and the miss is listed in the Known Issues.
+the first of them at BC by 3.48 ps, so ``scw_proc.1`` does not close.
+
+The five pins that miss are listed below. Each is the far end of a net with
+one load, which runs 94 to 102 um along the top rows of the die, within 8 um
+of its edge, from the lane select at the ``rd_post`` pins toward the read
+registers. Detailed routing took these nets along the edge in short pieces
+on every layer from M2 to M7, and extraction put their slew at 1.5 to 2.6
+times the estimate on global routes, which no margin of the slew repair
+covers. Slews are at WC, in picoseconds.
+
+====================  ================  ======  ============  ==========
+Pin                   Driver            Length  Global route  Extraction
+====================  ================  ======  ============  ==========
+``hold90180/A``       INVx4             98 um   139.29        362.47
+``rebuffer64214/A``   INVx3             94 um   180.17        361.63
+``hold90192/A``       INVx4             100 um  133.97        337.66
+``hold267776/A``      BUFx2             95 um   224.15        329.35
+``_460742_/A``        OR3x4             102 um  180.82        323.73
+====================  ================  ======  ============  ==========
+
+The lengths are the distances between the placed cells, and the global-route slews were
+taken from the second attempt's design after global routing. The third
+attempt therefore has the last slew repair buffer every wire longer than 60
+um (``LIMIT_WIRE_LENGTH``, section 2), and the hold cells that follow it
+only split nets further. On the global routes of the second attempt that
+setting cut 19,824 wires with 22,969 buffers (1.9 % of the area).
 
 The thinnest margins are at BC hold and WC setup. The BC hold slack of
 ``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
@@ -411,6 +448,64 @@ size and diameter, buffer distance and buffer list) were tried on a placement
 of ``scw_proc.1``, and none shortened the latency that the hold chains make
 up for, so the flow's defaults stay.
 
+The third attempt of ``scw_wmem`` stopped in the hook after the clock tree.
+Its tree drives 98,104 sinks through 12 levels, with a latency of 340.4 to
+641.6 ps at WC. The step's own repair found 97,949 of those ends below the
+hold margin, with misses that added up to 7,446,341 ps, and inserted 47,989
+cells. The hook then inserted 209,381 cells, its limit of 60 % of the unit's
+cells, and stopped with 508,236 ps still missing and a worst slack of -522.93
+ps. At the hook's average of about 20 ps a cell, the unit needs some 280,000
+hold cells in all. The ends fall in two kinds, listed below with the worst
+path of each before repair.
+
+==================  ==============  ============================================
+Ends                Worst slack     Cause of the hold need
+==================  ==============  ============================================
+Posterior conveyor  -50.43 ps, BC   Each stage feeds the next through one
+(most of the                        inverter. Clock to output and inverter give
+98,092 registers)                   42 ps at BC, against 50 ps of uncertainty,
+                                    13 ps of hold time and the 20 ps margin, so
+                                    every stage needs hold cells even with no
+                                    skew. Neighbours on different leaves add
+                                    skew (37 ps from ``cell_q[12][987]`` to
+                                    ``cell_q[13][987]`` of segment 1).
+Input paths         -613.80 ps, WC  The minimum input delay of 50 ps is taken
+(16,848 bits)                       at the clock port, and the tree reaches the
+                                    registers up to 642 ps later at WC, so an
+                                    input that reaches a register directly
+                                    needs about 580 ps of hold cells
+                                    (``entry.word[904]`` to ``cell_q[1][904]``
+                                    of segment 0).
+==================  ==============  ============================================
+
+Both needs are real under the constraints of section 3, and neither comes
+from a fault of the clock tree. The input need is a property of the port
+delays against a propagated tree, because the registers of a neighbouring
+unit would be clocked as late as these. The die adds to it, because the pin
+count sets its edge at 412 um (24 % utilization), which the tree of 98,104
+sinks has to span. The constraints stay as they are, so the hook of the fourth
+attempt has a limit of 100 %, the most that the repair accepts, and the
+density of its placement is 0.35, because the hook reported 2,367 fixes whose
+rows were full. A first start of that attempt with 120 % was refused by the
+repair when the hook began, and the attempt was started again.
+
+In the fourth attempt the sparser placement lengthened the tree to 381.8 to
+678.3 ps at WC. The step's own repair inserted 54,639 cells, and the hook
+inserted 227,223 and ended below its limit, with 137,810.56 ps still missing
+and a worst slack of -536.16 ps. It reported 88,313 fixes whose rows were
+full, and 2,745 ends whose hold cells would take setup slack that no repair
+won back, so it left them short. The worst ends of both attempts
+(``cell_q[10][175]`` of segment 2 here, ``cell_q[16][1055]`` of segment 1 in
+the third) are write-back cells. Each adds ``wb_delta``, gated by
+``wb_valid``, to the conveyor word through a saturating adder. The short
+and the long paths from those inputs (50 ps and 1,041.6 ps of input delay)
+share the adder, and the worst setup path of the unit (``wb_valid[1]`` to
+``cell_q[10][726]`` of segment 2, 49.74 ps after the clock tree) ends at the
+same kind of cell. A hold cell there pays for hold with setup, so no setting
+of the layout is expected to close these ends. Registering the write-back
+inputs ahead of the adder would part the two paths, which was not tried. How
+many of the 2,745 ends are write-back cells was not counted.
+
 The hold cells of the repair after global routing get no slew repair of their
 own. In ``scw_wmem`` some of them drive one write data bit of a column of two
 channel sign macros (``u_chan_ram``), and with the flow's steps alone
@@ -445,16 +540,14 @@ table above.
 
 The following were not run or are not covered:
 
-- The layout of ``scw_wmem`` on this commit. Its first attempt stopped at pin
-  placement, because its 32,799 pins did not fit the 26,796 places on the
-  edge of a 40 % die. The second attempt, at 24 % (section 2), placed its
-  pins in 34,532 places and was in global placement when the figures were
-  taken. A third attempt with the same settings, on a quieter machine,
-  failed in the hold repair after the clock tree. It inserted 209,381 hold
-  buffers, reached the flow's buffer limit and stopped with a worst hold
-  slack of -522.93 ps, into a conveyor register of segment 1
-  (``g_seg[1].u_seg.cell_q[16][1055]``). Its cause was not traced, and
-  ``scw_wmem`` therefore has no layout on the memory-3 RTL.
+- A finished layout of ``scw_wmem`` on the memory-3 RTL. Its first attempt
+  stopped at pin placement, because its 32,799 pins did not fit the 26,796
+  places on the edge of a 40 % die. The second attempt, at 24 % (section 2),
+  placed its pins in 34,532 places and was in global placement when the
+  figures were taken. The third stopped in the hold repair after the clock
+  tree at its cell limit, and the fourth, with a higher limit and a sparser
+  placement, left 2,745 ends short of hold there (section 7) and went on to
+  global routing, which had not finished when the figures were taken.
 - A closed layout of ``scw_proc.1``, whose second attempt misses the slew
   limit (section 5).
 - The layout of the top level with the units as blocks. The units are laid
