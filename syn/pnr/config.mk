@@ -151,12 +151,13 @@ export SLEW_MARGIN           = 20
 export CAP_MARGIN            = 20
 
 # Five pins of scw_proc.1 missed the slew limit after extraction at the far
-# end of single-load nets of 94 to 102 um in the rows along the die edge.
-# Detailed routing took them through full edge tracks on many layers, and
-# their slew came out at 1.5 to 2.6 times the global-route estimate, which
-# no slew margin covers. The last slew repair therefore cuts every wire
-# longer than this (um) in the two largest dies.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.1),)
+# end of single-load nets of 94 to 102 um in the rows along the die edge,
+# at 1.5 to 2.6 times their global-route slew, which no slew margin covers.
+# Cutting every wire past 60 um there took WC setup of scw_proc.1 to
+# -362.64 ps on its permutation paths, and the repairs that followed left
+# -208.62 ps, so the processors keep their long wires. scw_wmem keeps the
+# limit, with which its fourth attempt runs.
+ifeq ($(DESIGN_NICKNAME),scw_wmem)
 export LIMIT_WIRE_LENGTH     = 60
 endif
 
