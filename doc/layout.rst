@@ -141,11 +141,11 @@ Variable                   Value                   Reason
                                                    estimate
 ``CAP_MARGIN``             20 %                    As for slew
 ``LIMIT_WIRE_LENGTH``      60 um in ``scw_wmem``   Longest wire that the last slew
-                           and ``scw_proc.1``      repair of ``limit_repair.tcl``
+                                                   repair of ``limit_repair.tcl``
                                                    leaves. Edge nets of ``scw_proc.1``
                                                    came out of extraction at up to 2.6
-                                                   times their global-route slew
-                                                   (section 5)
+                                                   times their global-route slew, and
+                                                   the limit cost it setup (section 5)
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS view
 =========================  ======================  ======================================
 
@@ -293,12 +293,19 @@ Pin                   Driver            Length  Global route  Extraction
 ``_460742_/A``        OR3x4             102 um  180.82        323.73
 ====================  ================  ======  ============  ==========
 
-The lengths are the distances between the placed cells, and the global-route slews were
-taken from the second attempt's design after global routing. The third
-attempt therefore has the last slew repair buffer every wire longer than 60
-um (``LIMIT_WIRE_LENGTH``, section 2), and the hold cells that follow it
-only split nets further. On the global routes of the second attempt that
-setting cut 19,824 wires with 22,969 buffers (1.9 % of the area).
+The lengths are the distances between the placed cells, and the
+global-route slews were taken from the second attempt's design after global
+routing. The third attempt (commit ``2fa4130``) had the last slew repair
+buffer every wire longer than 60 um (``LIMIT_WIRE_LENGTH``), so that the
+hold cells that follow could only split nets further. That repair cut 19,906
+wires with 23,546 buffers and took setup on global routes to -362.64 ps,
+on a path into ``u_perm.picked_q``. The setup repair that followed removed 6,855
+buffers and resized 30,823 cells, which took hold to -253.39 ps
+(``u_perm.shift_q[16]``), and after 16,038 more hold cells it ended at
+-208.62 ps of setup. The limit was taken off the processors again. The
+attempt was in global routing when the figures were taken, and its sign-off
+figures are not given. A limit confined to the rows
+along the die edge, or registers ahead of the lane select, was not tried.
 
 The thinnest margins are at BC hold and WC setup. The BC hold slack of
 ``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
@@ -548,8 +555,9 @@ The following were not run or are not covered:
   tree at its cell limit, and the fourth, with a higher limit and a sparser
   placement, left 2,745 ends short of hold there (section 7) and went on to
   global routing, which had not finished when the figures were taken.
-- A closed layout of ``scw_proc.1``, whose second attempt misses the slew
-  limit (section 5).
+- A closed layout of ``scw_proc.1``. Its second attempt misses the slew
+  limit, and its third lost WC setup on global routes to the wire-length
+  limit that was meant to remove that miss (section 5).
 - The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3.
