@@ -513,6 +513,14 @@ of the layout is expected to close these ends. Registering the write-back
 inputs ahead of the adder would part the two paths, which was not tried. How
 many of the 2,745 ends are write-back cells was not counted.
 
+The attempt went on to global routing, whose repairs padded most of those
+ends. After the hold repair of ``limit_repair.tcl`` 65 ends still missed
+hold, by up to 150.78 ps and by 715.21 ps in all, and the repair reported
+that they lacked the setup slack for more cells. The worst of them is again
+a write-back cell (``cell_q[16][308]`` of segment 1). These figures are on
+global-route parasitics, and the attempt had not reached detailed routing
+when they were taken.
+
 The hold cells of the repair after global routing get no slew repair of their
 own. In ``scw_wmem`` some of them drive one write data bit of a column of two
 channel sign macros (``u_chan_ram``), and with the flow's steps alone
@@ -553,8 +561,10 @@ The following were not run or are not covered:
   placed its pins in 34,532 places and was in global placement when the
   figures were taken. The third stopped in the hold repair after the clock
   tree at its cell limit, and the fourth, with a higher limit and a sparser
-  placement, left 2,745 ends short of hold there (section 7) and went on to
-  global routing, which had not finished when the figures were taken.
+  placement, left 2,745 ends short of hold there. After global routing 65
+  ends, led by write-back cells, still missed hold by up to 150.78 ps
+  (section 7), and the attempt had not reached detailed routing when the
+  figures were taken.
 - A closed layout of ``scw_proc.1``. Its second attempt misses the slew
   limit, and its third lost WC setup on global routes to the wire-length
   limit that was meant to remove that miss (section 5).
