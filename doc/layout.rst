@@ -562,7 +562,7 @@ The following were not run or are not covered:
   figures were taken. The third stopped in the hold repair after the clock
   tree at its cell limit, and the fourth, with a higher limit and a sparser
   placement, left 2,745 ends short of hold there. After global routing 65
-  ends, led by write-back cells, still missed hold by up to 150.78 ps
+  ends, the worst a write-back cell, still missed hold by up to 150.78 ps
   (section 7), and the attempt had not reached detailed routing when the
   figures were taken.
 - A closed layout of ``scw_proc.1``. Its second attempt misses the slew
