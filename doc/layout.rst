@@ -303,8 +303,8 @@ on a path into ``u_perm.picked_q``. The setup repair that followed removed 6,855
 buffers and resized 30,823 cells, which took hold to -253.39 ps
 (``u_perm.shift_q[16]``), and after 16,038 more hold cells it ended at
 -208.62 ps of setup. The limit was taken off the processors again. The
-attempt was in global routing when the figures were taken, and its sign-off
-figures are not given. A limit confined to the rows
+attempt was routed, but its final report stopped when the disk was full, so
+it has no sign-off figures. A limit confined to the rows
 along the die edge, or registers ahead of the lane select, was not tried.
 
 The thinnest margins are at BC hold and WC setup. The BC hold slack of
@@ -518,8 +518,8 @@ ends. After the hold repair of ``limit_repair.tcl`` 65 ends still missed
 hold, by up to 150.78 ps and by 715.21 ps in all, and the repair reported
 that they lacked the setup slack for more cells. The worst of them is again
 a write-back cell (``cell_q[16][308]`` of segment 1). These figures are on
-global-route parasitics, and the attempt had not reached detailed routing
-when they were taken.
+global-route parasitics. The attempt was routed, but its final report
+stopped when the disk was full, so it has no sign-off figures.
 
 The hold cells of the repair after global routing get no slew repair of their
 own. In ``scw_wmem`` some of them drive one write data bit of a column of two
@@ -563,8 +563,8 @@ The following were not run or are not covered:
   tree at its cell limit, and the fourth, with a higher limit and a sparser
   placement, left 2,745 ends short of hold there. After global routing 65
   ends, the worst a write-back cell, still missed hold by up to 150.78 ps
-  (section 7), and the attempt had not reached detailed routing when the
-  figures were taken.
+  (section 7). The attempt was routed, and its final report stopped when
+  the disk was full.
 - A closed layout of ``scw_proc.1``. Its second attempt misses the slew
   limit, and its third lost WC setup on global routes to the wire-length
   limit that was meant to remove that miss (section 5).
