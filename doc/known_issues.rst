@@ -131,15 +131,19 @@ it is by design. An open item is still to be closed.
        lengthen each build, which was not weighed.
    * - 13
      - Open
-     - The layout of ``scw_proc.1`` does not close after two attempts. Its
-       second attempt meets setup and hold at both corners (46.45 ps WC
-       setup, 2.00 ps BC hold) and has no DRC or unrouted net, but five pins
-       miss the slew limit at WC and one at BC after extraction. The first
-       attempt missed WC setup by 40.24 ps (Layout Results, section 5).
-     - The four-to-one lane select now sits between the ``rd_post`` inputs
-       and the read register, so those input paths carry the select as well
-       as the hold chains that the input delays need. Registering the inputs
-       ahead of the select would part the two, which was not tried.
+     - The layout of ``scw_proc.1`` does not close after three attempts. The
+       second (commit ``f3b0a17``, ``make pnr-unit-scw_proc.1``) meets setup
+       and hold at both corners (46.45 ps WC setup, 2.00 ps BC hold) and is
+       proved equal to its RTL, but five pins miss the slew limit at WC, by
+       up to 42.47 ps, and one at BC, by 3.48 ps. They are the far ends of
+       one-load nets of 94 to 102 um along the die edge, whose slew after
+       extraction is 1.5 to 2.6 times the global-route figure. The third
+       (commit ``2fa4130``) buffered every wire over 60 um, which left
+       -208.62 ps of setup on global routes, and its final report was lost to
+       a full disk, so it has no sign-off figures (Layout Results, section 5).
+     - Routing along the pin edge adds resistance that the global-route
+       estimate does not see. Registers ahead of the lane select, or a wire
+       limit in the edge rows only, were not tried.
    * - 14
      - Open
      - While an allowance for a loss, reset or burst is open, the block
@@ -159,16 +163,22 @@ it is by design. An open item is still to be closed.
        answer fails the unit, and the budget is kept.
    * - 16
      - Open
-     - The layout of ``scw_wmem`` has no finished run on the memory-3 RTL.
-       The first attempt stopped at pin placement, because its 32,799 pins
-       did not fit the edge of a die at 40 % utilization. The second, at
-       24 %, was stopped in global placement on a loaded machine, and the
+     - The layout of ``scw_wmem`` has no finished run on the memory-3 RTL
+       after four attempts. The first stopped at pin placement, because its
+       32,799 pins did not fit the edge of a die at 40 % utilization, the
+       second was stopped in global placement on a loaded machine, and the
        third stopped in hold repair after the clock tree at the flow's buffer
-       limit, with 209,381 hold buffers and a worst hold slack of -522.93 ps
-       (Layout Results, section 8).
-     - The window memory gained a stage, the shared read cells and the
-       two-delta taps, so its pin count and area grew. It closed in release
-       1.0 with 40.04 ps of WC setup slack.
+       limit. The fourth (commit ``6fca621``, ``make pnr-unit-scw_wmem``)
+       ended that repair with 227,223 hold cells and 2,745 ends short, and
+       after global routing 65 ends still missed hold, by up to 150.78 ps, the
+       worst at a write-back cell. Its final report was lost to a full disk,
+       so it has no sign-off figures (Layout Results, section 8).
+     - Every conveyor stage needs hold cells for the 50 ps clock uncertainty,
+       and every input path up to 580 ps against a clock tree latency of 340
+       to 642 ps. At the write-back adders a hold cell costs setup, because
+       short and long paths from ``wb_delta`` and ``wb_valid`` share the
+       adder. Registering the write-back inputs was not tried. The unit
+       closed in release 1.0 with 40.04 ps of WC setup slack.
    * - 17
      - Open
      - An arm that the deframer vote has made, while it waits its four slots
