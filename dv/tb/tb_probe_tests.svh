@@ -116,12 +116,51 @@ task automatic probe_check_port_counts();
 endtask
 
 // ============================================================================
+// Line record
+// ============================================================================
+// With +line_record=FILE every cycle is written as one line, sampled on the
+// falling edge so that the values are those of the next rising edge: cycle,
+// receive input taken, rx_valid, line tag of the rx_llr word, tx_valid,
+// words taken so far, DEC, tx_data and rx_llr in hex. The model can then
+// replay the run with other DEC writes or the same noise on other frames.
+int probe_record_fd = 0;
+
+task automatic probe_record_line();
+  string path;
+  if (!$value$plusargs("line_record=%s", path)) return;
+  probe_record_fd = $fopen(path, "w");
+  if (probe_record_fd == 0) begin
+    fail($sformatf("probe: line record %0s not opened", path));
+    return;
+  end
+  fork
+    forever begin
+      bit taken;
+      @(negedge clk);
+      taken = rst_n && rx_model >= 0 && ctrl_q[CTRL_RX_EN] && !ctrl_q[CTRL_RX_SRST];
+      $fwrite(probe_record_fd, "%0d %0d %0d %0d %0d %0d %08h %h %h\n", cycle, taken, rx_valid,
+              line.rx_tag, tx_valid, rx_words, dec_q, tx_data, rx_llr);
+      $fflush(probe_record_fd);
+    end
+  join_none
+endtask
+
+// ============================================================================
 // Random steps between arms
 // ============================================================================
 int probe_iters_low = 4;
 int probe_offsets = 0;
 int probe_clients = 1;
 int probe_dec_writes = 0;
+
+// ITERS written and the access cycle of each write
+longint unsigned probe_iters_cycle[$];
+int              probe_iters_value[$];
+
+function automatic void probe_note_iters(int iters);
+  probe_iters_cycle.push_back(cycle);
+  probe_iters_value.push_back(iters);
+endfunction
 
 task automatic probe_dec();
   int iters;
@@ -131,6 +170,7 @@ task automatic probe_dec();
   offset = probe_offsets != 0 ? random_range(0, 3) : 1;
   apb.apb_write(REG_DEC, dec_value(iters, offset), err);
   if (err) fail($sformatf("DEC write of ITERS %0d OFFSET %0d refused", iters, offset));
+  else probe_note_iters(iters);
   probe_dec_writes++;
   $display("probe: cycle %0d DEC ITERS %0d OFFSET %0d", cycle, iters, offset);
 endtask
@@ -198,6 +238,68 @@ task automatic probe_steps_until(longint unsigned stop_at);
 endtask
 
 // ============================================================================
+// Error-free check above an iteration floor
+// ============================================================================
+// Lowest ITERS in force from the tag cycle of position 0 of TX frame f to
+// that of position 3 of frame f+1, which takes in the row blocks that judge
+// the frame's last positions under memory 3. Eight cycles either side
+// cover the conversion of a write cycle into an input word.
+function automatic int probe_lowest_iters(int frame, int first_iters);
+  longint first;
+  longint last;
+  int     lowest;
+  int     current;
+  first = probe_tag_cycle(frame, 0) - 8;
+  last = probe_tag_cycle(frame + 1, 3) + 8;
+  current = first_iters;
+  lowest = N_PROC;
+  foreach (probe_iters_cycle[i]) begin
+    if (longint'(probe_iters_cycle[i]) > last) break;
+    if (longint'(probe_iters_cycle[i]) >= first && current < lowest) lowest = current;
+    current = probe_iters_value[i];
+  end
+  return current < lowest ? current : lowest;
+endfunction
+
+// TX frame whose word 0 starts model frame number, or -1
+function automatic int probe_tx_frame(longint number, int frames);
+  for (int f = 0; f < frames; f++) if (probe_model_frame(f) == number) return f;
+  return -1;
+endfunction
+
+// At 6.0 dB under the rate 7/8 memory-3 profile the model marks blocks at
+// ITERS 4 on the same channel noise with no switch at all, and is clean from
+// ITERS 5 on, so ITERS below the floor can make marks that no switch caused.
+// The floor keeps one count of margin above that. Such marks are listed and
+// left to the model comparison. Every other mark and every lost block fails.
+task automatic probe_check_error_free(int floor, int first_iters);
+  int excused = 0;
+  int held = 0;
+  int frames;
+  if (sb.lost != 0) fail("rx: blocks lost in an error-free run");
+  frames = int'(tb_synd_count(0)) + 4;
+  foreach (marked_frames[i]) begin
+    int frame;
+    int lowest;
+    frame = probe_tx_frame(marked_frames[i], frames);
+    lowest = frame < 0 ? N_PROC : probe_lowest_iters(frame, first_iters);
+    if (frame >= 0 && lowest < floor) begin
+      excused++;
+      $display("probe: block marked in TX frame %0d, decoded down to ITERS %0d, below the floor %0d",
+               frame, lowest, floor);
+    end else begin
+      held++;
+      $display("probe: block marked in model frame %0d (TX frame %0d) at ITERS %0d or more",
+               marked_frames[i], frame, floor);
+    end
+  end
+  if (held != 0) fail($sformatf("rx: %0d blocks marked in an error-free run", held));
+  if (excused + held != sb.marked)
+    fail($sformatf("rx: %0d marked blocks in the scoreboard, %0d from the model", sb.marked,
+                   excused + held));
+endtask
+
+// ============================================================================
 // probe_chain
 // ============================================================================
 // A chain of switches between the two slots, which hold profiles of both
@@ -208,10 +310,12 @@ endtask
 // ITERS is moved twice around every chain boundary, each write placed within
 // two cycles of the tag cycle of a position from the frame before the last
 // to position 3 of the new chain. Every block, counter and arm is compared
-// with the model, and no block may be lost.
+// with the model, and no block may be lost. The run must be error-free
+// where every position was decoded at ITERS of +error_free_iters (6) or more.
 task automatic test_probe_chain();
   int switches = 3;
   int error_free = 1;
+  int error_free_iters = 6;
   int edge_writes = 0;
   int edge_low = 1;
   int edge_high = 4;
@@ -220,6 +324,7 @@ task automatic test_probe_chain();
   int refused_early = 0;
   void'($value$plusargs("switches=%d", switches));
   void'($value$plusargs("error_free=%d", error_free));
+  void'($value$plusargs("error_free_iters=%d", error_free_iters));
   void'($value$plusargs("edge=%d", edge_writes));
   void'($value$plusargs("edge_low=%d", edge_low));
   void'($value$plusargs("edge_high=%d", edge_high));
@@ -232,6 +337,7 @@ task automatic test_probe_chain();
     line.bit_offset = offset;
   end
 
+  probe_record_line();
   bring_up(arg_prof, arg_ebn0, arg_iters);
   record_tags = 1;
   record_tx_status = 1;
@@ -313,6 +419,7 @@ task automatic test_probe_chain();
       iters = random_range(edge_low, edge_high);
       write_at(first_at, REG_DEC, dec_value(iters, 1), err);
       if (err) fail("ITERS write at the chain boundary refused");
+      else probe_note_iters(iters);
       $display("probe: ITERS %0d written at cycle %0d, tag cycle of frame %0d position %0d, offset %0d",
                iters, first_at, first_index / POS_PER_FRAME, first_index % POS_PER_FRAME,
                longint'(first_at) - probe_tag_cycle(first_index / POS_PER_FRAME,
@@ -320,6 +427,7 @@ task automatic test_probe_chain();
       iters = random_range(probe_iters_low, N_PROC);
       write_at(second_at, REG_DEC, dec_value(iters, 1), err);
       if (err) fail("ITERS write after the chain boundary refused");
+      else probe_note_iters(iters);
       $display("probe: ITERS %0d written at cycle %0d, tag cycle of frame %0d position %0d, offset %0d",
                iters, second_at, second_index / POS_PER_FRAME, second_index % POS_PER_FRAME,
                longint'(second_at) - probe_tag_cycle(second_index / POS_PER_FRAME,
@@ -345,7 +453,7 @@ task automatic test_probe_chain();
   check_switches(made);
   probe_check_port_counts();
   if (sb.lost != 0) fail("blocks lost in the chain of switches");
-  if (error_free != 0) check_error_free();
+  if (error_free != 0) probe_check_error_free(error_free_iters, arg_iters);
   $display("probe: %0d switches, %0d arms one frame short refused, %0d DEC writes, %0d marked",
            made, refused_early, probe_dec_writes, sink.marked);
 endtask
