@@ -373,11 +373,19 @@ Entry                         Case
 An iteration change must leave the run error-free only at a noise level
 where the lowered count itself decodes without error. At 6.0 dB the rate 7/8
 memory-3 profile is not error-free with 1, 2 or 3 iterations, in the
-fixed-point model and in the floating-point decoder alike, so
-``iter_change_m3_78`` lowers ``ITERS`` to 4, as ``iter_change_m3`` does,
-and still asserts an error-free run. The sweep through every count, 1
-included, stays in ``iter_sweep_m3``, which compares each block with the
-model without asserting an error-free run.
+fixed-point model and in the floating-point decoder alike, and at 4 it is
+nearly so: over 40 fresh chains of 240 positions the model failed one
+position at 4 iterations and none at 5 to 8. ``iter_change_m3_78`` lowers
+``ITERS`` to 4, as ``iter_change_m3`` does, and asserts an error-free run on
+its own seed, on whose noise the model is error-free too. The sweep through
+every count, 1 included, stays in ``iter_sweep_m3``, which compares each
+block with the model without asserting an error-free run. The switch probes
+of section 4.2 assert an error-free run only where every position was
+decoded at 6 iterations or more (``+error_free_iters``). On the noise of
+``probe_chain_m3_m2_78_low4`` the rate 7/8 memory-3 model marks the same
+seven positions at 4 iterations with and without the switch, and is clean
+from 5, which ``dv/model/replay_line.c`` shows by replaying the recorded
+line.
 
 The tests ``switch_min`` and ``switch_min_78`` switch at lead 8, the new
 minimum, and keep their cases. The latency of a last frame takes its block
