@@ -539,8 +539,11 @@ taken or missing from the data. The bench itself fails on the same counts.
 
 The following are not run or not checked:
 
-- The full-size build (Z = 160) runs four top-level tests only, outside CI.
+- The full-size build (Z = 160) runs its eight top-level entries outside CI.
   Every other test runs at Z = 40.
+- The top-level builds of ``make test`` compile no checker module of
+  ``dv/sva``. The checkers run in the unit benches, and the window, slot and
+  order checkers also in the simulation runs of ``make formal``.
 - No simulation of a netlist with timing. The synthesized reduced top runs
   two top-level tests without delays.
 - No layout of the whole reduced build. Units are laid out alone, and the
@@ -549,53 +552,18 @@ The following are not run or not checked:
 - No DRC or LVS outside the router's own checks.
 - Four-lane striping and the other later work of the requirements are not
   built, so nothing of them is tested.
-- On the merged memory-3 design, every unit bench, the model tests and the
-  profile check passed, and the top-level tests at Z = 40 with 12 processors
-  ran in part (``make tb-test BUILD_NAME=z40p12 TESTS=...``), every memory-3
-  entry first. Of the 97 entries of that build, 67 ran, 64 passed and 3
-  failed. The 30 not run are memory-2 entries: ``align_offsets``,
-  ``zero_burst_pos0to1``, ``zero_burst_pos3to9``, the ``client_rates``,
-  ``slot_claim`` and ``status_edges`` entries, the three ``reset_traffic``
-  entries of memory 2, ``switch_lost_lock``,
-  ``switch_leads``, ``switch_dec_change``, ``arm_commit``,
-  ``noise_burst_minus32``, the eight ``random_ops`` entries of memory 2 and
-  the ``*_78`` switch entries. The receive-only entries and the reduced build
-  (Z = 40 with 3 processors) were not run on this design, and ``make
-  coverage`` has no figures for it, because its data needs the whole of
-  ``make test``.
-- ``e2e_awgn_m3_56_i6``, ``tx_reset_last_frame_m2`` and
-  ``tx_reset_last_frame_m3`` pass after two testbench faults were removed,
-  and run with ``e2e_awgn_56_i6``, ``zero_burst_pos0``, ``zero_burst_frame``,
-  ``noise_burst``, ``random_ops_noise``, ``term_burst_m3`` and
-  ``switch_r10_lead8_m3`` after the scoreboard change. The scoreboard found
-  the delivered neighbours of a gap block with the array methods prev() and
-  next(), which in the simulator find nothing from an index that the array
-  does not hold, so no block was ever taken as left out. Block 80 of
-  ``e2e_awgn_m3_56_i6`` sits in block slot 4 of a model frame whose six
-  delivered blocks are all marked. The TX reset test counted its frames from
-  the restarted chain, so it placed blocks of the reset window in the frames
-  before L.
 - The latency of the ``perf`` entries at full size is checked against the
   requirement of 360 cycles only, not against the bound of the Functional
-  Specification (section 1.3). The ``perf_switch`` entries at full size,
-  which are held to the bound, have not been run since.
+  Specification (section 1.3). The ``perf_switch`` entries are held to the
+  bound.
 - The block scoreboard does not judge a gap that corrupt marked blocks
   could cover while an allowance is open, and it counts a missing block as
   lost when the model has no trust verdict for its frame, as in a frame cut
   by a loss of lock or an RX reset (section 1.2).
-- The scoreboard rule of section 1.2 was run at Z = 40 with 12 processors
-  in the entries ``e2e_awgn_*`` and ``e2e_awgn_m3_*``, ``zero_burst_*``,
-  ``noise_burst``, ``noise_burst_minus32``, ``term_burst_m3``,
-  ``term_burst_m3_78``, ``switch_r10_lead8_m2``, ``switch_r10_lead8_m3`` and
-  ``random_ops_noise``, and all of them passed. ``e2e_awgn_m3_56_i6`` passed
-  only once a later model block of the same frame could place a missing
-  block, and it ran again with ``e2e_awgn_56_i6``, ``zero_burst_frame`` and
-  ``switch_r10_lead8_m3`` after that change. No other entry was run with the
-  new rule.
 - The two-delta tap saturation is counted in the window unit bench only, not
   at the top level (section 5).
 - The block order at the deframer is proved without bound at Z = 40 only,
-  where no two blocks end in one position, and to 72 cycles from reset at
+  where no two blocks end in one position, and to 84 cycles from reset at
   Z = 160 outside CI. The time a slot stays in receive use after its last
   exit word is proved the same way for the deframer's part, and is checked
   by an assertion in simulation, not proved, for the window memory's part.

@@ -61,7 +61,7 @@ make ci
 | `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors and of the receive-only build at the same size |
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
 | `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test`; fails under 90% of lines or branches, on a bin never hit, or on missing data |
-| `make formal` | proofs of the window schedule, slot ownership and client block order, and simulator runs of the same properties as bound assertions |
+| `make formal` | proofs of the window schedule, the two-processor conveyor reads, taps and rule 5, slot ownership and client block order, and simulator runs of the same properties as bound assertions |
 | `make formal-full` | the block order proof at Z = 160, bounded at 84 cycles |
 | `make mutants` | every row of the mutant table |
 | `make model` | Murphi models of the profile switch protocol (Debian package rumur) |
@@ -78,18 +78,18 @@ from the same bench builds as the tests. The coverage report is written to
 ## Measured results
 
 The figures below were measured on the memory-3 RTL, whose units have not
-changed since commit `484eb4f` but for commit `a97221e`, which moved the
-last-frame positions of the window control, the framer and the deframer into
-package functions with the same values. Each row names the target that
+changed since commit `484eb4f` but for commits `a97221e` and `b903289`, which
+moved the last-frame positions of the window control, the framer and the
+deframer into functions of a package of their own, with the same values. Each row names the target that
 measured it, and the commit where it differs from `484eb4f`. The results of release 1.0
 are in the documents of the datasheet that give them.
 
 | Figure | Target | Result | Measured by |
 | --- | --- | --- | --- |
-| Fixed against floating point at BER 1e-5, rate 5/6, memory 2 | at most 0.15 dB | 0.025 dB, commit `920185c` | `make -C dv/model test` |
-| Fixed against floating point at BER 1e-5, rate 7/8, memory 2 | at most 0.15 dB | 0.014 dB, commit `920185c` | `make -C dv/model test` |
-| Fixed against floating point at BER 1e-5, rate 5/6, memory 3 | at most 0.15 dB | 0.019 dB, commit `920185c` | `make -C dv/model test` |
-| Fixed against floating point at BER 1e-5, rate 7/8, memory 3 | at most 0.15 dB | 0.011 dB, commit `920185c` | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 5/6, memory 2 | at most 0.15 dB | 0.025 dB, commit `75ed319` | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 7/8, memory 2 | at most 0.15 dB | 0.014 dB, commit `75ed319` | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 5/6, memory 3 | at most 0.15 dB | 0.019 dB, commit `75ed319` | `make -C dv/model test` |
+| Fixed against floating point at BER 1e-5, rate 7/8, memory 3 | at most 0.15 dB | 0.011 dB, commit `75ed319` | `make -C dv/model test` |
 | Throughput at 12 iterations, full build, rate 5/6 at memory 2 and 3 | one position per 6 cycles | 0.9986 positions per 6 cycles over a window that cuts frames, under each memory | `make tb-test BUILD_NAME=z160p12 TESTS="perf_full perf_full_m3_56"` |
 | Throughput at 12 iterations, full build, rate 7/8 at memory 2 and 3 | one position per 6 cycles | 1.0035 positions per 6 cycles from delivered blocks, 0.9967 from the decoded-bit counter, under each memory | `make tb-test BUILD_NAME=z160p12 TESTS="perf_full_78 perf_full_m3_78"` |
 | Throughput across a switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles: 278 in 278 slots (memory 2 to 2 and 2 to 3), 374 in 374 (3 to 2) | `make tb-test BUILD_NAME=z160p12 TESTS="perf_switch_full perf_switch_full_m2_m3 perf_switch_full_m3_m2"` |
@@ -97,18 +97,18 @@ are in the documents of the datasheet that give them.
 | Switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model, in the three switch runs | the same runs |
 | Top-level tests at full size | all pass | 8 of 8 pass | `make tb-test BUILD_NAME=z160p12` |
 | Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays pass | `make model` |
-| Top-level tests at Z = 40, 12 processors | all pass | 97 of 97 pass, commit `920185c` | `make tb-test BUILD_NAME=z40p12` |
-| Top-level tests of the receive-only build | all pass | 3 of 3 pass, commit `920185c` | `make tb-test BUILD_NAME=z40p12_rxonly` |
-| Top-level tests of the reduced build | all pass | 3 of 3 pass, commit `c1453ac` | `make tb-test BUILD_NAME=z40p3` |
-| Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 94 of 94 cover points hit, commit `920185c` | `make coverage` |
-| Formal proofs | every proof passes | window schedule with a memory-3 profile and switches between memories (k-induction, depth 44), held profile (k-induction) and slot ownership (PDR), block order at Z = 40 (k-induction), all unbounded; block order without the priming rule proved to 88 cycles from reset; the same properties pass as assertions in four top-level tests, commit `920185c` | `make formal` |
-| Mutants | none survives untested | 36 rows: 31 killed, 5 proved equivalent, none survives or is waived, commit `920185c` | `make mutants` |
-| CI run | half an hour on two cores | 1,634 s on a clean clone of commit `920185c` on eight cores that layout runs shared, every check passed; not measured on two cores (Known Issues) | `.ci/run` |
+| Top-level tests at Z = 40, 12 processors | all pass | 137 entries: 136 pass and `probe_chain_m3_m2_78_low4` failed as then expected, commit `75ed319`; that entry passes on `main` after its error-free check was held to positions decoded at 6 iterations or more, with the other 7 `probe_chain` entries | `make tb-test BUILD_NAME=z40p12` |
+| Top-level tests of the receive-only build | all pass | 3 of 3 pass, commit `75ed319` | `make tb-test BUILD_NAME=z40p12_rxonly` |
+| Top-level tests of the reduced build | all pass | 4 of 4 pass, commit `75ed319` | `make tb-test BUILD_NAME=z40p3` |
+| Line and branch coverage of the RTL, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 100 of 100 cover points hit, commit `75ed319` | `make coverage` |
+| Formal proofs | every proof passes | window schedule with a memory-3 profile and switches between memories (k-induction, depth 44), held profile (k-induction) and slot ownership (PDR), block order at Z = 40 (k-induction), and the conveyor reads, write-back taps, exit and rule 5 with two processors (k-induction, depths 20 and 44), all unbounded; block order without the priming rule proved to 88 cycles from reset; the window, slot and order properties pass as assertions in four top-level tests, commit `75ed319` | `make formal` |
+| Mutants | none survives untested | 36 rows: 31 killed, 5 proved equivalent, none survives or is waived, commit `75ed319` | `make mutants` |
+| CI run | half an hour on two cores | 5,627 s on a clean clone of commit `6e4df4f` held to two cores while the other six ran synthesis, layout and simulation, every check passed (missed, Known Issues); 4,074 s for commit `75ed319` on eight cores shared with the same work, every check passed | `.ci/run` |
 | Largest unit of the reduced build | at most 400,000 cells | 365,178 cells (check processors 1 and 2), commit `6a28d78` | `make synth-units` |
 | Reduced build size | none | 1,501,929 cells by the sum of its units, commit `6a28d78` | `make synth-units` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 8.5 ps (top level), 86.9 ps without it (check processor 1), by the layout estimate, commit `6a28d78` | `make synth-units` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,871,446 cells as a sum of unit runs, worst slack 12.6 ps (last check processor), commit `ba522c8` | `make synth` |
-| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC violation, no slew or capacitance violation, no negative setup or hold slack, every routed netlist proved equal to its RTL. `scw_proc.1` meets setup and hold (46.45 ps WC setup, 2.00 ps BC hold) and is proved equal, but misses the slew limit on five pins after two attempts. `scw_wmem` has no layout after three attempts: the last stopped in hold repair after the clock tree at -522.93 ps (missed, Known Issues) | `make pnr` on commit `484eb4f`, second attempts by `make pnr-unit-UNIT` |
+| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC violation, no slew or capacitance violation, no negative setup or hold slack, every routed netlist proved equal to its RTL. `scw_proc.1` meets setup and hold (46.45 ps WC setup, 2.00 ps BC hold) and is proved equal, but misses the slew limit on five pins; a third attempt has no sign-off figures. `scw_wmem` has no finished layout after four attempts: the fourth left 65 ends missing hold after global routing, by up to 150.78 ps (missed, Known Issues) | `make pnr` on commit `484eb4f`, later attempts by `make pnr-unit-UNIT` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | 1,462,348 cells; `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X | `make pnr` on commit `484eb4f` |
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
