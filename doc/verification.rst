@@ -554,8 +554,8 @@ The following are not run or not checked:
   built, so nothing of them is tested.
 - The latency of the ``perf`` entries at full size is checked against the
   requirement of 360 cycles only, not against the bound of the Functional
-  Specification (section 1.3). The ``perf_switch`` entries are held to the
-  bound.
+  Specification (section 1.3). The three ``perf_switch`` entries are held to
+  the bound, and passed at 297 cycles on commit ``52df4d5``.
 - The block scoreboard does not judge a gap that corrupt marked blocks
   could cover while an allowance is open, and it counts a missing block as
   lost when the model has no trust verdict for its frame, as in a frame cut

@@ -95,7 +95,7 @@ are in the documents of the datasheet that give them.
 | Throughput across a switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles: 278 in 278 slots (memory 2 to 2 and 2 to 3), 374 in 374 (3 to 2) | `make tb-test BUILD_NAME=z160p12 TESTS="perf_switch_full perf_switch_full_m2_m3 perf_switch_full_m3_m2"` |
 | Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 297 cycles in every run above, for each rate and memory and across each switch | the same runs |
 | Switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model, in the three switch runs | the same runs |
-| Top-level tests at full size | all pass | 8 of 8 pass | `make tb-test BUILD_NAME=z160p12` |
+| Top-level tests at full size | all pass | 8 of 8 pass, again on commit `52df4d5` with the three switch runs held to the bound of 297 cycles | `make tb-test BUILD_NAME=z160p12` |
 | Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays pass | `make model` |
 | Top-level tests at Z = 40, 12 processors | all pass | 137 entries: 136 pass and `probe_chain_m3_m2_78_low4` failed as then expected, commit `75ed319`; that entry passes on `main` after its error-free check was held to positions decoded at 6 iterations or more, with the other 7 `probe_chain` entries | `make tb-test BUILD_NAME=z40p12` |
 | Top-level tests of the receive-only build | all pass | 3 of 3 pass, commit `75ed319` | `make tb-test BUILD_NAME=z40p12_rxonly` |
