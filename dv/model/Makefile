@@ -4,7 +4,9 @@
 # ==============================================================================
 
 CC       := gcc
-CFLAGS   := -O2 -std=c99 -Wall -Wextra -pedantic
+# -O3 changes no output of the test programs and saves a few percent of
+# their run time. No -march option, so that every host runs the same code.
+CFLAGS   := -O3 -std=c99 -Wall -Wextra -pedantic
 BUILD    := ../../build/model
 PROFILES := ../../sw
 VLT_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
