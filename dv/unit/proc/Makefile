@@ -2,7 +2,10 @@
 # Makefile : processor unit testbench and lint
 # ============================================================================
 
-ROOT   := $(abspath ../../..)
+# Sources are named relative to this folder, because Verilator writes their
+# names into the generated code. An absolute name differs in every mutant
+# copy and made its largest files miss the compiler cache.
+ROOT   := ../../..
 BUILD  ?= $(ROOT)/build/proc
 SEED   ?= 1
 MODE   ?= 0
@@ -21,7 +24,7 @@ RTL := $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/scw_proc.sv
 
 SVA   := $(ROOT)/dv/sva/scw_proc_sva.sv
-HERE  := $(abspath .)
+HERE  := .
 
 # Slots per run at each circulant size
 SLOTS_40  := 240
@@ -68,7 +71,7 @@ $(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(
 	mkdir -p $(BUILD)/z$(Z)
 	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/z$(Z) -j 2 \
 	  +define+SCW_Z=$(Z) +define+SCW_N_PROC=12 +define+TB_SLOTS=$(SLOTS) \
-	  $(HERE)/lint.vlt $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c
+	  $(HERE)/lint.vlt $(RTL) $(SVA) $(HERE)/tb_proc.sv $(abspath proc_glue.c)
 
 # Lint the processor alone through its flat-port shell
 lint:
