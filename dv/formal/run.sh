@@ -4,6 +4,7 @@
 # ==============================================================================
 
 set -u
+TIMEFORMAT='%U %S'
 
 out=$1
 shift
@@ -12,7 +13,7 @@ here=$(cd "$(dirname "$0")" && pwd)
 
 mkdir -p "$out"
 summary="$out/summary.txt"
-printf '%-8s %-8s %-7s %8s\n' proof task result seconds > "$summary"
+printf '%-8s %-12s %-7s %8s %8s\n' proof task result seconds cpu > "$summary"
 failed=0
 xfailed=0
 
@@ -24,10 +25,12 @@ for entry in "$@"; do
     dir="$out/${proof}_$task"
     start=$(date +%s)
     rm -rf "$dir"
-    ( cd "$here" && TMPDIR=/tmp timeout "$limit" sby -f "$proof.sby" -d "$dir" "$task" ) \
-        > "$out/${proof}_$task.log" 2>&1
+    # Processor time of the front end and the solvers, user and system
+    { time { ( cd "$here" && TMPDIR=/tmp timeout "$limit" sby -f "$proof.sby" -d "$dir" "$task" ) \
+        > "$out/${proof}_$task.log" 2>&1; }; } 2> "$out/${proof}_$task.cpu"
     rc=$?
     seconds=$(( $(date +%s) - start ))
+    cpu=$(awk '{ printf "%d", $1 + $2 + 0.5 }' "$out/${proof}_$task.cpu")
 
     # Only a PASS counts. A time-out, an error or an unknown result fails.
     status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
@@ -45,7 +48,7 @@ for entry in "$@"; do
     elif [[ "$expect" == xfail ]]; then
         status=XPASS
     fi
-    printf '%-8s %-8s %-7s %8d\n' "$proof" "$task" "$status" "$seconds" | tee -a "$summary"
+    printf '%-8s %-12s %-7s %8d %8s\n' "$proof" "$task" "$status" "$seconds" "$cpu" | tee -a "$summary"
 done
 
 echo "$failed failed, $xfailed known to fail"
