@@ -30,10 +30,10 @@ cover: smtbmc yices
 rule5_cover: smtbmc yices
 
 [script]
-prove: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_DATA scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_conveyor_formal.sv --top scw_conveyor_formal
-rule5: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_RULE5 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_conveyor_formal.sv --top scw_conveyor_formal
-cover: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_DATA scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_conveyor_formal.sv --top scw_conveyor_formal
-rule5_cover: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_RULE5 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_conveyor_formal.sv --top scw_conveyor_formal
+prove: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_DATA scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_window_harness.sv scw_conveyor_formal.sv --top scw_conveyor_formal
+rule5: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_RULE5 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_window_harness.sv scw_conveyor_formal.sv --top scw_conveyor_formal
+cover: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_DATA scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_window_harness.sv scw_conveyor_formal.sv --top scw_conveyor_formal
+rule5_cover: read_slang -DSCW_Z=1 -DSCW_N_PROC=2 -DCONVEYOR_RULE5 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_window_harness.sv scw_conveyor_formal.sv --top scw_conveyor_formal
 prep -top scw_conveyor_formal
 memory_map
 opt -fast
@@ -52,4 +52,5 @@ opt -fast
 ../../rtl/scw_wmem_seg.sv
 ../../rtl/scw_wmem.sv
 ../../rtl/scw_wctl.sv
+scw_window_harness.sv
 scw_conveyor_formal.sv

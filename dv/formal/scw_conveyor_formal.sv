@@ -40,7 +40,6 @@ module scw_conveyor_formal
 );
 
   localparam int WINDOW = N_STAGES;
-  localparam int LAST_PHASE = NUM_PHASES - 1;
   localparam int STAGE_CELLS = NUM_PHASES;
   localparam int EXIT_CELL = 3 * STAGE_CELLS * N_PROC + 22;
   localparam int EXIT_AGE = EXIT_CELL + 1;
@@ -58,149 +57,27 @@ module scw_conveyor_formal
   // ==========================================================================
   // Units
   // ==========================================================================
-  scw_cfg_if cfg ();
-  scw_rxword_if rx ();
-  scw_arm_if arm ();
   scw_rxctl_if rxctl ();
-  scw_event_if ev ();
   scw_entry_if entry ();
   scw_exit_if exitp ();
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      cfg.prof[s].memory    = memory[s];
-      cfg.prof[s].rows      = rows[s];
-      cfg.prof[s].num_edges = '0;
-      cfg.prof[s].lanes     = lanes[s];
-    end
-  end
-
-  assign cfg.slot_valid      = slot_valid;
-  assign cfg.iters           = iters;
-  assign cfg.offset          = offset;
-  assign cfg.tx_en           = 1'b0;
-  assign cfg.rx_en           = 1'b1;
-  assign cfg.tx_start_slot   = 1'b0;
-  assign cfg.tx_rst          = 1'b0;
-  assign cfg.rx_rst          = 1'b0;
-
-  assign rx.valid            = rx_valid;
-  assign rx.llr              = rx_llr;
-  assign rx.word_idx         = rx_word_idx;
-  assign rx.aw_hit           = rx_aw_hit;
-  assign rx.aw_polarity      = rx_aw_polarity;
-  assign rx.lock_start       = rx_lock_start;
-
-  assign arm.arm             = arm_arm;
-  assign arm.slot            = arm_slot;
-  assign arm.frame_idx       = arm_frame_idx;
-
-  assign rxctl.lock          = 1'b0;
-  assign rxctl.uncorrectable = 1'b0;
-  assign rxctl.lock_loss     = 1'b0;
-
-  scw_wctl u_wctl (
-      .clk  (clk),
-      .rst  (rst),
-      .cfg  (cfg),
-      .rx   (rx),
-      .arm  (arm),
-      .rxctl(rxctl),
-      .ev   (ev),
-      .entry(entry)
-  );
 
   logic                       rd_valid[N_PROC];
   logic        [ PHASE_W-1:0] rd_phase[N_PROC];
   post_word_t  [NUM_MATS-1:0] rd_post [N_PROC];
   rb_desc_t                   rd_desc [N_PROC];
-  logic                       wb_valid[N_PROC];
-  logic        [ PHASE_W-1:0] wb_phase[N_PROC];
-  delta_word_t [NUM_MATS-1:0] wb_delta[N_PROC];
-  logic                       sat     [N_PROC];
+  logic                       checking;
+  logic                       loss;
+  logic        [ PHASE_W-1:0] phase_q;
+  logic                       slot_end;
+  pos_tag_t                   window_tag [WINDOW];
+  rb_desc_t                   window_desc[WINDOW];
 
-  for (genvar i = 0; i < N_PROC; i++) begin : g_proc
-    assign wb_valid[i] = wb_valid_in[i];
-    assign wb_phase[i] = wb_phase_in[i];
-    assign wb_delta[i] = wb_delta_in[i];
-    assign sat[i]      = sat_in[i];
-  end
-
-  scw_wmem u_wmem (
-      .clk     (clk),
-      .rst     (rst),
-      .entry   (entry),
-      .rd_valid(rd_valid),
-      .rd_phase(rd_phase),
-      .rd_post (rd_post),
-      .rd_desc (rd_desc),
-      .wb_valid(wb_valid),
-      .wb_phase(wb_phase),
-      .wb_delta(wb_delta),
-      .sat     (sat),
-      .exitp   (exitp),
-      .ev_exit (ev)
-  );
-
-  // ==========================================================================
-  // Reset and check window
-  // ==========================================================================
-  logic init_q = 1'b1;
-  logic rst_q;
-  logic rx_valid_q;
-  logic loss;
-  logic checking;
-
-  always @(posedge clk) begin
-    init_q     <= 1'b0;
-    rst_q      <= rst;
-    rx_valid_q <= rst ? 1'b0 : rx_valid;
-  end
-
-  // A fall of the aligned valid is a loss of lock
-  assign loss     = rx_valid_q && !rx_valid;
-  assign checking = !init_q && !rst && !rst_q;
-
-  // ==========================================================================
-  // Aligner delivery
-  // ==========================================================================
-  logic [WORD_IDX_W-1:0] word_idx_q;
-  logic                  aw_hit_q;
-  logic                  aw_polarity_q;
-  logic [WORD_IDX_W-1:0] word_idx_next;
-
-  always @(posedge clk) begin
-    word_idx_q    <= rx_word_idx;
-    aw_hit_q      <= rx_aw_hit;
-    aw_polarity_q <= rx_aw_polarity;
-  end
-
-  assign word_idx_next = (int'(word_idx_q) == WORDS_PER_FRAME - 1) ? '0 : word_idx_q + 1'b1;
-
-  always_comb begin
-    if (init_q) assume (rst);
-    if (rst) assume (!rx_valid);
-    if (rx_valid) assume (int'(rx_word_idx) < WORDS_PER_FRAME);
-    if (rx_valid && !rx_valid_q) assume (rx_word_idx == '0 && rx_lock_start);
-    if (rx_valid && rx_valid_q) assume (rx_word_idx == word_idx_next && !rx_lock_start);
-    if (rx_valid && rx_valid_q && rx_word_idx != '0)
-      assume (rx_aw_hit == aw_hit_q && rx_aw_polarity == aw_polarity_q);
-  end
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      if (slot_valid[s])
-        assume (memory[s] == MEM_W'(MIN_MEMORY) || memory[s] == MEM_W'(MAX_MEMORY));
-    end
-  end
+  scw_window_harness u_harness (.*);
 
   // ==========================================================================
   // Write-back contract
   // ==========================================================================
-  logic [PHASE_W-1:0] phase_q;
   logic [PHASE_W-1:0] wb_phase_expected;
-
-  always @(posedge clk) phase_q <= entry.phase_lead;
 
   assign wb_phase_expected = (phase_q >= PHASE_W'(WB_LAG)) ? phase_q - PHASE_W'(WB_LAG)
                                                             : phase_q + PHASE_W'(NUM_PHASES - WB_LAG);
@@ -221,33 +98,19 @@ module scw_conveyor_formal
   // ==========================================================================
   // Row block records
   // ==========================================================================
-  // The record sampled in the last phase of slot p is held in window_q[b]
-  // during slot p + b + 1.
-  logic    slot_end;
   record_t entering;
-  record_t window_q[WINDOW];
 
-  assign slot_end = phase_q == PHASE_W'(LAST_PHASE);
   assign entering = '{tag: entry.tag, desc: entry.desc};
-
-  always @(posedge clk) begin
-    if (rst || loss) begin
-      for (int b = 0; b < WINDOW; b++) window_q[b] <= '0;
-    end else if (slot_end) begin
-      window_q[0] <= entering;
-      for (int b = 1; b < WINDOW; b++) window_q[b] <= window_q[b-1];
-    end
-  end
 
 `ifdef CONVEYOR_DATA
   // Processor i updates row block u - 3i - 1 in slot u, whose record is in
-  // window_q[3i]
+  // entry 3i of the window
   for (genvar i = 0; i < N_PROC; i++) begin : g_desc
     always @(posedge clk) begin
       if (checking) begin
         read_desc :
-        assert (rd_desc[i].valid == window_q[3*i].desc.valid
-                && (!rd_desc[i].valid || rd_desc[i] == window_q[3*i].desc));
+        assert (rd_desc[i].valid == window_desc[3*i].valid
+                && (!rd_desc[i].valid || rd_desc[i] == window_desc[3*i]));
       end
     end
   end
@@ -309,7 +172,7 @@ module scw_conveyor_formal
       for (int m = 0; m < NUM_MATS; m++) begin
         if (at_tap(age_q, i, m)) begin
           tap_front = 1'b1;
-          if (wb_valid[i]) tap_count = tap_count + 1'b1;
+          if (wb_valid_in[i]) tap_count = tap_count + 1'b1;
         end
       end
     end
@@ -318,7 +181,7 @@ module scw_conveyor_formal
       sum = sum_t'(value_q[b]);
       for (int i = 0; i < N_PROC; i++) begin
         for (int m = 0; m < NUM_MATS; m++) begin
-          if (at_tap(age_q, i, m) && wb_valid[i]) sum = sum + sum_t'(wb_delta[i][m][b]);
+          if (at_tap(age_q, i, m) && wb_valid_in[i]) sum = sum + sum_t'(wb_delta_in[i][m][b]);
         end
       end
       value_next[b] = limit(sum);
@@ -381,8 +244,8 @@ module scw_conveyor_formal
       first = value_q[b];
       for (int i = 0; i < N_PROC; i++) begin
         for (int m = 0; m < NUM_MATS; m++) begin
-          if (at_tap(age_q, i, m) && wb_valid[i])
-            first = limit(sum_t'(first) + sum_t'(wb_delta[i][m][b]));
+          if (at_tap(age_q, i, m) && wb_valid_in[i])
+            first = limit(sum_t'(first) + sum_t'(wb_delta_in[i][m][b]));
         end
       end
       value_twice[b] = first;

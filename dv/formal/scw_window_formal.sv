@@ -1,5 +1,5 @@
 // ============================================================================
-// scw_window_formal.sv : window control and tag conveyor proof harness
+// scw_window_formal.sv : window control and tag conveyor properties
 // ============================================================================
 
 module scw_window_formal
@@ -48,171 +48,35 @@ module scw_window_formal
   // ==========================================================================
   // Units
   // ==========================================================================
-  scw_cfg_if cfg ();
-  scw_rxword_if rx ();
-  scw_arm_if arm ();
   scw_rxctl_if rxctl ();
-  scw_event_if ev ();
   scw_entry_if entry ();
   scw_exit_if exitp ();
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      cfg.prof[s].memory    = memory[s];
-      cfg.prof[s].rows      = rows[s];
-      cfg.prof[s].num_edges = '0;
-      cfg.prof[s].lanes     = lanes[s];
-    end
-  end
-
-  assign cfg.slot_valid    = slot_valid;
-  assign cfg.iters         = iters;
-  assign cfg.offset        = offset;
-  assign cfg.tx_en         = 1'b0;
-  assign cfg.rx_en         = 1'b1;
-  assign cfg.tx_start_slot = 1'b0;
-  assign cfg.tx_rst        = 1'b0;
-  assign cfg.rx_rst        = 1'b0;
-
-  assign rx.valid          = rx_valid;
-  assign rx.llr            = rx_llr;
-  assign rx.word_idx       = rx_word_idx;
-  assign rx.aw_hit         = rx_aw_hit;
-  assign rx.aw_polarity    = rx_aw_polarity;
-  assign rx.lock_start     = rx_lock_start;
-
-  assign arm.arm           = arm_arm;
-  assign arm.slot          = arm_slot;
-  assign arm.frame_idx     = arm_frame_idx;
-
-  assign rxctl.lock          = 1'b0;
-  assign rxctl.uncorrectable = 1'b0;
-  assign rxctl.lock_loss     = 1'b0;
-
-  scw_wctl u_wctl (
-      .clk  (clk),
-      .rst  (rst),
-      .cfg  (cfg),
-      .rx   (rx),
-      .arm  (arm),
-      .rxctl(rxctl),
-      .ev   (ev),
-      .entry(entry)
-  );
 
   logic                       rd_valid[N_PROC];
   logic        [ PHASE_W-1:0] rd_phase[N_PROC];
   post_word_t  [NUM_MATS-1:0] rd_post [N_PROC];
   rb_desc_t                   rd_desc [N_PROC];
-  logic                       wb_valid[N_PROC];
-  logic        [ PHASE_W-1:0] wb_phase[N_PROC];
-  delta_word_t [NUM_MATS-1:0] wb_delta[N_PROC];
-  logic                       sat     [N_PROC];
+  logic                       checking;
+  logic                       loss;
+  logic        [ PHASE_W-1:0] phase_q;
+  logic                       slot_end;
+  pos_tag_t                   window_tag [WINDOW];
+  rb_desc_t                   window_desc[WINDOW];
 
-  for (genvar i = 0; i < N_PROC; i++) begin : g_proc
-    assign wb_valid[i] = wb_valid_in[i];
-    assign wb_phase[i] = wb_phase_in[i];
-    assign wb_delta[i] = wb_delta_in[i];
-    assign sat[i]      = sat_in[i];
-  end
+  scw_window_harness u_harness (.*);
 
-  scw_wmem u_wmem (
-      .clk     (clk),
-      .rst     (rst),
-      .entry   (entry),
-      .rd_valid(rd_valid),
-      .rd_phase(rd_phase),
-      .rd_post (rd_post),
-      .rd_desc (rd_desc),
-      .wb_valid(wb_valid),
-      .wb_phase(wb_phase),
-      .wb_delta(wb_delta),
-      .sat     (sat),
-      .exitp   (exitp),
-      .ev_exit (ev)
-  );
-
-  // ==========================================================================
-  // Reset and check window
-  // ==========================================================================
-  logic init_q = 1'b1;
-  logic rst_q;
-  logic rx_valid_q;
-  logic loss;
   logic loss_q;
-  logic checking;
 
-  always @(posedge clk) begin
-    init_q     <= 1'b0;
-    rst_q      <= rst;
-    rx_valid_q <= rst ? 1'b0 : rx_valid;
-    loss_q     <= loss;
-  end
-
-  // The aligner stops delivering only on loss of lock or in RX reset
-  assign loss     = rx_valid_q && !rx_valid;
-  // The timer phase is known from the second cycle after reset
-  assign checking = !init_q && !rst && !rst_q;
-
-  // ==========================================================================
-  // Aligner delivery
-  // ==========================================================================
-  logic [WORD_IDX_W-1:0] word_idx_q;
-  logic                  aw_hit_q;
-  logic                  aw_polarity_q;
-  logic [WORD_IDX_W-1:0] word_idx_next;
-
-  always @(posedge clk) begin
-    word_idx_q    <= rx_word_idx;
-    aw_hit_q      <= rx_aw_hit;
-    aw_polarity_q <= rx_aw_polarity;
-  end
-
-  assign word_idx_next = (int'(word_idx_q) == WORDS_PER_FRAME - 1) ? '0 : word_idx_q + 1'b1;
-
-  always_comb begin
-    if (init_q) assume (rst);
-    if (rst) assume (!rx_valid);
-    if (rx_valid) assume (int'(rx_word_idx) < WORDS_PER_FRAME);
-    if (rx_valid && !rx_valid_q) assume (rx_word_idx == '0 && rx_lock_start);
-    if (rx_valid && rx_valid_q) assume (rx_word_idx == word_idx_next && !rx_lock_start);
-    if (rx_valid && rx_valid_q && rx_word_idx != '0)
-      assume (rx_aw_hit == aw_hit_q && rx_aw_polarity == aw_polarity_q);
-  end
-
-  // A load validates only a memory of 2 or 3
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      if (slot_valid[s]) assume (memory[s] == MEM_W'(MIN_MEMORY) || memory[s] == MEM_W'(MAX_MEMORY));
-    end
-  end
+  always @(posedge clk) loss_q <= loss;
 
   // ==========================================================================
   // Window schedule
   // ==========================================================================
-  // The record sampled in the last phase of slot p is held in window_q[b]
-  // during slot p + b + 1, so the last entry is the position that leaves in
-  // slot p + WINDOW.
-  logic    [PHASE_W-1:0] phase_q;
-  logic                  slot_end;
-  record_t               entering;
-  record_t               window_q [WINDOW];
-  record_t               leaving;
+  record_t entering;
+  record_t leaving;
 
-  always @(posedge clk) phase_q <= entry.phase_lead;
-
-  assign slot_end = phase_q == PHASE_W'(LAST_PHASE);
   assign entering = '{tag: entry.tag, desc: entry.desc};
-  assign leaving  = window_q[WINDOW-1];
-
-  always @(posedge clk) begin
-    if (rst || loss) begin
-      for (int b = 0; b < WINDOW; b++) window_q[b] <= '0;
-    end else if (slot_end) begin
-      window_q[0] <= entering;
-      for (int b = 1; b < WINDOW; b++) window_q[b] <= window_q[b-1];
-    end
-  end
+  assign leaving  = '{tag: window_tag[WINDOW-1], desc: window_desc[WINDOW-1]};
 
   // ==========================================================================
   // Exit: every entered position leaves once, in order, WINDOW slots later
@@ -325,7 +189,7 @@ module scw_window_formal
     held = claim_q;
     if (entry.tag.valid) held[entry.tag.slot] = 1'b1;
     for (int b = 0; b < WINDOW; b++) begin
-      if (window_q[b].tag.valid) held[window_q[b].tag.slot] = 1'b1;
+      if (window_tag[b].valid) held[window_tag[b].slot] = 1'b1;
     end
   end
 
@@ -357,7 +221,7 @@ module scw_window_formal
       leave : cover (exitp.valid && exitp.phase == PHASE_W'(LAST_PHASE));
       claim_slot1 : cover (rxctl.claim[1]);
       order_checked : cover (slot_end && entering.tag.valid && last_q.tag.valid);
-      flush_window : cover (loss && window_q[0].tag.valid);
+      flush_window : cover (loss && window_tag[0].valid);
       term_memory3 :
       cover (slot_end && entering.tag.valid && entering.tag.term
              && int'(entering.tag.pos) == POS_PER_FRAME - MAX_MEMORY);

@@ -19,7 +19,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSCW_Z=1 -DSCW_N_PROC=1 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_window_formal.sv --top scw_window_formal
+read_slang -DSCW_Z=1 -DSCW_N_PROC=1 scw_pkg.sv scw_frame_pkg.sv scw_cfg_if.sv scw_rxword_if.sv scw_arm_if.sv scw_rxctl_if.sv scw_event_if.sv scw_exit_if.sv scw_entry_if.sv scw_ram_1r1w.sv scw_wmem_seg.sv scw_wmem.sv scw_wctl.sv scw_window_harness.sv scw_window_formal.sv --top scw_window_formal
 prep -top scw_window_formal
 memory_map
 opt -fast
@@ -38,4 +38,5 @@ opt -fast
 ../../rtl/scw_wmem_seg.sv
 ../../rtl/scw_wmem.sv
 ../../rtl/scw_wctl.sv
+scw_window_harness.sv
 scw_window_formal.sv
