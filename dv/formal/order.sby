@@ -32,7 +32,8 @@ full_cover: vcd off
 [engines]
 # Yices did not decide the induction step within 10 minutes
 prove: smtbmc bitwuzla
-bmc: smtbmc yices
+# The bit-level BMC of ABC reaches the same depth in a sixth of the time
+bmc: abc bmc3
 cover: smtbmc yices
 full: smtbmc bitwuzla
 full_cover: smtbmc bitwuzla

@@ -15,7 +15,9 @@ cover: mode cover
 cover: depth 110
 
 [engines]
-prove: smtbmc yices
+# Bitwuzla closes both halves of the induction in under a third of the
+# processor time that yices takes. Yices finds the cover traces faster.
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
