@@ -46,6 +46,7 @@ RUNS_FULL := $(RUNS) \
              "z160 +seed=6 +frames=12 +prof0=0 +prof1=3" \
              "z160 +seed=8 +frames=12 +prof0=2 +prof1=1"
 
+# With SUITE_FAIL_FAST set, as in a mutant run, the first failure ends the list
 define run-list
 	@set -e; pass=0; fail=0; \
 	for run in $(1); do \
@@ -53,6 +54,7 @@ define run-list
 	  echo "== $$run"; \
 	  if $(BUILD)/$$1/Vtb_enc +verilator+rand+reset+2 $$2 $$3 $$4 $$5; then pass=$$((pass+1)); \
 	  else fail=$$((fail+1)); fi; \
+	  if [ -n "$$SUITE_FAIL_FAST" ] && [ $$fail -gt 0 ]; then break; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0

@@ -39,7 +39,8 @@ VFLAGS = --binary --timing --assert -O1 -Wall \
          --unroll-count 8 --unroll-stmts 200 --build-jobs 2 -MAKEFLAGS OPT_FAST=-O0 \
          --x-assign unique --x-initial unique --top-module tb_wmem
 
-BUILDS = z40_p12 z40_p3
+# The short run first, so that a mutant run that fails it ends early
+BUILDS = z40_p3 z40_p12
 
 include $(ROOT)/dv/coverage/bench.mk
 VFLAGS += $(SCW_BENCH_FLAGS)
@@ -49,10 +50,12 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 build: $(foreach b,$(BUILDS),$(WMEM_BUILD)/$(b)/Vtb_wmem)
 .SECONDARY:
 
+# With SUITE_FAIL_FAST set, as in a mutant run, the first failure ends the test
 test:
 	@pass=0; fail=0; \
 	for b in $(BUILDS); do \
 	  if $(MAKE) --no-print-directory run_$$b; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	  if [ -n "$$SUITE_FAIL_FAST" ] && [ $$fail -gt 0 ]; then break; fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
