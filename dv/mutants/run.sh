@@ -65,8 +65,8 @@ fi
 # One row
 # ----------------------------------------------------------------------------
 run_row() {
-  local id=$1 unit file line old new test waiver text copy steps step failed_step
-  local started status elapsed
+  local id=$1 unit file line old new test waiver text copy stages stage steps step args
+  local failed_step started status elapsed testing begun outcome
   IFS=$'\037' read -r id unit file line old new test waiver text < <(awk -F'\t' -v id="$id" \
     '$1 == id { printf "%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\037%s\n", $1, $2, $3, $4, $6, $7, $8, $9, $10 }' "$table")
   [ -n "${file:-}" ] || { echo "broken $1 not in the table"; return; }
@@ -82,29 +82,64 @@ run_row() {
 
   # Build and lint everything that the test target compiles or lints first,
   # so that only a failure of the bench itself is a kill. The test target
-  # then skips the lint that passed here.
+  # then skips the lint that passed here. A bench with several builds runs in
+  # stages that each build and test one of them, so that a row killed early
+  # builds no more than its failing run needs. Each stage is the make
+  # arguments, then its build steps, split by ';'.
   case $test in
-    dv/unit/proc) steps=("build" "lint Z=40" "lint Z=160") ;;
-    dv/unit/regs) steps=("build" "lint") ;;
-    *) steps=("build") ;;
+    dv/unit/proc) stages=(";build;lint Z=40;lint Z=160") ;;
+    dv/unit/regs) stages=("PARTS=full40;build;lint" "PARTS=rxonly40;build" "PARTS=ram;build") ;;
+    dv/unit/wmem) stages=("BUILDS=z40_p3;build" "BUILDS=z40_p12;build") ;;
+    *) stages=(";build") ;;
   esac
 
   started=$SECONDS
+  testing=0
+  outcome=passed
   if ! python3 "$here/apply.py" "$copy/$file" "$line" "$old" "$new" "$text"; then
-    echo "broken $id $file:$line line gone or changed"
-  elif ! failed_step=$(for step in "${steps[@]}"; do
-      # shellcheck disable=SC2086
-      timeout -k 30 "$time_limit" make -s -C "$copy/$test" $step >> "$copy/build.log" 2>&1 ||
-        { echo "$step"; exit 1; }
-    done); then
-    echo "broken $id $file:$line build error in make $failed_step (not a kill)"
-  else
-    timeout -k 30 "$time_limit" make -s -C "$copy/$test" test LINTED=1 > "$copy/test.log" 2>&1
+    outcome=gone
+  fi
+  for stage in "${stages[@]}"; do
+    [ "$outcome" = passed ] || break
+    IFS=';' read -r -a steps <<< "$stage"
+    args=${steps[0]}
+    if ! failed_step=$(for step in "${steps[@]:1}"; do
+        # shellcheck disable=SC2086
+        timeout -k 30 "$time_limit" make -s -C "$copy/$test" $step $args >> "$copy/build.log" 2>&1 ||
+          { echo "$step $args"; exit 1; }
+      done); then
+      outcome=broken
+      break
+    fi
+
+    # The stages of the test share one wall-clock limit
+    if [ "$testing" -ge "$time_limit" ]; then
+      outcome=timeout
+      break
+    fi
+    begun=$SECONDS
+    # shellcheck disable=SC2086
+    timeout -k 30 "$((time_limit - testing))" make -s -C "$copy/$test" test LINTED=1 $args \
+      >> "$copy/test.log" 2>&1
     status=$?
-    elapsed=$((SECONDS - started))
+    testing=$((testing + SECONDS - begun))
     if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
-      echo "timeout $id $file:$line after ${time_limit} s (not a kill)"
-    elif [ "$status" -eq 0 ]; then
+      outcome=timeout
+    elif [ "$status" -ne 0 ]; then
+      outcome=killed
+    fi
+  done
+  elapsed=$((SECONDS - started))
+
+  case $outcome in
+    gone) echo "broken $id $file:$line line gone or changed" ;;
+    broken) echo "broken $id $file:$line build error in make $failed_step (not a kill)" ;;
+    timeout) echo "timeout $id $file:$line after ${time_limit} s (not a kill)" ;;
+    killed)
+      echo "killed $id $file:$line by $test in ${elapsed} s"
+      rm -rf "$copy"
+      ;;
+    *)
       if [[ "$waiver" == equivalent:* ]]; then
         echo "equivalent $id $file:$line survived, $waiver"
       elif [ -n "$waiver" ]; then
@@ -112,11 +147,8 @@ run_row() {
       else
         echo "survived $id $file:$line ($old -> $new, $test)"
       fi
-    else
-      echo "killed $id $file:$line by $test in ${elapsed} s"
-      rm -rf "$copy"
-    fi
-  fi
+      ;;
+  esac
 }
 
 if [ "$mode" = id ]; then

@@ -33,24 +33,35 @@ VFLAGS += $(SCW_BENCH_FLAGS)
 
 .PHONY: build test test-z160 lint clean
 
-build: $(foreach b,$(BUILDS),$(BUILD)/$(word 1,$(subst :, ,$(b)))/tb_regs) $(BUILD)/ram/tb_ram
+# Parts that build and test take, every one by default. A mutant run takes
+# them one at a time and stops at the first that fails.
+PARTS     ?= $(foreach b,$(BUILDS),$(word 1,$(subst :, ,$(b)))) ram
+PART_BINS := $(foreach p,$(filter-out ram,$(PARTS)),$(BUILD)/$(p)/tb_regs) \
+             $(if $(filter ram,$(PARTS)),$(BUILD)/ram/tb_ram)
+
+build: $(PART_BINS)
 
 # A mutant run lints its copy before the test, and passes LINTED so that the
-# same lint does not run twice.
-test: $(foreach b,$(BUILDS),$(BUILD)/$(word 1,$(subst :, ,$(b)))/tb_regs) $(BUILD)/ram/tb_ram
+# same lint does not run twice. With SUITE_FAIL_FAST set, as in a mutant run,
+# the first failure ends the test.
+test: $(PART_BINS)
 	@pass=0; fail=0; \
 	for z in $(if $(LINTED),,40 160); do \
 	  if $(MAKE) --no-print-directory lint-z$$z; then pass=$$((pass+1)); \
 	  else echo "FAIL lint at Z=$$z"; fail=$$((fail+1)); fi; \
+	  if [ -n "$$SUITE_FAIL_FAST" ] && [ $$fail -gt 0 ]; then echo "$$pass passed, $$fail failed"; exit 1; fi; \
 	done; \
-	for b in $(foreach b,$(BUILDS),$(word 1,$(subst :, ,$(b)))); do \
+	for b in $(filter-out ram,$(PARTS)); do \
 	  echo "== regs $$b"; \
 	  if $(BUILD)/$$b/tb_regs +verilator+rand+reset+2; then pass=$$((pass+1)); \
 	  else echo "FAIL regs $$b"; fail=$$((fail+1)); fi; \
+	  if [ -n "$$SUITE_FAIL_FAST" ] && [ $$fail -gt 0 ]; then echo "$$pass passed, $$fail failed"; exit 1; fi; \
 	done; \
-	echo "== ram"; \
-	if $(BUILD)/ram/tb_ram +verilator+rand+reset+2; then pass=$$((pass+1)); \
-	else echo "FAIL ram"; fail=$$((fail+1)); fi; \
+	for r in $(filter ram,$(PARTS)); do \
+	  echo "== ram"; \
+	  if $(BUILD)/ram/tb_ram +verilator+rand+reset+2; then pass=$$((pass+1)); \
+	  else echo "FAIL ram"; fail=$$((fail+1)); fi; \
+	done; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
 
