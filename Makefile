@@ -129,7 +129,7 @@ FORMAL_SIM_unannounced := 116 +test=exit_latency +mode=unannounced +prof=1 +ebn0
 
 # Each task runs alone into its own folder, the longest first. The two
 # simulator runs share a build folder, so they run one after the other.
-FORMAL_FIRST := order:bmc order:cover order:prove slots:prove window:cover
+FORMAL_FIRST := window:cover order:cover order:prove slots:prove window:prove conveyor:cover
 FORMAL_ORDER := $(foreach t,$(FORMAL_FIRST),$(filter $(t)%,$(FORMAL_TASKS))) \
                 $(filter-out $(addsuffix %,$(FORMAL_FIRST)),$(FORMAL_TASKS))
 FORMAL_ITEMS  = $(foreach t,$(FORMAL_ORDER),"formal-$(subst :,-,$(t)):bash dv/formal/run.sh \
