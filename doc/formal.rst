@@ -50,6 +50,14 @@ after a gap is word 0 with the lock-start flag, every later word is the next
 word of the frame without the flag, and the AW result is held within a frame.
 A fall of ``rx.valid`` is taken as loss of lock.
 
+The window and conveyor proofs share one harness module,
+``scw_window_harness``. It holds the two units and their interfaces, drives
+them from the free inputs under the rules above, and keeps the record of
+every row block that entered, one per slot, for as many slots as the window
+holds. A reset or a loss of lock clears the records. Each proof instantiates
+the module and adds its own properties and, for the conveyor, the rules of
+the write-backs.
+
 In the slots proof the TX and receive path inputs are free, except that the
 receive path claims only a valid slot. The APB requester holds each transfer
 from its setup phase to its access phase. The profile is observed through one
@@ -122,8 +130,9 @@ for termination against the slot of the next frame. The conveyor proof
 2.1 Conveyor with two processors
 --------------------------------
 
-The conveyor proof connects to the same two units in the same way, with the
-same rules for the aligned words and the profile memories, at N_PROC = 2.
+The conveyor proof connects to the same two units through the same harness
+module, with the same rules for the aligned words and the profile memories,
+at N_PROC = 2.
 This build has three conveyor segments, the shared read cell 23 and the tap
 of cell 40 that takes the B3 write-back of processor 0 and the B0 write-back
 of processor 1 (Functional Specification, section 6.2). The write-backs are
@@ -309,47 +318,38 @@ induction closes in 3 steps. The bmc task leaves them out to save time.
 5 Results
 =========
 
-The results below come from two runs of ``make formal JOBS=2`` on the tree
-with every unit at coupling memory 3, one after the other. Each ran every
-task through ``dv/formal/run.sh`` with at most two proofs at once, on a
-shared machine that carried about five times as many jobs as it has cores
-in the first run and about three and a half times in the second. The CPU
-time of each task's solver and front end in the second run is given as
-well, because it depends far less on the load. A prove task is unbounded,
-either by k-induction at the stated depth or by property-directed
-reachability (PDR). A bmc task is bounded at the stated depth from reset. A
-cover task finds a trace to each listed event, which shows that the
-assumptions leave the assertions something to check.
+The results below come from one run of ``make formal-proofs JOBS=2`` on this
+tree, which ran every task through ``dv/formal/run.sh`` with at most two
+proofs at once, on a shared machine that carried more jobs than it has
+cores. The summary of ``run.sh`` gives the wall time and the processor time
+of each task, that is the user and system time of the front end and the
+solvers. The processor time depends far less on the load. A prove task is
+unbounded, either by k-induction at the stated depth or by
+property-directed reachability (PDR). A bmc task is bounded at the stated
+depth from reset. A cover task finds a trace to each listed event, which
+shows that the assumptions leave the assertions something to check.
 
-=========  ===========  ======================  ========================  =====  ========  ========  =====
-Proof      Task         Properties              Kind                      Depth  Run 1     Run 2     CPU s
-=========  ===========  ======================  ========================  =====  ========  ========  =====
-window     ``prove``    all of section 2        unbounded, k-induction    44     pass      pass      351
-                                                                                 650 s     340 s
-window     ``cover``    7 events                cover                     110    pass      pass      181
-                                                                                 576 s     303 s
-slots      ``prove``    all but held_profile    unbounded, PDR            none   pass      pass      82
-                                                                                 212 s     108 s
-slots      ``profile``  held_profile            unbounded, k-induction    4      pass      pass      66
-                                                                                 115 s     74 s
-slots      ``cover``    3 events                cover                     12     pass      pass      63
-                                                                                 200 s     86 s
-order      ``prove``    all of section 4        unbounded, k-induction    3      pass      pass      127
-                                                                                 369 s     195 s
-order      ``bmc``      all of section 4        bounded                   88     time-out  pass      356
-                                                                                 900 s     543 s
-order      ``cover``    2 events                cover                     82     pass      pass      201
-                                                                                 664 s     315 s
-=========  ===========  ======================  ========================  =====  ========  ========  =====
+The results of the run are listed below.
 
-In the first run the order bmc task was stopped by the limit of 900 s while
-its solver worked on step 85, with no assertion failed in steps 0 to 84, so
-that run of ``make formal`` failed. The same task, run once more outside ``make formal``
-through ``dv/formal/run.sh``, beside the task ``full`` and the two memory-3
-runs of section 6, passed to its full depth in 664 s. The second run of
-``make formal`` passed every task and every simulation run. The bmc task
-takes the largest share of its limit, and on a machine loaded as in the
-first run it can exceed it.
+========  ===============  ====================  ======================  =====  ===============  ======  ======  =====
+Proof     Task             Properties            Kind                    Depth  Engine           Result  Wall s  CPU s
+========  ===============  ====================  ======================  =====  ===============  ======  ======  =====
+window    ``prove``        all of section 2      unbounded, k-induction  44     smtbmc bitwuzla  pass    55      47
+window    ``cover``        7 events              cover                   110    smtbmc yices     pass    113     89
+conveyor  ``prove``        reads, taps and exit  unbounded, k-induction  20     smtbmc yices     pass    16      14
+conveyor  ``rule5``        rule 5 and frame      unbounded, k-induction  44     smtbmc yices     pass    12      10
+conveyor  ``cover``        4 events              cover                   64     smtbmc yices     pass    46      36
+conveyor  ``rule5_cover``  2 events              cover                   110    smtbmc yices     pass    35      29
+slots     ``prove``        all but held_profile  unbounded, PDR          none   abc pdr          pass    56      34
+slots     ``profile``      held_profile          unbounded, k-induction  4      smtbmc yices     pass    27      23
+slots     ``cover``        3 events              cover                   12     smtbmc yices     pass    31      22
+order     ``prove``        all of section 4      unbounded, k-induction  3      smtbmc bitwuzla  pass    73      56
+order     ``bmc``          all of section 4      bounded                 88     abc bmc3         pass    42      25
+order     ``cover``        2 events              cover                   82     smtbmc yices     pass    109     88
+========  ===============  ====================  ======================  =====  ===============  ======  ======  =====
+
+The twelve tasks took 473 s of processor time in all, and the run took
+310 s.
 
 The window events are a valid position at the exit (reached at step 67), a
 claim of slot 1 (step 20), an order check between two valid positions (step
@@ -359,37 +359,96 @@ chain start that changes the memory from 2 to 3 and one from 3 to 2 (both
 at step 97). The slot events are a refused write to a slot that the TX path
 uses, an accepted slot write and an accepted load, each reached at step 3.
 The order events are a clear while the watched block waits (step 55) and
-the watched block leaving (step 81).
+the watched block leaving (step 81). The conveyor events are a tap that
+takes two valid write-backs (step 42), one at which a limit after each
+write-back would give another result (step 42), a read of the shared cell
+while both processors are given a valid row block (step 44) and the watched
+word at the exit (step 62). The rule 5 events are a frame with termination
+positions before a frame whose AW hit with the other polarity, and a frame
+without them before a frame whose AW missed with no arm, both at step 97.
 
-The conveyor tasks of section 2.1 were added after the two runs above and
-are not part of them. Each ran once through ``dv/formal/run.sh``, as
-``make formal`` calls it, one after the other and beside one bounded run of
-a faulty copy (see below), on the same shared machine. It then carried about
-two and a half times as many jobs as it has cores. Their results are listed
-below.
+The simulation runs of ``make formal`` (section 6) were not run on this
+tree. Two earlier runs of ``make formal JOBS=2`` were made on the tree with
+every unit at coupling memory 3, with yices on the window induction and the
+order bmc task and with a separate harness for each window proof. The
+second passed every task and every simulation run. In the first, on a
+machine that carried about five times as many jobs as it has cores, the
+order bmc task was stopped by the limit of 900 s at step 85 with no
+assertion failed.
 
-=========  ===============  ======================  ========================  =====  ======  ======  =====
-Proof      Task             Properties              Kind                      Depth  Result  Wall s  CPU s
-=========  ===============  ======================  ========================  =====  ======  ======  =====
-conveyor   ``prove``        reads, taps and exit    unbounded, k-induction    20     pass    73      31
-conveyor   ``rule5``        rule 5 and frame        unbounded, k-induction    44     pass    48      21
-conveyor   ``cover``        4 events                cover                     64     pass    209     91
-conveyor   ``rule5_cover``  2 events                cover                     110    pass    193     79
-=========  ===============  ======================  ========================  =====  ======  ======  =====
+5.1 Engines
+-----------
 
-The conveyor events are a tap that takes two valid write-backs (step 42),
-one at which a limit after each write-back would give another result (step
-42), a read of the shared cell while both processors are given a valid
-row block (step 44) and the watched word at the exit (step 62). The rule 5
-events are a frame with termination positions before a frame whose AW hit
-with the other polarity, and a frame without them before a frame whose AW
-missed with no arm, both at step 97.
+Each engine was chosen by the processor time of its task, run through
+``dv/formal/run.sh`` on this tree, at most two tasks at once and beside other
+work. Another engine was taken only where it decided the same properties at
+the same depth. The harness of a run is either the former separate harness
+of the window or conveyor proof, a draft of the shared harness, the shared
+harness of this tree, or the own harness of the slots and order proofs. A
+run stopped by hand is marked as such, with its wall time. The runs are
+listed below.
 
-The tasks at Z = 160 run with ``make formal-full``, not in CI. Both tasks
-were run on the same tree between the two runs above, each through
-``dv/formal/run.sh`` as that target calls it, partly at the same time as
-each other and as the second bmc run, with at most two proofs at once. Their
-results are listed below.
+========  ===============  ================  ========  =====  ================================
+Proof     Task             Engine            Harness   CPU s  Outcome
+========  ===============  ================  ========  =====  ================================
+window    ``prove``        smtbmc yices      separate  151    pass, former engine
+window    ``prove``        smtbmc yices      draft     136    pass
+window    ``prove``        smtbmc bitwuzla   draft     42     pass
+window    ``prove``        smtbmc bitwuzla   draft     47     pass
+window    ``prove``        smtbmc bitwuzla   shared    47     pass, run of the table above
+window    ``prove``        smtbmc boolector  draft     none   stopped at 135 s wall, base
+                                                              case passed after 80 s
+window    ``prove``        abc pdr           draft     none   stopped at 138 s wall, undecided
+window    ``cover``        smtbmc yices      separate  80     pass
+window    ``cover``        smtbmc yices      draft     97     pass
+window    ``cover``        smtbmc bitwuzla   draft     232    pass
+window    ``cover``        smtbmc boolector  draft     122    pass
+window    ``cover``        smtbmc yices,     shared    107    pass
+                           ``--stbv``
+conveyor  ``prove``        smtbmc yices      separate  16     pass
+conveyor  ``prove``        smtbmc bitwuzla   draft     26     pass
+conveyor  ``prove``        smtbmc bitwuzla   draft     30     pass
+conveyor  ``rule5``        smtbmc yices      separate  10     pass
+conveyor  ``rule5``        smtbmc bitwuzla   draft     11     pass
+conveyor  ``rule5``        smtbmc bitwuzla   draft     14     pass
+conveyor  ``cover``        smtbmc yices      separate  41     pass
+conveyor  ``cover``        smtbmc yices      shared    41     pass
+conveyor  ``rule5_cover``  smtbmc yices      separate  31     pass
+slots     ``profile``      smtbmc yices      own       24     pass
+slots     ``profile``      smtbmc bitwuzla   own       41     pass
+slots     ``profile``      smtbmc bitwuzla   own       35     pass
+order     ``bmc``          smtbmc yices      own       151    pass, former engine
+order     ``bmc``          abc bmc3          own       25     pass
+order     ``cover``        smtbmc yices      own       88     pass
+order     ``cover``        smtbmc bitwuzla   own       none   stopped at 305 s wall, both
+                                                              events reached after 220 s
+========  ===============  ================  ========  =====  ================================
+
+Bitwuzla decides both halves of the window induction faster than yices, and
+ABC's bit-level BMC reaches the 88 steps of the order bmc task in a sixth of
+the time of yices. On the cover tasks yices is the fastest of the three SMT
+solvers. The runs marked as draft used an earlier draft of the shared
+harness, which kept the tags and descriptors of the records in two arrays.
+It elaborates to other cells, and its window cover task took 97 s against
+80 s for the separate harness under yices. The shared harness of this tree
+holds the records as the separate harnesses did, and for each of the three
+builds it elaborates to the same number of cells of every type.
+
+The new engines were also checked against deliberate test bugs, each
+planted in a throwaway copy of the harness and run with the engine of its
+task. The order harness with a slot end delay of 25 cycles failed
+``block_slot_time`` at step 81 under ABC, as it did under yices. Two copies
+of the draft window harness ran under bitwuzla. The one that forbids a claim
+of slot 1 failed ``claim_single`` in the base case at step 20. The one that
+expects each position one slot early passed the base case, in which no
+valid position reaches the exit within 44 steps, and failed ``exit_valid``
+and ``exit_record`` in the induction step.
+
+The tasks at Z = 160 run with ``make formal-full``, not in CI, and were not
+run on this tree. Both tasks were run on the tree of the two earlier runs,
+each through ``dv/formal/run.sh`` as that target calls it, partly at the
+same time as each other, with at most two proofs at once. Their results
+are listed below.
 
 =========  ==============  ======================  ========  =====  ======  ======  =====
 Proof      Task            Properties              Kind      Depth  Result  Wall s  CPU s
@@ -504,8 +563,8 @@ the client port (``block_slot_in_use``).
 
 ``make formal`` runs the four checkers in the reduced build (Z = 40,
 N_PROC = 3) in the four top-level tests listed below. The four tests passed
-in both runs of section 5, with the same block counts, and were compiled and
-run one after the other in 213 s and 94 s.
+in the two earlier runs of ``make formal`` of section 5, with the same block
+counts, and were compiled and run one after the other in 213 s and 94 s.
 
 ==================  =====  ================================================  ========  ======
 Test                Seed   Exercises                                         Blocks    Result
@@ -530,8 +589,8 @@ of the top-level tests ``switch_m2_m3_min`` and ``relock_m3``, for example
 ``make formal-sim-switch FORMAL_SIM_switch="311 +test=switch +mode=min
 +prof=0 +prof2=2 +ebn0=6.0 +lead=8 +switches=3 +load=989756
 +watchdog=120000"``. They are not part of ``make formal``. Their results on
-the same tree, each compiled and run once between the two runs of section
-5, are listed below.
+the tree of the two earlier runs of section 5, each compiled and run once
+between them, are listed below.
 
 ========================================  =====  ========================================  ======
 Run                                       Seed   Exercises                                 Result
