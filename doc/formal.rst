@@ -405,6 +405,8 @@ window    ``cover``        smtbmc bitwuzla   draft     232    pass
 window    ``cover``        smtbmc boolector  draft     122    pass
 window    ``cover``        smtbmc yices,     shared    107    pass
                            ``--stbv``
+window    ``cover``        btor btormc       shared    none   stopped at 130 s wall, five of
+                                                              the seven events reached
 conveyor  ``prove``        smtbmc yices      separate  16     pass
 conveyor  ``prove``        smtbmc bitwuzla   draft     26     pass
 conveyor  ``prove``        smtbmc bitwuzla   draft     30     pass
@@ -426,8 +428,8 @@ order     ``cover``        smtbmc bitwuzla   own       none   stopped at 305 s w
 
 Bitwuzla decides both halves of the window induction faster than yices, and
 ABC's bit-level BMC reaches the 88 steps of the order bmc task in a sixth of
-the time of yices. On the cover tasks yices is the fastest of the three SMT
-solvers. The runs marked as draft used an earlier draft of the shared
+the time of yices. On the cover tasks yices is the fastest of the solvers
+tried. The runs marked as draft used an earlier draft of the shared
 harness, which kept the tags and descriptors of the records in two arrays.
 It elaborates to other cells, and its window cover task took 97 s against
 80 s for the separate harness under yices. The shared harness of this tree
