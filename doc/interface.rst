@@ -155,10 +155,10 @@ Bits      Field             Meaning
 3         RX_LOCK           Aligner in lock
 4         RX_SLOT           Slot of the last frame that entered the window
 5         RX_RUN            The last frame entered the window valid
-6         RX_ARMED          The deframer vote has armed a switch
+6         RX_ARMED          A voted switch waits for its target frame (section 2.5)
 9:8       SLOT_VALID        Valid bit of each slot
 11:10     TX_IN_USE         Slots in use by the TX path
-13:12     RX_IN_USE         Slots in use by the receive path
+13:12     RX_IN_USE         Slots in use by the receive path, arms included
 19:16     COUNTDOWN         Countdown carried by the frame now being built
 31:24     CHAIN_FRAMES      Frames started in the TX chain, saturating at 255
 ========  ================  =====================================================
@@ -206,10 +206,11 @@ The entries of B0 lie at 0x400 to 0x57C, of B1 at 0x580 to 0x6FC, of B2 at
 
 A slot is in use while the TX path encodes under it or has a switch armed to
 it, or while the receive path carries it anywhere from window entry to the
-client port, or has a switch armed to it. A write to a slot window that is in
-use is refused with ``ERR.SLOT_IN_USE``. A write to a slot window while a load
-is running is refused in the same way. An accepted write clears the slot's
-valid bit at the end of its setup cycle.
+client port, or holds an arm of a switch to it from the deframer vote until
+the target frame enters. A write to a slot window that is in use is refused
+with ``ERR.SLOT_IN_USE``. A write to a slot window while a load is running is
+refused in the same way. An accepted write clears the slot's valid bit at the
+end of its setup cycle.
 
 A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT`` and clears
 its valid bit at the end of its setup cycle. The load is refused like a slot
@@ -264,6 +265,41 @@ such block one cycle later. A position holds at most 21 Z information bits, so
 at most four blocks end in it at Z = 160 and the last of them leaves in cycle
 E + 29 at the latest. The slot stays in ``RX_IN_USE`` up to cycle E + 30 and,
 unless a later claim, position or arm holds it, leaves it in cycle E + 31.
+
+The deframer vote arms a switch in the cycle in which it counts the third
+agreeing announcement (Functional Specification, section 5.5). Let V be the
+frame that carries that announcement and c the closing word of aligned word 5
+of position 0 of V. The vote cycle is c + 18 N_PROC + 72, the cycle in which
+UNCORR_POS would count position 0 of V. From the vote cycle on, the arm holds
+its target slot in use and ``STATUS.RX_ARMED`` is high, so a read of
+``STATUS`` whose setup cycle is the vote cycle shows both. When the vote cycle
+is the setup cycle of a slot write or a load command to the target slot, the
+arm wins and the write is refused with ``ERR.SLOT_IN_USE``, as for a claim.
+A write or load command whose setup cycle comes before the vote cycle is
+accepted and clears the valid bit, and the arm then holds the slot as that
+write leaves it. After a slot write the slot stays invalid, because every
+later write and load command to it is refused until the hold ends, and a
+target frame that takes the slot enters invalid and sets
+``ERR.RX_SLOT_INV``. A load that is already running goes on and ends as
+usual.
+
+The arm waits in the deframer up to cycle c + 18 N_PROC + 84 and reaches
+window entry in cycle c + 18 N_PROC + 85, the first cycle of the slot in which
+it becomes visible. The hold goes on without a gap from the vote cycle up to
+and including the cycle in which word 0 of the target frame enters, which
+consumes the arm. When the target frame enters valid under the armed slot, its
+claim in that cycle takes over the hold. An arm whose target frame has
+already entered when it becomes visible is dropped, and holds its slot and
+shows in ``RX_ARMED`` up to cycle c + 18 N_PROC + 85 only. An arm that reaches
+window entry and is not dropped replaces an earlier arm held there, which
+stops holding its slot in the next cycle.
+
+A loss of lock clears every arm, also one still waiting in the deframer. With
+L the closing word of the AW check that drops lock (section 2.6), an arm holds
+its slot and shows in ``RX_ARMED`` up to cycle L + 6 and no longer from cycle
+L + 7. An RX reset clears every arm in the same way, which then holds its slot
+and shows in ``RX_ARMED`` up to the first cycle of the reset and no longer
+from the second.
 
 2.6 Counters and histogram
 --------------------------

@@ -485,7 +485,11 @@ The arm is visible to window entry from ARM_DELAY_SLOTS (4) slots after
 position 3 of the third voting frame leaves the window, that is from slot
 q + 3 N_PROC + 8 where q is that position's number. It is consumed when its
 target frame enters, and cleared with the vote on loss of lock and in RX
-reset, also while it is still waiting out its delay.
+reset, also while it is still waiting out its delay. From the cycle in which
+the vote counts the third announcement, the arm holds its target slot in use
+and shows in ``STATUS.RX_ARMED``, while it waits out its delay and then at
+window entry until it is consumed, cleared or dropped (Interface
+Specification, section 2.5).
 
 An arm whose target frame has already entered when it becomes visible is
 dropped. With 4-bit frame indices, a target 13 to 15 frames ahead of the next
