@@ -360,6 +360,9 @@ module scw_ohp
     end
   end
 
+  logic       vote_arm;
+  logic [1:0] vote_hold;
+
   scw_ohp_vote #(
       .SLOT_CNT_W(SLOT_CNT_W)
   ) u_vote (
@@ -372,10 +375,16 @@ module scw_ohp
       .arm_slot_end (announce_end),
       .slot_end     (slot_end),
       .slot_count   (slot_count),
-      .arm          (arm.arm),
+      .arm          (vote_arm),
       .arm_slot     (arm.slot),
-      .arm_frame_idx(arm.frame_idx)
+      .arm_frame_idx(arm.frame_idx),
+      .hold         (vote_hold)
   );
+
+  // The window control drops its arm at the flush and the clear reaches the
+  // vote one cycle later, so the arm and hold of that cycle are masked here.
+  assign arm.arm           = vote_arm && !flush;
+  assign rxctl.arm_pending = flush ? 2'b00 : vote_hold;
 
   // --------------------------------------------------------------------------
   // Client blocks

@@ -21,7 +21,9 @@ module scw_ohp_vote
     input  logic [ SLOT_CNT_W-1:0] slot_count,
     output logic                   arm,
     output logic                   arm_slot,
-    output logic [FRAME_IDX_W-1:0] arm_frame_idx
+    output logic [FRAME_IDX_W-1:0] arm_frame_idx,
+    // Target slots held from the third vote up to the arm cycle, one-hot
+    output logic [            1:0] hold
 );
 
   localparam int VOTES = 3;
@@ -80,6 +82,17 @@ module scw_ohp_vote
         pending <= 1'b0;
       end
     end
+  end
+
+  // --------------------------------------------------------------------------
+  // Slot hold
+  // --------------------------------------------------------------------------
+  // The arm register still shows the slot in its own cycle, in which the
+  // window control takes it over.
+  always_comb begin
+    hold = '0;
+    if (pending || arm) hold[arm_slot] = 1'b1;
+    if (third) hold[target_slot] = 1'b1;
   end
 
 endmodule

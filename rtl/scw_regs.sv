@@ -154,9 +154,9 @@ module scw_regs
   entry_t                                entry_read;
   logic   [        1:0]                  rx_busy;
 
-  // A claim makes its slot in use in the claim cycle itself, one cycle
-  // before the receive path reports it, so it is merged in here.
-  assign rx_busy = rxctl.in_use | rxctl.claim;
+  // A claim or a voted arm makes its slot in use from its own cycle, before
+  // the window control reports it, so both are merged in here.
+  assign rx_busy = rxctl.in_use | rxctl.claim | rxctl.arm_pending;
 
   always_comb begin
     status_word                           = '0;
@@ -166,7 +166,7 @@ module scw_regs
     status_word[ST_RX_LOCK]               = rxctl.lock;
     status_word[ST_RX_SLOT]               = rxctl.rx_slot;
     status_word[ST_RX_RUN]                = rxctl.running;
-    status_word[ST_RX_ARMED]              = rxctl.armed;
+    status_word[ST_RX_ARMED]              = rxctl.armed || rxctl.arm_pending != '0;
     status_word[ST_SLOT_VALID+:2]         = slot_valid_q;
     status_word[ST_TX_IN_USE+:2]          = TX_PATH ? txctl.in_use : 2'b00;
     status_word[ST_RX_IN_USE+:2]          = rx_busy;

@@ -7,6 +7,8 @@ interface scw_rxctl_if;
   logic [1:0] in_use;
   // Slots that the receive path starts to use in this cycle
   logic [1:0] claim;
+  // Slots of a voted arm on its way to the window control
+  logic [1:0] arm_pending;
 
   logic       lock;
   logic       running;
@@ -22,6 +24,7 @@ interface scw_rxctl_if;
   modport regs(
       input in_use,
       input claim,
+      input arm_pending,
       input lock,
       input running,
       input rx_slot,
@@ -44,5 +47,5 @@ interface scw_rxctl_if;
 
   modport align(output lock, output lock_loss);
 
-  modport ohp(output uncorrectable);
+  modport ohp(output uncorrectable, output arm_pending);
 endinterface

@@ -18,6 +18,7 @@ module scw_slots_sva
     input logic     [       1:0]  tx_in_use,
     input logic     [       1:0]  rx_in_use,
     input logic     [       1:0]  rx_claim,
+    input logic     [       1:0]  rx_arm_pending,
     input logic     [       1:0]  slot_valid,
     input profile_t [       1:0]  prof
 );
@@ -52,7 +53,7 @@ module scw_slots_sva
   assign slot_access[1] = write && paddr[15:12] == SLOT1_PAGE;
   assign load_command   = write && paddr == REG_PROF_CMD && pstrb[0] && pstrb[1]
                           && pwdata[PCMD_LOAD];
-  assign in_use         = tx_in_use | rx_in_use | rx_claim;
+  assign in_use         = tx_in_use | rx_in_use | rx_claim | rx_arm_pending;
   assign loading        = load_left_q != '0;
 
   always @(posedge clk) begin
@@ -82,20 +83,21 @@ module scw_slots_sva
 endmodule
 
 bind scw_regs scw_slots_sva u_slots_sva (
-    .clk       (clk),
-    .rst       (rst),
-    .paddr     (apb.paddr),
-    .psel      (apb.psel),
-    .penable   (apb.penable),
-    .pwrite    (apb.pwrite),
-    .pwdata    (apb.pwdata),
-    .pstrb     (apb.pstrb),
-    .pslverr   (apb.pslverr),
-    .tx_in_use (TX_PATH ? txctl.in_use : 2'b00),
-    .rx_in_use (rxctl.in_use),
-    .rx_claim  (rxctl.claim),
-    .slot_valid(cfg.slot_valid),
-    .prof      (cfg.prof)
+    .clk           (clk),
+    .rst           (rst),
+    .paddr         (apb.paddr),
+    .psel          (apb.psel),
+    .penable       (apb.penable),
+    .pwrite        (apb.pwrite),
+    .pwdata        (apb.pwdata),
+    .pstrb         (apb.pstrb),
+    .pslverr       (apb.pslverr),
+    .tx_in_use     (TX_PATH ? txctl.in_use : 2'b00),
+    .rx_in_use     (rxctl.in_use),
+    .rx_claim      (rxctl.claim),
+    .rx_arm_pending(rxctl.arm_pending),
+    .slot_valid    (cfg.slot_valid),
+    .prof          (cfg.prof)
 );
 
 // ============================================================================

@@ -219,6 +219,7 @@ struct FrameSpec {
   bool clear_before = false;
   int clear_at = -1;
   bool reset_before = false;
+  int reset_at = -1;
   bool erase_overhead = false;
 };
 
@@ -259,6 +260,13 @@ struct ExpectedArm {
   long long cycle;
   int slot;
   int frame_idx;
+};
+
+// Cycles in which a voted arm holds its slot, both ends included
+struct ExpectedHold {
+  long long first;
+  long long last;
+  int slot;
 };
 
 std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
@@ -349,7 +357,7 @@ std::vector<Position> BuildStream(const Scenario &s, std::mt19937 &rng) {
       pos.mask_b2 = spec.chain_start && p < 2;
       pos.mask_b3 = spec.chain_start && p < 3;
       pos.clear_before = (spec.clear_before && p == 0) || p == spec.clear_at;
-      pos.reset_before = spec.reset_before && p == 0;
+      pos.reset_before = (spec.reset_before && p == 0) || p == spec.reset_at;
       stream.push_back(pos);
     }
     frame_idx = (frame_idx + 1) % 16;
@@ -364,6 +372,7 @@ struct Reference {
   std::vector<bool> judged, uncorrectable;
   std::vector<ExpectedBlock> blocks;
   std::vector<ExpectedArm> arms;
+  std::vector<ExpectedHold> holds;
   std::vector<int> uncorrectable_events;  // positions, in order
   int uncorrectable_count = 0;
 };
@@ -536,6 +545,19 @@ Reference Judge(const std::vector<Position> &stream) {
             cancelled = cancelled || Cut(stream[g]);
           }
           if (!cancelled) ref.arms.push_back({cycle, slot, target});
+
+          // The slot is held from the cycle in which the third vote is
+          // counted, that of the verdict of its position 0, up to the arm
+          // cycle. A clear ends the hold in its own cycle, and a reset
+          // after its first cycle.
+          long long hold_last = cycle;
+          for (int g = base + 5; g < n && stream[g].first_drive <= cycle; g++) {
+            if (Cut(stream[g])) {
+              hold_last = stream[g].first_drive - (stream[g].reset_before ? 0 : 1);
+              break;
+            }
+          }
+          ref.holds.push_back({stream[base].exit_drive + kVerdictDelay, hold_last, slot});
         }
       }
     } else {
@@ -933,6 +955,38 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
     list.push_back(s);
   }
 
+  // A reset while the arm waits out its delay, which holds its slot up to
+  // the first reset cycle. The positions of the frame after the reset still
+  // exit valid here, which the window would not do, so their verdicts are
+  // not counted.
+  {
+    Scenario s;
+    s.name = "reset while arming";
+    s.count_uncorrectable = false;
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 3; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = true;
+      frame.announce_slot = 1;
+      frame.countdown = 9 - f;
+      if (f == 3) frame.reset_at = 6;
+      s.frames.push_back(frame);
+    }
+    FrameSpec relock = Plain(0);
+    relock.valid = false;
+    s.frames.push_back(relock);
+    FrameSpec primed = Plain(0);
+    primed.chain_start = true;
+    primed.priming = true;
+    s.frames.push_back(primed);
+    s.frames.push_back(Plain(0));
+    s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
   // Memory 3 at both rates: a priming frame that skips three row blocks,
   // bit errors whose row blocks reach back three positions, and zero bits
   for (int slot = 0; slot < 2; slot++) {
@@ -1236,6 +1290,20 @@ extern "C" int tb_drive(svBit *reload, svBit *rst, svBit *clear, svBit *valid, i
     zero[i / 32] |= static_cast<uint32_t>(p.zero[index]) << (i % 32);
   }
   return 1;
+}
+
+// The hold is sampled once the inputs of its cycle are driven, because the
+// clear masks it in the clear cycle itself.
+extern "C" void tb_observe_hold(int arm_pending) {
+  const long long n = run.drive - 1;
+  if (run.scenario >= run.scenarios.size()) return;
+  int hold = 0;
+  for (const ExpectedHold &h : run.ref.holds) {
+    if (n >= h.first && n <= h.last) hold |= 1 << h.slot;
+  }
+  if (hold != arm_pending) {
+    Fail("arm hold " + std::to_string(arm_pending) + ", expected " + std::to_string(hold));
+  }
 }
 
 extern "C" void tb_observe(svBit tvalid, svBit tuser, const svBitVecVal *tdata, svBit arm, svBit arm_slot,

@@ -44,6 +44,8 @@ module tb_ohp;
     input bit rx_marked
   );
 
+  import "DPI-C" function void tb_observe_hold(input int arm_pending);
+
   import "DPI-C" function int tb_finish(input int z);
 
   logic clk;
@@ -147,6 +149,7 @@ module tb_ohp;
         exitp.desc     = next_desc[$bits(rb_desc_t)-1:0];
         exitp.hard     = next_hard;
         exitp.zero     = next_zero;
+        #0 tb_observe_hold(int'(rxctl.arm_pending));
       end
     end
     if (tb_finish(Z) != 0) $error("deframer test failed");

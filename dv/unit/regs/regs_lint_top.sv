@@ -11,7 +11,7 @@ module regs_lint_top
 ) (
     input  logic                                                         clk,
     input  logic                                                         rst,
-    input  logic [ADDR_W+DATA_W+43+(NUM_CNT_WORDS+HIST_BINS)*DATA_W-1:0] stim,
+    input  logic [ADDR_W+DATA_W+45+(NUM_CNT_WORDS+HIST_BINS)*DATA_W-1:0] stim,
     output logic                                                         sink,
     output logic                                                         irq
 );
@@ -22,13 +22,13 @@ module regs_lint_top
   scw_rxctl_if rxctl ();
   scw_statrd_if snap ();
 
-  // Inputs from the wrapper port, 10 APB control, 21 TX and 12 RX bits
+  // Inputs from the wrapper port, 10 APB control, 21 TX and 14 RX bits
   assign {apb.paddr, apb.pwdata, apb.psel, apb.penable, apb.pwrite, apb.pstrb, apb.pprot,
           txctl.running, txctl.active_slot, txctl.pending, txctl.countdown, txctl.chain_frames,
           txctl.in_use, txctl.pending_slot, txctl.frame_start, txctl.commit, txctl.start_refused,
-          rxctl.in_use, rxctl.claim, rxctl.lock, rxctl.running, rxctl.rx_slot, rxctl.armed,
-          rxctl.slot_invalid, rxctl.unannounced, rxctl.uncorrectable, rxctl.lock_loss, snap.cnt,
-          snap.hist} = stim;
+          rxctl.in_use, rxctl.claim, rxctl.arm_pending, rxctl.lock, rxctl.running, rxctl.rx_slot,
+          rxctl.armed, rxctl.slot_invalid, rxctl.unannounced, rxctl.uncorrectable, rxctl.lock_loss,
+          snap.cnt, snap.hist} = stim;
 
   // Outputs folded into one port
   assign sink = ^{apb.prdata, apb.pready, apb.pslverr, cfg.prof, cfg.slot_valid, cfg.iters,

@@ -370,6 +370,7 @@ module tb_regs #(
     txctl.start_refused = 1'b0;
     rxctl.in_use        = '0;
     rxctl.claim         = '0;
+    rxctl.arm_pending   = '0;
     rxctl.lock          = 1'b0;
     rxctl.running       = 1'b0;
     rxctl.rx_slot       = 1'b0;
@@ -937,10 +938,16 @@ module tb_regs #(
       rxctl.in_use       = r[13:12];
       txctl.countdown    = r[19:16];
       txctl.chain_frames = r[31:24];
+      // A voted arm on its way to window entry shows in RX_ARMED and RX_IN_USE
+      rxctl.arm_pending  = (i % 4 == 0) ? 2'(1 << r[8]) : 2'b00;
       step();
       expected = r & 32'hFF0F_3C7F;
       if (!TX_PATH) expected &= 32'h0000_3078;
       expected[9:8] = cfg.slot_valid;
+      if (rxctl.arm_pending != '0) begin
+        expected[ST_RX_ARMED] = 1'b1;
+        expected[ST_RX_IN_USE+:2] |= rxctl.arm_pending;
+      end
       rd_check(REG_STATUS, expected, "STATUS");
     end
     quiet_inputs();
@@ -1214,12 +1221,49 @@ module tb_regs #(
     prof_load_check(1, 0, "slot 1 for protection");
 
     for (int s = 0; s < 2; s++) begin
-      for (int source = 0; source < 3; source++) begin
+      for (int source = 0; source < 5; source++) begin
         clear_err();
         if (source == 0) txctl.in_use[s] = 1'b1;
         if (source == 1) rxctl.in_use[s] = 1'b1;
+        if (source == 3) rxctl.arm_pending[s] = 1'b1;
         step();
-        if (source < 2) begin
+        if (source == 4) begin
+          // A voted arm holds its slot from its own cycle, like a claim
+          busy_cycles = 0;
+          rxctl.arm_pending[s] = 1'b1;
+          apb_begin(REG_STATUS, 1'b0, 32'h0, 4'h0);
+          rxctl.arm_pending[s] = 1'b0;
+          apb_finish(data, err);
+          check(!err && data[ST_RX_IN_USE+s] && !data[ST_RX_IN_USE+1-s] && data[ST_RX_ARMED],
+                $sformatf("STATUS 0x%08h read in the first cycle of a slot %0d arm", data, s));
+          rxctl.arm_pending[s] = 1'b1;
+          apb_begin(entry_addr(s, 1, 2, 5), 1'b1, 32'h0000_0066, 4'hF);
+          rxctl.arm_pending[s] = 1'b0;
+          apb_finish(data, err);
+          check(err, $sformatf("slot %0d write met an arm and was accepted", s));
+          check(cfg.slot_valid[s], $sformatf("slot %0d lost valid to a write refused by an arm", s));
+          rxctl.arm_pending[s] = 1'b1;
+          apb_begin(REG_PROF_CMD, 1'b1, 32'h100 | 32'(s), 4'hF);
+          rxctl.arm_pending[s] = 1'b0;
+          apb_finish(data, err);
+          check(err, $sformatf("slot %0d load met an arm and was accepted", s));
+          idle(2);
+          err_expect(10'h001, $sformatf("ERR after refusals by an arm of slot %0d", s));
+          check(busy_cycles == 0, "load refused by an arm ran");
+          // An arm of the other slot does not refuse the write
+          clear_err();
+          rxctl.arm_pending[1-s] = 1'b1;
+          apb_begin(entry_addr(s, 2, 3, 23), 1'b1, 32'h0000_0005, 4'hF);
+          rxctl.arm_pending[1-s] = 1'b0;
+          apb_finish(data, err);
+          check(!err, $sformatf("slot %0d write refused by an arm of the other slot", s));
+          check(cfg.slot_valid[s] == 1'b0, "write beside an arm left the slot valid");
+          prof_reference(s);
+          prof_load_check(s, 0, "reload after the arm");
+          clear_err();
+          continue;
+        end
+        if (source != 2) begin
           wr(entry_addr(s, 0, 0, 0), 32'h0000_0077, !(source == 0 && !TX_PATH));
           wr(rows_addr(s), 32'h3, !(source == 0 && !TX_PATH));
           wr(REG_PROF_CMD, 32'h100 | 32'(s), !(source == 0 && !TX_PATH));
@@ -1261,6 +1305,7 @@ module tb_regs #(
         end
         txctl.in_use = '0;
         rxctl.in_use = '0;
+        rxctl.arm_pending = '0;
         idle(LOAD_CYCLES + 2);
         if (source == 0 && !TX_PATH) begin
           prof_reference(s);
