@@ -198,8 +198,9 @@ until the aligner has delivered 42 words without a gap. Every valid position
 3 Slot ownership
 ================
 
-A slot is busy while the TX path or the receive path has it in use, or while
-the receive path claims it in that cycle. The harness counts a load as
+A slot is busy while the TX path or the receive path has it in use, while
+the receive path claims it in that cycle, or while an arm of the deframer
+vote holds it (Interface Specification, section 2.5). The harness counts a load as
 running for the 30 cycles after the access that starts it. The slot
 properties are listed below.
 
@@ -215,8 +216,10 @@ Property               Statement
 ``load_count``         The harness load count stays within 30 cycles.
 =====================  ===================================================================
 
-A claim counts as busy in its own cycle, so these properties also state that
-the claim wins a collision with a slot write or a load command.
+A claim and a held arm count as busy in their own cycle, so these properties
+also state that the claim or the arm wins a collision with a slot write or a
+load command. The cover task reaches a write refused under a held arm
+(``arm_refused_write``).
 
 The profile task proves ``held_profile`` and ``load_count`` together with two
 lemmas of the load engine: a column is written only while a load runs

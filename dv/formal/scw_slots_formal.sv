@@ -36,6 +36,7 @@ module scw_slots_formal
     // Receive path state
     input logic [1:0] rx_in_use,
     input logic [1:0] rx_claim,
+    input logic [1:0] rx_arm_pending,
     input logic       rx_lock,
     input logic       rx_running,
     input logic       rx_slot,
@@ -88,6 +89,7 @@ module scw_slots_formal
 
   assign rxctl.in_use        = rx_in_use;
   assign rxctl.claim         = rx_claim;
+  assign rxctl.arm_pending   = rx_arm_pending;
   assign rxctl.lock          = rx_lock;
   assign rxctl.running       = rx_running;
   assign rxctl.rx_slot       = rx_slot;
@@ -188,7 +190,7 @@ module scw_slots_formal
   assign load_command   = write && paddr == REG_PROF_CMD && pstrb[0] && pstrb[1]
                           && pwdata[PCMD_LOAD];
   assign load_slot      = pwdata[PCMD_SLOT];
-  assign in_use         = tx_in_use | rx_in_use | rx_claim;
+  assign in_use         = tx_in_use | rx_in_use | rx_claim | rx_arm_pending;
   assign loading        = load_left_q != '0;
 
   // A load runs for 30 cycles after the access that starts it
@@ -244,6 +246,7 @@ module scw_slots_formal
     if (checking) begin
       refused_write : cover (slot_access[0] && tx_in_use[0] && apb.pslverr);
       accepted_write : cover (slot_access[1] && !apb.pslverr);
+      arm_refused_write : cover (slot_access[1] && rx_arm_pending[1] && apb.pslverr);
       load_started : cover (load_command && !apb.pslverr && !rst_q);
     end
   end
