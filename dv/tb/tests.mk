@@ -20,6 +20,20 @@ TB_FILES_z40p3   := rtl/scw_reduced.f
 TB_FILES_z40p12_rxonly := rtl/scw_z40p12_rxonly.f
 TB_FILES         := $(TB_FILES_$(TB_NAME))
 
+# Bound checkers of each build. The receive-only build has no encoder or
+# transmit framer, so their checkers are left out of its list.
+SVA_DIR      := dv/sva
+TB_SVA_RX    := $(addprefix $(SVA_DIR)/,scw_regs_sva.sv scw_slots_sva.sv scw_stat_sva.sv \
+                  scw_rxalign_sva.sv scw_wmem_sva.sv scw_wctl_sva.sv scw_proc_sva.sv \
+                  scw_window_sva.sv scw_order_sva.sv scw_ohp_sva.sv)
+TB_SVA_TX    := $(addprefix $(SVA_DIR)/,scw_enc_sva.sv scw_txfrm_sva.sv)
+
+TB_SVA_z40p12          := $(TB_SVA_RX) $(TB_SVA_TX)
+TB_SVA_z160p12         := $(TB_SVA_RX) $(TB_SVA_TX)
+TB_SVA_z40p3           := $(TB_SVA_RX) $(TB_SVA_TX)
+TB_SVA_z40p12_rxonly   := $(TB_SVA_RX)
+TB_SVA                 := $(TB_SVA_$(TB_NAME))
+
 # Top parameters of the builds that differ from the defaults
 TB_DEFS_z40p12_rxonly := +define+TB_TX_PATH=0
 TB_DEFS          := $(TB_DEFS_$(TB_NAME))
@@ -48,12 +62,12 @@ TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+$(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_SVA) $(TB_DIR)/tb_waivers.vlt $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 	@test -n "$(TB_FILES)" || { echo "tb: unknown build $(TB_NAME)"; exit 1; }
 	@test -f "$(TB_FILES)" || { echo "tb: file list $(TB_FILES) missing"; exit 1; }
 	mkdir -p $(TB_OUT)
 	$(VERILATOR) $(TB_VFLAGS) $(TB_DEFS) --Mdir $(TB_OUT)/obj -o Vtb_top \
-	  -f $(TB_FILES) $(TB_SV) $(abspath $(TB_C)) > $(TB_OUT)/build.log 2>&1 || \
+	  -f $(TB_FILES) $(TB_SVA) $(TB_SV) $(abspath $(TB_C)) > $(TB_OUT)/build.log 2>&1 || \
 	  { grep -A3 "%Error" $(TB_OUT)/build.log | head -n 40; exit 1; }
 	@! grep -E "^%Warning.*dv/tb/" $(TB_OUT)/build.log || \
 	  { echo "tb: testbench warnings, see $(TB_OUT)/build.log"; rm -f $@; exit 1; }
