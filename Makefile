@@ -208,16 +208,18 @@ mutants-refresh:
 # CI: lint, test, elab, coverage, formal and mutants in one run
 # ----------------------------------------------------------------------------
 # The checks of all six targets share one list, so that a core that one
-# check leaves idle goes to the next. The first testbench build and the
-# proofs start first because they are the longest. Each mutant row starts
-# once the bench that it runs has passed in the main tree, so that its copy
-# finds the objects of the unchanged units in the compiler cache.
+# check leaves idle goes to the next. The longest single checks come first,
+# so that the many short ones fill the cores at the end: the first testbench
+# build, which every top-level test waits for, the proofs, the other build,
+# the unit benches and the model, then the top-level tests. Each mutant row
+# starts once the bench that it runs has passed in the main tree, so that
+# its copy finds the objects of the unchanged units in the compiler cache.
 LINT_ITEMS = $(foreach b,$(SHIPPED),"lint-$(b):$(NICE) make --no-print-directory lint-$(b)")
 ELAB_ITEMS = $(foreach b,$(ELAB_BUILDS),"elab-$(b):$(NICE) make --no-print-directory elab-$(b)")
 CI_ITEMS   = $(call TOP_BUILD_ITEMS,$(firstword $(TB_BUILDS))) $(FORMAL_ITEMS) \
-             $(call TOP_BUILD_ITEMS,$(wordlist 2,99,$(TB_BUILDS))) \
-             "formal-sim:$(NICE) make --no-print-directory formal-sim" $(LINT_ITEMS) $(ELAB_ITEMS) \
-             $(call TOP_TEST_ITEMS,$(TB_BUILDS)) $(UNIT_ITEMS) $(MUTANT_ITEMS)
+             $(call TOP_BUILD_ITEMS,$(wordlist 2,99,$(TB_BUILDS))) $(UNIT_ITEMS) \
+             "formal-sim:$(NICE) make --no-print-directory formal-sim" \
+             $(call TOP_TEST_ITEMS,$(TB_BUILDS)) $(LINT_ITEMS) $(ELAB_ITEMS) $(MUTANT_ITEMS)
 
 ci: formal-tools tool-check-$(SYNTH_TOOL)
 	rm -rf $(SCW_COVERAGE_DIR) $(BUILD)/mutants/rows
