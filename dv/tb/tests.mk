@@ -48,13 +48,14 @@ TB_C       := $(TB_DIR)/tb_glue.c $(addprefix dv/model/,$(TB_MODEL_C))
 # options that the runner passes. Never -march=native, which some hosts
 # miscompile. Warnings in the design belong to the lint target, so they do
 # not stop this build, but a warning in a testbench file does.
-# The generated code is tens of megabytes, so its compile time outweighs the
-# run time of the tests. The code that runs once at start-up is compiled
-# without optimization and the rest at -O1.
+# The generated code is over a hundred megabytes, so its compile time
+# outweighs the run time of the tests. The code that runs once at start-up
+# and the test sequences (sequences.mk) are compiled without optimization,
+# and the rest at -O1.
 TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
              --x-assign unique --x-initial unique \
              $(SCW_BENCH_FLAGS) -O2 --timescale 1ps/1ps \
-             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 -f $(CURDIR)/$(TB_DIR)/sequences.mk" \
              -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
              +incdir+$(TB_DIR) $(TB_DIR)/tb_waivers.vlt
 
@@ -62,7 +63,8 @@ TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_SVA) $(TB_DIR)/tb_waivers.vlt $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+$(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_SVA) $(TB_DIR)/tb_waivers.vlt $(TB_DIR)/sequences.mk \
+           $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 	@test -n "$(TB_FILES)" || { echo "tb: unknown build $(TB_NAME)"; exit 1; }
 	@test -f "$(TB_FILES)" || { echo "tb: file list $(TB_FILES) missing"; exit 1; }
 	mkdir -p $(TB_OUT)
