@@ -60,10 +60,10 @@ export SCW_COVERAGE_DIR := $(COVERAGE_DIR)/data
 
 # Checks run from one list, JOBS at a time. A free place goes to the first
 # check in the list that can start, so the longest come first: the build of
-# each testbench, then its tests by watchdog limit, then the unit benches in
-# the order of BENCH_ORDER, which the mutant rows follow too. Builds and
-# checks without a wall-clock limit run at a lower priority than the proofs
-# and tests, which have one.
+# each testbench, the unit benches in the order of BENCH_ORDER, which the
+# mutant rows follow too, and the model, then the top-level tests by
+# watchdog limit. Builds and checks without a wall-clock limit run at a
+# lower priority than the proofs and tests, which have one.
 export BENCH_ORDER := proc wmem regs txfrm enc ohp stat rxalign
 NICE         := nice -n 5
 UNIT_NAMES   := $(notdir $(patsubst %/,%,$(UNIT_BENCHES)))
@@ -80,7 +80,7 @@ TOP_TEST_ITEMS  = $(foreach b,$(1),$(foreach t,$(call top_tests,$(b)), \
 UNIT_ITEMS      = $(foreach u,$(UNIT_ORDER),"$(u):$(NICE) make -C dv/unit/$(u) test") \
                   "model:$(NICE) make -C dv/model test" \
                   "profiles:$(NICE) make -C sw check"
-TEST_ITEMS      = $(call TOP_BUILD_ITEMS,$(TB_BUILDS)) $(call TOP_TEST_ITEMS,$(TB_BUILDS)) $(UNIT_ITEMS)
+TEST_ITEMS      = $(call TOP_BUILD_ITEMS,$(TB_BUILDS)) $(UNIT_ITEMS) $(call TOP_TEST_ITEMS,$(TB_BUILDS))
 
 test:
 	rm -rf $(SCW_COVERAGE_DIR)
