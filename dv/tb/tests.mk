@@ -20,6 +20,20 @@ TB_FILES_z40p3   := rtl/scw_reduced.f
 TB_FILES_z40p12_rxonly := rtl/scw_z40p12_rxonly.f
 TB_FILES         := $(TB_FILES_$(TB_NAME))
 
+# Bound checkers of each build. The receive-only build has no encoder or
+# transmit framer, so their checkers are left out of its list.
+SVA_DIR      := dv/sva
+TB_SVA_RX    := $(addprefix $(SVA_DIR)/,scw_regs_sva.sv scw_slots_sva.sv scw_stat_sva.sv \
+                  scw_rxalign_sva.sv scw_wmem_sva.sv scw_wctl_sva.sv scw_proc_sva.sv \
+                  scw_window_sva.sv scw_order_sva.sv scw_ohp_sva.sv)
+TB_SVA_TX    := $(addprefix $(SVA_DIR)/,scw_enc_sva.sv scw_txfrm_sva.sv)
+
+TB_SVA_z40p12          := $(TB_SVA_RX) $(TB_SVA_TX)
+TB_SVA_z160p12         := $(TB_SVA_RX) $(TB_SVA_TX)
+TB_SVA_z40p3           := $(TB_SVA_RX) $(TB_SVA_TX)
+TB_SVA_z40p12_rxonly   := $(TB_SVA_RX)
+TB_SVA                 := $(TB_SVA_$(TB_NAME))
+
 # Top parameters of the builds that differ from the defaults
 TB_DEFS_z40p12_rxonly := +define+TB_TX_PATH=0
 TB_DEFS          := $(TB_DEFS_$(TB_NAME))
@@ -34,13 +48,14 @@ TB_C       := $(TB_DIR)/tb_glue.c $(addprefix dv/model/,$(TB_MODEL_C))
 # options that the runner passes. Never -march=native, which some hosts
 # miscompile. Warnings in the design belong to the lint target, so they do
 # not stop this build, but a warning in a testbench file does.
-# The generated code is tens of megabytes, so its compile time outweighs the
-# run time of the tests. The code that runs once at start-up is compiled
-# without optimization and the rest at -O1.
+# The generated code is over a hundred megabytes, so its compile time
+# outweighs the run time of the tests. The code that runs once at start-up
+# and the test sequences (sequences.mk) are compiled without optimization,
+# and the rest at -O1.
 TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
              --x-assign unique --x-initial unique \
              $(SCW_BENCH_FLAGS) -O2 --timescale 1ps/1ps \
-             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+             -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 -f $(CURDIR)/$(TB_DIR)/sequences.mk" \
              -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
              +incdir+$(TB_DIR) $(TB_DIR)/tb_waivers.vlt
 
@@ -48,12 +63,13 @@ TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
 
 tb-build: $(TB_BIN)
 
-$(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_DIR)/tb_waivers.vlt $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
+$(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_SVA) $(TB_DIR)/tb_waivers.vlt $(TB_DIR)/sequences.mk \
+           $(BENCH_HOME)/bench.mk $(wildcard rtl/*.sv rtl/*.f rtl/macros/*.sv)
 	@test -n "$(TB_FILES)" || { echo "tb: unknown build $(TB_NAME)"; exit 1; }
 	@test -f "$(TB_FILES)" || { echo "tb: file list $(TB_FILES) missing"; exit 1; }
 	mkdir -p $(TB_OUT)
 	$(VERILATOR) $(TB_VFLAGS) $(TB_DEFS) --Mdir $(TB_OUT)/obj -o Vtb_top \
-	  -f $(TB_FILES) $(TB_SV) $(abspath $(TB_C)) > $(TB_OUT)/build.log 2>&1 || \
+	  -f $(TB_FILES) $(TB_SVA) $(TB_SV) $(abspath $(TB_C)) > $(TB_OUT)/build.log 2>&1 || \
 	  { grep -A3 "%Error" $(TB_OUT)/build.log | head -n 40; exit 1; }
 	@! grep -E "^%Warning.*dv/tb/" $(TB_OUT)/build.log || \
 	  { echo "tb: testbench warnings, see $(TB_OUT)/build.log"; rm -f $@; exit 1; }
