@@ -61,12 +61,20 @@ module scw_regs_sva
   // ==========================================================================
   // APB4 completer
   // ==========================================================================
+  // Registered outputs hold random state until the first reset edge, so
+  // their checks start on the edge after it and then also cover the reset.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) if (rst) reset_seen <= 1'b1;
+
   property p_pready_reset;
     @(posedge clk) pready == !rst;
   endproperty
 
   property p_pslverr_access;
-    @(posedge clk) pslverr |-> psel && penable && pready;
+    @(posedge clk) reset_seen && pslverr |-> psel && penable && pready;
   endproperty
 
   // The refusal is decided in the setup phase and only registered after it
@@ -138,7 +146,7 @@ module scw_regs_sva
   endproperty
 
   property p_take_in_access;
-    @(posedge clk) take |-> psel && penable && pready && pwrite;
+    @(posedge clk) reset_seen && take |-> psel && penable && pready && pwrite;
   endproperty
 
   as_arm_not_pending :
