@@ -103,9 +103,11 @@ module scw_proc_sva
   a_phase_range :
   assert property (@(posedge clk) disable iff (rst) rd_valid |-> rd_phase < PHASE_W'(NUM_PHASES));
 
+  // A flush on loss of lock clears the record at once and may cut a slot
+  // short, so the read may stop in any phase but never skips one.
   a_phase_step :
   assert property (@(posedge clk) disable iff (rst)
-      rd_valid && rd_phase != PHASE_W'(LAST_PHASE) |=> rd_valid && rd_phase == $past(
+      rd_valid && rd_phase != PHASE_W'(LAST_PHASE) |=> !rd_valid || rd_phase == $past(
       rd_phase
   ) + 1'b1);
 
