@@ -156,6 +156,42 @@ under each memory, against bounds of 303 and 302 cycles (``make tb-test
 BUILD_NAME=z40p12 TESTS="exit_latency exit_latency_unann exit_latency_m3
 exit_latency_m3_unann exit_latency_offset exit_latency_m3_offset"``).
 
+1.4 Bound checkers
+------------------
+
+The checker modules of ``dv/sva`` are attached to their units by a ``bind``
+statement in the checker's own file. Every top-level build compiles the
+checkers of the units that it contains, so every entry of the test list runs
+with them, and a failed assertion fails the test. The checkers of each build
+are listed in ``dv/tb/tests.mk`` next to its file list and are shown below.
+
+=======================  =====================  ==========================================
+Checker file             Bound to               Top-level builds
+=======================  =====================  ==========================================
+``scw_regs_sva.sv``      ``scw_regs``           All four
+``scw_slots_sva.sv``     ``scw_regs``,          All four
+                         ``scw_top``
+``scw_stat_sva.sv``      ``scw_stat_counter``   All four
+``scw_rxalign_sva.sv``   ``scw_rxalign``        All four
+``scw_wctl_sva.sv``      ``scw_wctl``           All four
+``scw_wmem_sva.sv``      ``scw_wmem_seg``,      All four
+                         ``scw_wmem``
+``scw_proc_sva.sv``      ``scw_proc``           All four
+``scw_window_sva.sv``    ``scw_dec``            All four
+``scw_order_sva.sv``     ``scw_ohp``            All four
+``scw_ohp_sva.sv``       ``scw_ohp_asm``        All four
+``scw_enc_sva.sv``       ``scw_enc``            Z = 40 with 12 and with 3 processors,
+                                                Z = 160
+``scw_txfrm_sva.sv``     ``scw_txfrm``          Z = 40 with 12 and with 3 processors,
+                                                Z = 160
+=======================  =====================  ==========================================
+
+The receive-only build contains no encoder and no framer, so their two
+checkers are left out of its list. The statistics checker is bound to every
+counter, the histogram bins included, in every build. The unit benches
+compile the checkers of their own units, and the simulator runs of ``make
+formal`` compile the window, slot and order checkers into the reduced build.
+
 2 What Is Run
 =============
 
@@ -398,8 +434,8 @@ computed in the testbench for each memory.
 The encoder and the framer check the memory rules of the Functional
 Specification (sections 2.1, 2.3, 3.1, 3.4, 4.1 and 4.2) at their own ports
 and state, in the bound checkers ``scw_enc_sva`` and ``scw_txfrm_sva``. These
-run in the encoder bench and in the framer bench, which also holds the
-encoder, and not in the top-level testbench. A chain's memory is read from its
+run in the encoder bench, in the framer bench, which also holds the encoder,
+and in every top-level build with a transmit path (section 1.4). A chain's memory is read from its
 slot as the chain starts, and a frame's memory, rows and last-frame flag at
 its word 0 on the encoder port, where the overhead is not yet scrambled. The
 assertions are listed below.
@@ -541,9 +577,6 @@ The following are not run or not checked:
 
 - The full-size build (Z = 160) runs its eight top-level entries outside CI.
   Every other test runs at Z = 40.
-- The top-level builds of ``make test`` compile no checker module of
-  ``dv/sva``. The checkers run in the unit benches, and the window, slot and
-  order checkers also in the simulation runs of ``make formal``.
 - No simulation of a netlist with timing. The synthesized reduced top runs
   two top-level tests without delays.
 - No layout of the whole reduced build. Units are laid out alone, and the
