@@ -180,10 +180,12 @@ module scw_proc_sva
         next_rows
     ));
 
+    // The rows are passed on at the end of a slot, so a slot that a flush
+    // cuts short passes nothing and is left out.
     a_rows_passthrough :
     assert property (@(posedge clk) disable iff (rst)
-        passthrough && rd_phase == '0 |-> ##(LINK_STAGE + 1)
-        next_rows == passed_rows);
+        passthrough && rd_phase == '0 ##1 rd_valid [* NUM_PHASES - 1]
+        |-> ##(LINK_STAGE + 2 - NUM_PHASES) next_rows == passed_rows);
 
     a_signs_passthrough :
     assert property (@(posedge clk) disable iff (rst)
