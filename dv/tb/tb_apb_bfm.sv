@@ -45,6 +45,13 @@ interface tb_apb_bfm (
   // once keeps psel high, and the bus drops to idle only when none follows.
   bit busy = 0;
 
+  // Slots whose entries still hold their reset value of zero
+  bit slot_clear[2] = '{1'b0, 1'b0};
+
+  function automatic void block_reset();
+    slot_clear = '{1'b1, 1'b1};
+  endfunction
+
   always @(negedge clk) begin
     if (!busy) begin
       psel    = 1'b0;
@@ -77,6 +84,11 @@ interface tb_apb_bfm (
     err   = pslverr;
     busy  = 0;
     accesses++;
+    if (write && !err) begin
+      for (int s = 0; s < 2; s++) begin
+        if (addr[15:12] == slot_base(s)[15:12]) slot_clear[s] = 0;
+      end
+    end
   endtask
 
   task automatic apb_write(input logic [15:0] addr, input logic [31:0] data, output bit err,
@@ -118,6 +130,8 @@ interface tb_apb_bfm (
   task automatic scw_prof_load(input int slot, input int id, output int cause);
     bit          err;
     bit          refused = 0;
+    bit          sparse = slot_clear[slot];
+    logic [31:0] entry;
     logic [31:0] data;
     int          polls = 0;
 
@@ -128,7 +142,11 @@ interface tb_apb_bfm (
     for (int m = 0; m < NUM_MATS; m++) begin
       for (int j = 0; j < MAX_ROWS; j++) begin
         for (int c = 0; c < NUM_COLS; c++) begin
-          apb_write(entry_addr(slot, m, j, c), 32'(tb_prof_entry(id, m, j, c)), err);
+          // A slot untouched since reset reads zero, so only its nonzero
+          // entries are written, as firmware does after a block reset
+          entry = 32'(tb_prof_entry(id, m, j, c));
+          if (sparse && entry == '0) continue;
+          apb_write(entry_addr(slot, m, j, c), entry, err);
           refused |= err;
         end
       end

@@ -156,6 +156,17 @@ task automatic test_regs_basic();
   for (int slot = 0; slot < 2; slot++) begin
     apb.read_ok(apb.slot_base(slot) + SLOT_MEMORY, data);
     if (data !== 32'(MIN_MEMORY)) fail($sformatf("slot %0d MEMORY reset value 0x%08h", slot, data));
+    apb.read_ok(apb.slot_base(slot) + SLOT_ROWS, data);
+    if (data !== 32'h0) fail($sformatf("slot %0d ROWS reset value 0x%08h", slot, data));
+    for (int m = 0; m < NUM_MATS; m++) begin
+      for (int j = 0; j < MAX_ROWS; j++) begin
+        for (int c = 0; c < NUM_COLS; c++) begin
+          apb.read_ok(apb.entry_addr(slot, m, j, c), data);
+          if (data !== 32'h0)
+            fail($sformatf("slot %0d entry %0d.%0d.%0d reset value 0x%08h", slot, m, j, c, data));
+        end
+      end
+    end
   end
 
   // Unlisted addresses and read-only registers

@@ -322,6 +322,7 @@ module tb_top;
     if (!rst_n) begin
       tx_running = 0;
       tx_taken   = 0;
+      apb.block_reset();
     end
 
     // A handshake or line word that the port rules refuse is reported there
