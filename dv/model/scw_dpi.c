@@ -341,7 +341,8 @@ static void log_trust(void *user, long long frame_number, int slot, int last,
         memset(log->trusted + log->size, -1, (size_t)(size - log->size));
         log->size = size;
     }
-    log->trusted[frame_number] = (signed char)(info.deliver && !uncorrectable[0]);
+    /* A priming frame delivers nothing and logs as unjudged */
+    log->trusted[frame_number] = (signed char)(info.deliver ? !uncorrectable[0] : -1);
 }
 
 int scw_dpi_rx_new(int z, int n_proc)

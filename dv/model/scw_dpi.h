@@ -158,9 +158,10 @@ int       scw_dpi_rx_arm(int h, int index, int *slot, long long *after);
 long long scw_dpi_rx_words(int h);
 
 /* Whether the model's deframer trusted the overhead of frame number: 1
-   trusted, 0 untrusted, -1 when the model has not judged the frame to its
-   last position (not yet entered, cut by a loss of lock or an RX reset, or
-   entered invalid) */
+   trusted, 0 untrusted, -1 when the frame delivers nothing (a priming frame
+   or one entered invalid) or the model has not judged it to its last
+   position (not yet entered, or cut by a loss of lock or an RX reset). A
+   frame that reads 0 delivers under an untrusted overhead. */
 int       scw_dpi_rx_frame_trusted(int h, long long number);
 
 #ifdef __cplusplus

@@ -115,7 +115,7 @@ function automatic latency_t frame_latency(longint base, longint take[$], int fr
   int unsigned     seq = 0;
   int unsigned     first_seq;
   bit              any = 0;
-  longint unsigned end_cycle[longint];
+  tag_cycles_t     end_cycle;
 
   result.worst = -1;
   result.worst_last = -1;
@@ -127,7 +127,7 @@ function automatic latency_t frame_latency(longint base, longint take[$], int fr
     any = 1;
   end
   if (!any) return result;
-  foreach (rx_word_tag[i]) if (rx_word_tag[i] >= 0) end_cycle[rx_word_tag[i]] = rx_word_cycle[i];
+  end_cycle = rx_cycles_by_tag();
 
   for (int frame = 0; frame < frames; frame++) begin
     longint start;

@@ -437,21 +437,35 @@ package tb_pkg;
     endfunction
 
     // Frame keys carry the model handle, so that frames of a model made
-    // after rst_n never meet those of the one before. Every model block is
-    // kept by frame and block slot as well.
+    // after rst_n never meet those of the one before. A place key adds the
+    // block slot, which takes six bits.
+    function longint frame_key(int model, longint frame_number);
+      return (longint'(model) <<< 40) + frame_number;
+    endfunction
+
+    function void split_key(longint key, output int model, output longint frame_number);
+      model = int'(key >>> 40);
+      frame_number = key & 64'hff_ffff_ffff;
+    endfunction
+
+    function longint place_key(longint key, int slot);
+      return (key <<< 6) + slot;
+    endfunction
+
+    // Every model block is kept by frame and block slot as well
     function void add_model(block_t data, bit tuser, int model, longint frame_number, int slot);
       int unsigned seq;
       bit          framed;
       longint      key;
       longint      place;
-      key = (longint'(model) <<< 40) + frame_number;
+      key = frame_key(model, frame_number);
       if (!frame_blocks.exists(key)) frame_blocks[key] = 0;
       frame_blocks[key]++;
 
       // A block whose header still frames keeps its sequence number even
       // when its payload is corrupt
       framed = block_seq(data, seq);
-      place = (key <<< 6) + slot;
+      place = place_key(key, slot);
       placed_marked[place] = tuser;
       placed_intact[place] = 0;
       if (framed && sent.exists(seq)) begin
@@ -462,19 +476,13 @@ package tb_pkg;
     endfunction
 
     // Overhead trust of a model frame as the model decided it: 1 trusted,
-    // 0 untrusted, -1 when the model has not judged the whole frame
+    // 0 untrusted, -1 when the model has not judged the whole frame or the
+    // frame delivers nothing (a priming or invalid frame)
     function int trust(longint key);
-      return scw_dpi_rx_frame_trusted(int'(key >>> 40), key & 64'hff_ffff_ffff);
-    endfunction
-
-    // Priming and invalid frames deliver nothing and are never trusted
-    function bit delivered_frame(longint key);
-      int     slot, valid, deliver, lock_start, blocks;
-      longint closing;
-      if (scw_dpi_rx_frame(int'(key >>> 40), key & 64'hff_ffff_ffff, slot, valid, deliver,
-                           lock_start, closing, blocks) == 0)
-        return 0;
-      return deliver != 0;
+      int     model;
+      longint frame_number;
+      split_key(key, model, frame_number);
+      return scw_dpi_rx_frame_trusted(model, frame_number);
     endfunction
 
     // Sequence number of block slot 0 of every model frame that can be
@@ -586,11 +594,14 @@ package tb_pkg;
           end else begin
             longint place;
             int     trusted;
-            place   = (key <<< 6) + slot;
+            int     model;
+            longint frame_number;
+            split_key(key, model, frame_number);
+            place   = place_key(key, slot);
             trusted = trust(key);
-            verdict = $sformatf("model frame %0d slot %0d, overhead %0s, ", key & 40'hff_ffff_ffff,
-                                slot, trusted == 1 ? "trusted" : trusted == 0 ? "untrusted" :
-                                "not judged");
+            verdict = $sformatf("model %0d frame %0d slot %0d, overhead %0s, ", model,
+                                frame_number, slot, trusted == 1 ? "trusted" :
+                                trusted == 0 ? "untrusted" : "not judged or delivering nothing");
             if (placed_marked.exists(place)) begin
               if (placed_marked[place] && !placed_intact[place]) begin
                 stood++;
@@ -598,7 +609,7 @@ package tb_pkg;
               end else begin
                 verdict = {verdict, "model block delivered"};
               end
-            end else if (trusted == 0 && delivered_frame(key)) begin
+            end else if (trusted == 0) begin
               dropped++;
               verdict = {verdict, "left out by the model"};
             end else begin

@@ -770,13 +770,13 @@ function automatic int latency_worst(int prof);
   int              k;
   int              slots;
   int              worst = -1;
-  longint unsigned rx_cycle_of[longint];
+  tag_cycles_t     rx_cycle_of;
   int unsigned     seq = 0;
   int              frames;
 
   k = NUM_COLS - rows_of(prof);
   slots = slots_of(prof);
-  foreach (rx_word_tag[i]) if (rx_word_tag[i] >= 0) rx_cycle_of[rx_word_tag[i]] = rx_word_cycle[i];
+  rx_cycle_of = rx_cycles_by_tag();
   frames = int'(tb_synd_count(0));
 
   for (int frame = 0; frame < frames; frame++) begin

@@ -233,6 +233,15 @@ module tb_top;
   bit              line_closing      [longint];
   bit              line_idle         [longint];
 
+  // Cycle of the rx word that carried each source word's last LLR, by tag
+  typedef longint unsigned tag_cycles_t[longint];
+
+  function automatic tag_cycles_t rx_cycles_by_tag();
+    tag_cycles_t cycle_of;
+    foreach (rx_word_tag[i]) if (rx_word_tag[i] >= 0) cycle_of[rx_word_tag[i]] = rx_word_cycle[i];
+    return cycle_of;
+  endfunction
+
   // Matching of delivered blocks against the model
   typedef struct {
     block_t data;
