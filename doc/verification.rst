@@ -534,6 +534,18 @@ coverage report counts the taken branches of these three lines in the bench's
 coverage data (``dv/coverage/bench_points.txt``) and fails when one is never
 taken or missing from the data. The bench itself fails on the same counts.
 
+A bin is sampled at most once per clock edge, so no run can count a bin more
+often than it has clock edges. The cover module counts the clock edges of the
+run in a cover property (``run_cycles``), which the simulator writes into the
+same coverage file as the bins. The coverage report reads each run's file on
+its own and fails when a bin counts more than the run's edges, or when a file
+holds bins but no edge count. In the receive-only build the TX groups are
+never sampled, and with no other reference the simulator made them locals of
+the start-up code and freed them there, so their bins were written from freed
+memory at counts near 2e9. The cover module therefore reads every group at the
+end of the run, which keeps each one alive, and fails the run when one was
+never made.
+
 6 What Is Not Run
 =================
 
@@ -562,6 +574,9 @@ The following are not run or not checked:
   by a loss of lock or an RX reset (section 1.2).
 - The two-delta tap saturation is counted in the window unit bench only, not
   at the top level (section 5).
+- ``tx_switch_cover`` and ``rx_switch_cover`` are two instances of one cover
+  group, and the simulator names their bins alike, so the coverage report
+  sums the two. A direction reached by one path alone shows as hit for both.
 - The block order at the deframer is proved without bound at Z = 40 only,
   where no two blocks end in one position, and to 84 cycles from reset at
   Z = 160 outside CI. The time a slot stays in receive use after its last

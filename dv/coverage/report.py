@@ -3,8 +3,9 @@
 # report.py : line, branch and cover-point report of merged coverage
 # ============================================================================
 """Reads the merged coverage data, prints the figures of rtl/ and every cover
-point, and fails under the targets, on a bin never hit, or on data that is
-missing or cannot be parsed."""
+point, and fails under the targets, on a bin never hit, on a bin count that
+its run could not have sampled, or on data that is missing or cannot be
+parsed."""
 
 import argparse
 import fnmatch
@@ -16,6 +17,10 @@ import sys
 LINE_TARGET = 90.0
 BRANCH_TARGET = 90.0
 HOLES_PER_UNIT = 4
+
+# Cover property of the top-level testbench that counts the clock edges of
+# its run. A bin is sampled at most once per edge.
+CYCLE_POINT = "run_cycles"
 
 
 def fail(message):
@@ -100,13 +105,16 @@ def parse_key(key):
     return fields
 
 
-def read_points(path):
+def read_points(path, wanted=None):
+    """Points of a coverage file, or only those whose line passes WANTED."""
     points = []
     with open(path, errors="replace") as handle:
         header = handle.readline()
         if not header.startswith("# SystemC::Coverage-3"):
             fail("%s has no coverage header" % path)
         for number, text in enumerate(handle, 2):
+            if wanted is not None and not wanted(text):
+                continue
             match = re.fullmatch(r"C '(.*)' (\d+)\n?", text)
             if not match:
                 fail("%s:%d: cannot parse the line" % (path, number))
@@ -116,6 +124,25 @@ def read_points(path):
             fields["count"] = int(match.group(2))
             points.append(fields)
     return points
+
+
+def bounded_bins(path):
+    """Problems of one run's coverage file: a covergroup bin counted more often
+    than the run had clock edges, or bins with no edge count to hold them to."""
+    cycles = None
+    counts = []
+    for point in read_points(path, lambda text: "covergroup" in text or CYCLE_POINT in text):
+        if point["t"] == "user" and point.get("o") == CYCLE_POINT:
+            cycles = point["count"]
+        elif point["t"] == "covergroup":
+            counts.append((point.get("h", "?"), point["count"]))
+    if not counts:
+        return []
+    name = os.path.basename(path)
+    if cycles is None:
+        return ["%s holds %d covergroup bins and no cycle count" % (name, len(counts))]
+    return ["%s: bin %s counts %d in a run of %d cycles" % (name, bin_name, count, cycles)
+            for bin_name, count in counts if count > cycles]
 
 
 def tree_path(name, folder):
@@ -182,6 +209,14 @@ def main():
     bench_points = read_bench_points(args.bench_points)
     points = read_points(args.merged)
 
+    # Bin counts of each run against its own cycle count
+    unbounded = []
+    runs = sorted(glob.glob(os.path.join(args.data, "*.dat")))
+    if not runs:
+        fail("no coverage file in %s" % args.data)
+    for path in runs:
+        unbounded += bounded_bins(path)
+
     # Gather points of rtl/ and cover points
     line_hits = {}
     branches = {}
@@ -197,6 +232,8 @@ def main():
                 special[name] = special.get(name, 0) + point["count"]
             else:
                 bins[name] = bins.get(name, 0) + point["count"]
+            continue
+        if kind == "user" and point.get("o") == CYCLE_POINT:
             continue
         if kind == "user":
             name = "%s:%s" % (tree_path(point.get("f", "?"), "dv") or point.get("f", "?"),
@@ -332,6 +369,12 @@ def main():
     illegal = [name for name in special if name.endswith("(illegal)") and special[name]]
     if illegal:
         problems.append("%d illegal bins hit" % len(illegal))
+    if unbounded:
+        out.append("")
+        out.append("Bin counts that their run cannot have sampled")
+        out.extend("  " + text for text in unbounded)
+        problems.append("%d bin counts above their run's cycle count or without one" %
+                        len(unbounded))
     out.append("")
     out.append("lines %.1f%%, branches %.1f%%, %d cover points, %d never hit" % (
         line_percent, branch_percent, len(bins) + len(covers) + len(bench_points), len(never)))

@@ -147,6 +147,10 @@ module tb_cover
   cg_switch_memory tx_switch_cover = new();
   cg_switch_memory rx_switch_cover = new();
 
+  // Clock edges of the run, written with the bins into the same coverage
+  // file. The coverage report holds every bin count of the file to it.
+  run_cycles: cover property (@(posedge clk) 1'b1);
+
   // ==========================================================================
   // Register view from the APB port
   // ==========================================================================
@@ -308,6 +312,22 @@ module tb_cover
       burst_cover.sample(line_burst_kind);
       if (line_burst_kind == BURST_ZERO) zero_burst_cover.sample(line_burst_words);
     end
+  end
+
+  // ==========================================================================
+  // Groups at the end of the run
+  // ==========================================================================
+  // Every group is read here as well as where it is sampled. A group whose
+  // sample calls a build removes as dead code (the TX groups of the
+  // receive-only build) was otherwise made a local of the start-up code and
+  // freed there, and the coverage file took its bins from freed memory.
+  final begin
+    if (lead_cover == null || tx_reset_cover == null || rx_reset_cover == null ||
+        error_cover == null || align_cover == null || iters_cover == null ||
+        profile_cover == null || fifo_cover == null || burst_cover == null ||
+        zero_burst_cover == null || chain_end_cover == null || memory_cover == null ||
+        tx_switch_cover == null || rx_switch_cover == null)
+      $error("cover: a cover group was never made");
   end
 
 endmodule
