@@ -60,10 +60,15 @@ design, and it is matched only to a delivery that leaves at most one slot after
 the exit cycle of its position, because an erased block of a later frame can
 carry the same data.
 
-Every ``STATUS`` read is compared with the model's ``RX_IN_USE`` under the
-same entry delay, also in a test that delivers no block. The release after a
-loss of lock or an RX reset and the cycles in which a vote arm holds its slot
-have no cycle in the specification, so those bits are not compared.
+Every ``STATUS`` read is compared with the model's ``RX_IN_USE`` and
+``RX_ARMED`` under the same entry delay, also in a test that delivers no
+block. A vote arm holds its target slot and shows in ``RX_ARMED`` from its
+vote cycle up to the cycle in which word 0 of its target frame enters, or up
+to its drop, its replacement by a later arm at window entry, or the cycle in
+which a loss of lock or an RX reset clears it, and the model gives each of
+these cycles (Interface Specification, section 2.5). The release of a frame's
+slot after a loss of lock or an RX reset has no cycle in the specification,
+so those ``RX_IN_USE`` bits are not compared.
 
 ``RX_IN_USE`` changes in few cycles, so the ``status_edges`` runs read
 ``STATUS`` back to back across the first claim after lock and across the
@@ -77,6 +82,30 @@ reads and each write of their sweep are judged by it, a write being refused
 exactly when its setup cycle is the claim cycle or later. ``status_fields``
 compares the TX fields of every read with the transmit model in the read's
 setup cycle (Interface Specification, section 2).
+
+The ``arm_hold`` entries put slot writes and loads on the vote cycle of a
+switch and on the cycles up to the arm's arrival at window entry, 13 cycles
+later. The far end is the model's transmitter and the lane's TX path is off,
+so only the receive path can hold the target slot. The model gives the vote
+cycle about 30 cycles ahead. A write or load with its setup cycle on the vote
+cycle, every fourth cycle after it and on the cycle before the arrival must be
+refused with ``ERR.SLOT_IN_USE``, and a ``STATUS`` read after each must show
+``RX_ARMED`` and the slot in ``RX_IN_USE``. A load with its setup cycle in the
+cycle before the vote must be accepted, and its 30 busy cycles end long
+before the target frame enters. In every entry the switch must then complete
+with no block lost and every block equal to the model. The entries are listed
+below.
+
+=========================  ===================================================
+Entry                      Case
+=========================  ===================================================
+``arm_hold_write``         Slot writes from the vote cycle on, memory 2 target
+``arm_hold_write_m3``      Slot writes from the vote cycle on, memory 3 target
+``arm_hold_load``          Load commands from the vote cycle on, memory 2 target
+``arm_hold_load_m3``       Load commands from the vote cycle on, memory 3 target
+``arm_hold_before``        One load in the cycle before the vote, memory 2 target
+``arm_hold_before_m3``     One load in the cycle before the vote, memory 3 target
+=========================  ===================================================
 
 1.2 Block scoreboard
 --------------------

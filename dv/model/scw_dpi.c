@@ -540,6 +540,19 @@ int scw_dpi_rx_arm(int h, int index, int *slot, long long *after)
     return rx && scw_rx_arm_info(rx, index, slot, after) == 0;
 }
 
+int scw_dpi_rx_arm_hold(int h, int index, int *slot, long long *vote, long long *arrival)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx && scw_rx_arm_hold(rx, index, slot, vote, arrival) == 0;
+}
+
+int scw_dpi_rx_armed(int h, long long cycle, int entry_delay, int *defined)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    *defined = rx != NULL;
+    return rx ? scw_rx_armed(rx, cycle, entry_delay) : 0;
+}
+
 int scw_dpi_rx_in_use(int h, long long cycle, int entry_delay, int *defined)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);

@@ -155,6 +155,13 @@ int       scw_dpi_rx_frame_memory(int h, long long number);
 /* Cycle of the last input word given to the model */
 long long scw_dpi_rx_last_cycle(int h);
 int       scw_dpi_rx_arm(int h, int index, int *slot, long long *after);
+
+/* Vote and window-entry cycles of arm index, see scw_rx_arm_hold */
+int       scw_dpi_rx_arm_hold(int h, int index, int *slot, long long *vote, long long *arrival);
+
+/* STATUS.RX_ARMED at a setup cycle, see scw_rx_armed. defined is 1 where
+   the model gives the bit. */
+int       scw_dpi_rx_armed(int h, long long cycle, int entry_delay, int *defined);
 long long scw_dpi_rx_words(int h);
 
 /* Whether the model's deframer trusted the overhead of frame number: 1

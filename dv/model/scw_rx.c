@@ -41,6 +41,16 @@
 /* Hold of a slot after the exit slot of its last position */
 #define RELEASE_HOLD      30
 
+/* Vote cycle and window-entry cycle of a vote arm, less the closing word of
+   aligned word 5 of position 0 of the frame that carries the third vote */
+#define VOTE_DELAY(n_proc)    (18 * (n_proc) + 72)
+#define ARRIVAL_DELAY(n_proc) (18 * (n_proc) + 85)
+
+/* Last cycle in which a flush leaves an arm held, after the AW check that
+   drops lock, and after the first cycle of an RX reset */
+#define LOSS_ARM_LAST     6
+#define RESET_ARM_LAST    0
+
 enum { ALIGN_HUNT, ALIGN_CHECK, ALIGN_LOCK };
 
 /* Aligned word on its way to the window */
@@ -112,10 +122,17 @@ typedef struct {
     int       clear;
 } snap_t;
 
-/* Vote arm, with the closing word of the last input that it depends on */
+/* Vote arm, with the closing word of the last input that it depends on.
+   consumed is the closing word of the target frame's aligned word 0 once
+   that frame has entered, and last the last cycle held when a drop, a later
+   arm or a flush ends the hold first. */
 typedef struct {
     int       slot;
     long long after;
+    long long vote;
+    long long arrival;
+    long long consumed;
+    long long last;
 } arm_log_t;
 
 struct scw_rx {
@@ -168,15 +185,19 @@ struct scw_rx {
     int            frame_priming;
     int            frame_term;
 
-    /* Vote and arm */
+    /* Vote, the arm waiting in the deframer and the arm at window entry */
     int            vote_count;
     int            vote_slot;
     int            vote_target;
+    int            pend_valid;
+    int            pend_slot;
+    int            pend_target;
+    long long      pend_visible;
+    int            pend_index;
     int            arm_valid;
     int            arm_slot;
     int            arm_target;
-    long long      arm_visible;
-    int            arm_seen;
+    int            arm_index;
 
     /* Window and deframer */
     scw_win_t     *win;
@@ -492,10 +513,26 @@ int scw_rx_pop(scw_rx_t *rx, scw_rx_block_t *block)
 /* Flush on loss of lock or reset                                             */
 /* -------------------------------------------------------------------------- */
 
+/* Ends the hold of an arm at cycle last, unless it ends earlier */
+static void end_arm(scw_rx_t *rx, int index, long long last)
+{
+    arm_log_t *arm = &rx->arm_log[index];
+    if (last < arm->last) arm->last = last;
+}
+
+/* Clears both arms, which hold their slots up to cycle last */
+static void clear_arms(scw_rx_t *rx, long long last)
+{
+    if (rx->pend_valid) end_arm(rx, rx->pend_index, last);
+    if (rx->arm_valid) end_arm(rx, rx->arm_index, last);
+    rx->pend_valid = 0;
+    rx->arm_valid = 0;
+}
+
 /* Blocks whose delivery cycle falls after last never leave. Blocks of
    positions not yet judged would leave later still, so the flush loses
-   them with the window. */
-static void flush_receive(scw_rx_t *rx, long long cycle, long long last)
+   them with the window. Arms hold their slots up to arm_last. */
+static void flush_receive(scw_rx_t *rx, long long cycle, long long last, long long arm_last)
 {
     long long kept = rx->queue_head;
 
@@ -529,7 +566,7 @@ static void flush_receive(scw_rx_t *rx, long long cycle, long long last)
     rx->entered_any = 0;
     rx->prev_valid = 0;
     rx->vote_count = 0;
-    rx->arm_valid = 0;
+    clear_arms(rx, arm_last);
     for (int i = 0; i < EXIT_RING; i++) rx->exits[i].number = -1;
     for (int i = 0; i < FRAME_RING; i++) rx->frames[i].active = 0;
 }
@@ -537,7 +574,7 @@ static void flush_receive(scw_rx_t *rx, long long cycle, long long last)
 void scw_rx_reset_at(scw_rx_t *rx, long long cycle)
 {
     drop_events(rx, receive_word, cycle);
-    flush_receive(rx, cycle, cycle - 1);
+    flush_receive(rx, cycle, cycle - 1, cycle + RESET_ARM_LAST);
     rx->align_state = ALIGN_HUNT;
     memset(rx->prev, 0, sizeof(int) * 4 * (size_t)rx->z);
 }
@@ -627,18 +664,25 @@ static void vote(scw_rx_t *rx, frame_t *f, long long q)
         rx->vote_target = target;
     }
     if (rx->vote_count == 3) {
+        arm_log_t *arm;
         if (rx->arm_log_count == rx->arm_log_size) {
             rx->arm_log_size = rx->arm_log_size ? 2 * rx->arm_log_size : 16;
             rx->arm_log = (arm_log_t *)realloc(rx->arm_log, sizeof(arm_log_t) * (size_t)rx->arm_log_size);
         }
-        rx->arm_log[rx->arm_log_count].slot = ann_slot;
-        rx->arm_log[rx->arm_log_count].after = rx->exit_ref_cycle;
+
+        arm = &rx->arm_log[rx->arm_log_count];
+        arm->slot = ann_slot;
+        arm->after = rx->exit_ref_cycle;
+        arm->vote = f->closing[0] + VOTE_DELAY(rx->n_proc);
+        arm->arrival = f->closing[0] + ARRIVAL_DELAY(rx->n_proc);
+        arm->consumed = -1;
+        arm->last = LLONG_MAX;
+        rx->pend_valid = 1;
+        rx->pend_slot = ann_slot;
+        rx->pend_target = target;
+        rx->pend_visible = q + 3 * rx->n_proc + 4 + ARM_DELAY_SLOTS;
+        rx->pend_index = rx->arm_log_count;
         rx->arm_log_count++;
-        rx->arm_valid = 1;
-        rx->arm_slot = ann_slot;
-        rx->arm_target = target;
-        rx->arm_visible = q + 3 * rx->n_proc + 4 + ARM_DELAY_SLOTS;
-        rx->arm_seen = 0;
     }
 }
 
@@ -799,23 +843,34 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
 /* Window entry                                                               */
 /* -------------------------------------------------------------------------- */
 
-/* Drops an arm whose target has already entered at the first slot in which
-   it is visible. A target 13 to 15 indices ahead of the next frame to enter
-   counts as entered, because the 4-bit index cannot tell it apart. */
+/* Moves the waiting arm to window entry in the first slot in which it is
+   visible, where it replaces an earlier arm. An arm whose target has already
+   entered is dropped there instead. A target 13 to 15 indices ahead of the
+   next frame to enter counts as entered, because the 4-bit index cannot
+   tell it apart. */
 static void arm_check(scw_rx_t *rx)
 {
+    const arm_log_t *arm;
     int ahead;
 
-    if (!rx->arm_valid || rx->arm_seen || scw_win_slot(rx->win) < rx->arm_visible) return;
-    rx->arm_seen = 1;
-    ahead = (rx->arm_target - rx->frame_counter) & 15;
-    if (ahead >= 13) rx->arm_valid = 0;
+    if (!rx->pend_valid || scw_win_slot(rx->win) < rx->pend_visible) return;
+    rx->pend_valid = 0;
+    arm = &rx->arm_log[rx->pend_index];
+    ahead = (rx->pend_target - rx->frame_counter) & 15;
+    if (ahead >= 13) {
+        end_arm(rx, rx->pend_index, arm->arrival);
+        return;
+    }
+    if (rx->arm_valid) end_arm(rx, rx->arm_index, arm->arrival);
+    rx->arm_valid = 1;
+    rx->arm_slot = rx->pend_slot;
+    rx->arm_target = rx->pend_target;
+    rx->arm_index = rx->pend_index;
 }
 
 static int arm_visible_for(const scw_rx_t *rx, int frame_idx)
 {
-    return rx->arm_valid && scw_win_slot(rx->win) >= rx->arm_visible &&
-           rx->arm_target == frame_idx;
+    return rx->arm_valid && rx->arm_target == frame_idx;
 }
 
 static void frame_rules(scw_rx_t *rx, const aligned_t *a)
@@ -842,7 +897,10 @@ static void frame_rules(scw_rx_t *rx, const aligned_t *a)
             raise_error(rx, SCW_ERR_UNANNOUNCED, a->cycle + ENTRY_COUNT_DELAY);
         }
     }
-    if (arm_visible_for(rx, idx)) rx->arm_valid = 0;
+    if (arm_visible_for(rx, idx)) {
+        rx->arm_log[rx->arm_index].consumed = a->cycle;
+        rx->arm_valid = 0;
+    }
 
     memset(&rx->frame_tag, 0, sizeof(rx->frame_tag));
     rx->frame_tag.valid = valid;
@@ -1088,7 +1146,7 @@ void scw_rx_push_at(scw_rx_t *rx, long long cycle, const int *llr, int valid)
                     /* Positions whose count falls after the flush never count */
                     drop_events(rx, exit_word, cycle + LOSS_EXIT_LAST);
                     drop_events(rx, judge_word, cycle + LOSS_JUDGE_LAST);
-                    flush_receive(rx, cycle, cycle + LOSS_JUDGE_LAST);
+                    flush_receive(rx, cycle, cycle + LOSS_JUDGE_LAST, cycle + LOSS_ARM_LAST);
                     hunt(rx);
                     break;
                 }
@@ -1132,7 +1190,7 @@ void scw_rx_status(const scw_rx_t *rx, scw_rx_status_t *status)
     status->lock = rx->align_state == ALIGN_LOCK;
     status->slot = rx->status_slot;
     status->run = rx->status_run && status->lock;
-    status->armed = rx->arm_valid;
+    status->armed = rx->arm_valid || rx->pend_valid;
 }
 
 unsigned scw_rx_take_errors(scw_rx_t *rx)
@@ -1231,6 +1289,8 @@ static long long next_flush(const scw_rx_t *rx, long long from)
     return -1;
 }
 
+static unsigned arms_held(const scw_rx_t *rx, long long cycle, int entry_delay);
+
 unsigned scw_rx_in_use(const scw_rx_t *rx, long long cycle, int entry_delay, unsigned *defined)
 {
     unsigned held = 0;
@@ -1266,26 +1326,42 @@ unsigned scw_rx_in_use(const scw_rx_t *rx, long long cycle, int entry_delay, uns
     for (int i = 0; i < rx->flush_count; i++)
         if (cycle >= rx->flush_log[i] && cycle < rx->flush_log[i] + horizon) open = 3;
 
-    /* Vote arms, held from some cycle after their last input until the
-       target claims the slot, or until they are cleared or dropped */
-    for (int a = 0; a < rx->arm_log_count; a++) {
-        const arm_log_t *arm = &rx->arm_log[a];
-        long long until = -1;
-        long long flush;
-        if (cycle < arm->after) continue;
-        for (long long n = 0; n < rx->frame_number; n++) {
-            const scw_rx_frame_info_t *info = &rx->frame_log[n];
-            if (info->valid && info->slot == arm->slot &&
-                claim_cycle(info, entry_delay) > arm->after) {
-                until = claim_cycle(info, entry_delay);
-                break;
-            }
-        }
-        flush = next_flush(rx, arm->after);
-        if (flush >= 0 && (until < 0 || flush < until)) until = flush + horizon;
-        if (until < 0 || cycle < until) open |= 1u << arm->slot;
-    }
+    /* Vote arms */
+    held |= arms_held(rx, cycle, entry_delay);
 
     *defined = 3u & ~(open & ~held);
     return held;
+}
+
+/* Last cycle in which an arm holds its slot, LLONG_MAX while not known */
+static long long arm_end(const arm_log_t *arm, int entry_delay)
+{
+    long long last = arm->last;
+    if (arm->consumed >= 0 && arm->consumed + entry_delay < last) last = arm->consumed + entry_delay;
+    return last;
+}
+
+static unsigned arms_held(const scw_rx_t *rx, long long cycle, int entry_delay)
+{
+    unsigned held = 0;
+
+    for (int a = 0; a < rx->arm_log_count; a++) {
+        const arm_log_t *arm = &rx->arm_log[a];
+        if (cycle >= arm->vote && cycle <= arm_end(arm, entry_delay)) held |= 1u << arm->slot;
+    }
+    return held;
+}
+
+int scw_rx_armed(const scw_rx_t *rx, long long cycle, int entry_delay)
+{
+    return arms_held(rx, cycle, entry_delay) != 0;
+}
+
+int scw_rx_arm_hold(const scw_rx_t *rx, int index, int *slot, long long *vote, long long *arrival)
+{
+    if (index < 0 || index >= rx->arm_log_count) return -1;
+    *slot = rx->arm_log[index].slot;
+    *vote = rx->arm_log[index].vote;
+    *arrival = rx->arm_log[index].arrival;
+    return 0;
 }

@@ -159,11 +159,22 @@ int       scw_rx_arm_info(const scw_rx_t *rx, int index, int *slot, long long *a
 /* STATUS.RX_IN_USE in a read whose setup cycle is cycle, by the Interface
    Specification (section 2.5). A valid frame claims its slot as word 0
    enters the window, entry_delay cycles after its closing word, and holds
-   it up to 30 cycles after the exit slot of its position 11. Bits that the
-   specification leaves open are clear in defined: the release after a loss
-   of lock or an RX reset, and the cycles in which a vote arm holds its
-   slot. A returned bit is exact where defined is set. */
+   it up to 30 cycles after the exit slot of its position 11. A vote arm
+   holds its slot from its vote cycle up to the entry of its target frame's
+   word 0, or up to its drop, its replacement by a later arm, or a flush.
+   Bits that the specification leaves open are clear in defined: the
+   release of frames after a loss of lock or an RX reset. A returned bit is
+   exact where defined is set. */
 unsigned  scw_rx_in_use(const scw_rx_t *rx, long long cycle, int entry_delay, unsigned *defined);
+
+/* STATUS.RX_ARMED in a read whose setup cycle is cycle: high while a vote
+   arm holds its slot, under the same rule */
+int       scw_rx_armed(const scw_rx_t *rx, long long cycle, int entry_delay);
+
+/* Vote cycle of arm index, and the cycle in which it reaches window entry.
+   Returns 0 when index is known. */
+int       scw_rx_arm_hold(const scw_rx_t *rx, int index, int *slot, long long *vote,
+                          long long *arrival);
 
 /* Last cycle of the exit slot of position pos of frame number */
 long long scw_rx_exit_cycle(const scw_rx_t *rx, long long number, int pos, int entry_delay);

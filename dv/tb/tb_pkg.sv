@@ -241,6 +241,19 @@ package tb_pkg;
     output int slot,
     output longint after
   );
+  import "DPI-C" function int scw_dpi_rx_arm_hold(
+    input int h,
+    input int index,
+    output int slot,
+    output longint vote,
+    output longint arrival
+  );
+  import "DPI-C" function int scw_dpi_rx_armed(
+    input int h,
+    input longint cycle,
+    input int entry_delay,
+    output int defined
+  );
   import "DPI-C" function longint scw_dpi_rx_words(input int h);
   import "DPI-C" function int scw_dpi_rx_frame_trusted(
     input int     h,

@@ -313,6 +313,7 @@ module tb_top;
   err_clear_t  err_clears[$];
   delivered_t  delivered_log[$];
   int unsigned status_compared = 0;
+  int unsigned armed_compared = 0;
   int unsigned err_compared = 0;
 
   // ARM write between its setup and access cycles
@@ -812,7 +813,7 @@ module tb_top;
     return 0;
   endfunction
 
-  // Every delivery against the exit timing, and STATUS.RX_IN_USE of every
+  // Every delivery against the exit timing, and RX_IN_USE and RX_ARMED of every
   // STATUS read against the model under the same entry delay. The closing
   // word of a frame comes from the model's aligner, and must follow a word
   // that the line fed as bit 0 of a frame, except in a frame entered after
@@ -885,11 +886,24 @@ module tb_top;
 
     // Reads
     foreach (status_reads[i]) begin
-      int         defined, held;
+      int         defined, held, armed;
       logic [1:0] seen;
       if (longint'(status_reads[i].setup) > scw_dpi_rx_last_cycle(status_reads[i].model)) begin
-        open_bits += 2;
+        open_bits += 3;
         continue;
+      end
+      armed = scw_dpi_rx_armed(status_reads[i].model, longint'(status_reads[i].setup),
+                               WINDOW_ENTRY_DELAY, defined);
+      if (defined == 0) begin
+        open_bits++;
+      end else begin
+        armed_compared++;
+        if (status_reads[i].value[ST_RX_ARMED] !== armed[0]) begin
+          differ++;
+          if (differ <= 4)
+            fail($sformatf("status: read with setup cycle %0d shows RX_ARMED %0d, model %0d",
+                           status_reads[i].setup, status_reads[i].value[ST_RX_ARMED], armed[0]));
+        end
       end
       held = scw_dpi_rx_in_use(status_reads[i].model, longint'(status_reads[i].setup),
                                WINDOW_ENTRY_DELAY, defined);
@@ -909,8 +923,8 @@ module tb_top;
       end
     end
     if (status_reads.size() != 0)
-      $display("status: %0d RX_IN_USE bits compared, %0d differ, %0d left open",
-               status_compared, differ, open_bits);
+      $display("status: %0d RX_IN_USE bits and %0d RX_ARMED bits compared, %0d differ, %0d left open",
+               status_compared, armed_compared, differ, open_bits);
     status_reads.delete();
     delivered_log.delete();
   endtask
@@ -938,6 +952,7 @@ module tb_top;
   `include "tb_regs_probe_tests.svh"
   `include "tb_review_tests.svh"
   `include "tb_probe_tests.svh"
+  `include "tb_arm_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -956,6 +971,7 @@ module tb_top;
       if (!found) run_regs_probe_test(test_name, found);
       if (!found) run_review_test(test_name, found);
       if (!found) run_probe_test(test_name, found);
+      if (!found) run_arm_test(test_name, found);
       if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
