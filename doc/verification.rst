@@ -107,6 +107,13 @@ Entry                      Case
 ``arm_hold_before_m3``     One load in the cycle before the vote, memory 3 target
 =========================  ===================================================
 
+All six entries pass (``make tb-test BUILD_NAME=z40p12 TESTS="arm_hold_write
+arm_hold_write_m3 arm_hold_load arm_hold_load_m3 arm_hold_before
+arm_hold_before_m3"``). On the RTL before the hold, the four entries with
+writes or loads from the vote cycle on fail, because every one of them is
+accepted, and the two ``arm_hold_before`` entries pass. A slot write in the
+cycle before the vote, which leaves the target slot invalid, is not run.
+
 1.2 Block scoreboard
 --------------------
 
