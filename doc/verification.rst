@@ -582,6 +582,14 @@ memory at counts near 2e9. The cover module therefore reads every group at the
 end of the run, which keeps each one alive, and fails the run when one was
 never made.
 
+The check was run on coverage files from ``make tb-test
+BUILD_NAME=z40p12_rxonly``. The files of ``rxonly_e2e`` and ``rxonly_e2e_m3``
+written before the fix hold bins of up to 1,965,978,742 and no edge count,
+and fail. After the fix the largest bin of those two and of
+``regs_basic_rxonly`` is 4 in runs of 6,613 to 7,471 cycles, and every file
+passes. The whole ``make coverage`` was not run with
+the check.
+
 6 What Is Not Run
 =================
 
