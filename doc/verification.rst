@@ -60,10 +60,15 @@ design, and it is matched only to a delivery that leaves at most one slot after
 the exit cycle of its position, because an erased block of a later frame can
 carry the same data.
 
-Every ``STATUS`` read is compared with the model's ``RX_IN_USE`` under the
-same entry delay, also in a test that delivers no block. The release after a
-loss of lock or an RX reset and the cycles in which a vote arm holds its slot
-have no cycle in the specification, so those bits are not compared.
+Every ``STATUS`` read is compared with the model's ``RX_IN_USE`` and
+``RX_ARMED`` under the same entry delay, also in a test that delivers no
+block. A vote arm holds its target slot and shows in ``RX_ARMED`` from its
+vote cycle up to the cycle in which word 0 of its target frame enters, or up
+to its drop, its replacement by a later arm at window entry, or the cycle in
+which a loss of lock or an RX reset clears it, and the model gives each of
+these cycles (Interface Specification, section 2.5). The release of a frame's
+slot after a loss of lock or an RX reset has no cycle in the specification,
+so those ``RX_IN_USE`` bits are not compared.
 
 ``RX_IN_USE`` changes in few cycles, so the ``status_edges`` runs read
 ``STATUS`` back to back across the first claim after lock and across the
@@ -77,6 +82,37 @@ reads and each write of their sweep are judged by it, a write being refused
 exactly when its setup cycle is the claim cycle or later. ``status_fields``
 compares the TX fields of every read with the transmit model in the read's
 setup cycle (Interface Specification, section 2).
+
+The ``arm_hold`` entries put slot writes and loads on the vote cycle of a
+switch and on the cycles up to the arm's arrival at window entry, 13 cycles
+later. The far end is the model's transmitter and the lane's TX path is off,
+so only the receive path can hold the target slot. The model gives the vote
+cycle about 30 cycles ahead. A write or load with its setup cycle on the vote
+cycle, every fourth cycle after it and on the cycle before the arrival must be
+refused with ``ERR.SLOT_IN_USE``, and a ``STATUS`` read after each must show
+``RX_ARMED`` and the slot in ``RX_IN_USE``. A load with its setup cycle in the
+cycle before the vote must be accepted, and its 30 busy cycles end long
+before the target frame enters. In every entry the switch must then complete
+with no block lost and every block equal to the model. The entries are listed
+below.
+
+=========================  ===================================================
+Entry                      Case
+=========================  ===================================================
+``arm_hold_write``         Slot writes from the vote cycle on, memory 2 target
+``arm_hold_write_m3``      Slot writes from the vote cycle on, memory 3 target
+``arm_hold_load``          Load commands from the vote cycle on, memory 2 target
+``arm_hold_load_m3``       Load commands from the vote cycle on, memory 3 target
+``arm_hold_before``        One load in the cycle before the vote, memory 2 target
+``arm_hold_before_m3``     One load in the cycle before the vote, memory 3 target
+=========================  ===================================================
+
+All six entries pass (``make tb-test BUILD_NAME=z40p12 TESTS="arm_hold_write
+arm_hold_write_m3 arm_hold_load arm_hold_load_m3 arm_hold_before
+arm_hold_before_m3"``). On the RTL before the hold, the four entries with
+writes or loads from the vote cycle on fail, because every one of them is
+accepted, and the two ``arm_hold_before`` entries pass. A slot write in the
+cycle before the vote, which leaves the target slot invalid, is not run.
 
 1.2 Block scoreboard
 --------------------
@@ -570,6 +606,26 @@ coverage report counts the taken branches of these three lines in the bench's
 coverage data (``dv/coverage/bench_points.txt``) and fails when one is never
 taken or missing from the data. The bench itself fails on the same counts.
 
+A bin is sampled at most once per clock edge, so no run can count a bin more
+often than it has clock edges. The cover module counts the clock edges of the
+run in a cover property (``run_cycles``), which the simulator writes into the
+same coverage file as the bins. The coverage report reads each run's file on
+its own and fails when a bin counts more than the run's edges, or when a file
+holds bins but no edge count. In the receive-only build the TX groups are
+never sampled, and with no other reference the simulator made them locals of
+the start-up code and freed them there, so their bins were written from freed
+memory at counts near 2e9. The cover module therefore reads every group at the
+end of the run, which keeps each one alive, and fails the run when one was
+never made.
+
+The check was run on coverage files from ``make tb-test
+BUILD_NAME=z40p12_rxonly``. The files of ``rxonly_e2e`` and ``rxonly_e2e_m3``
+written before the fix hold bins of up to 1,965,978,742 and no edge count,
+and fail. After the fix the largest bin of those two and of
+``regs_basic_rxonly`` is 4 in runs of 6,613 to 7,471 cycles, and every file
+passes. The whole ``make coverage`` was not run with
+the check.
+
 6 What Is Not Run
 =================
 
@@ -595,6 +651,9 @@ The following are not run or not checked:
   by a loss of lock or an RX reset (section 1.2).
 - The two-delta tap saturation is counted in the window unit bench only, not
   at the top level (section 5).
+- ``tx_switch_cover`` and ``rx_switch_cover`` are two instances of one cover
+  group, and the simulator names their bins alike, so the coverage report
+  sums the two. A direction reached by one path alone shows as hit for both.
 - The block order at the deframer is proved without bound at Z = 40 only,
   where no two blocks end in one position, and to 84 cycles from reset at
   Z = 160 outside CI. The time a slot stays in receive use after its last

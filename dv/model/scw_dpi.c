@@ -341,7 +341,8 @@ static void log_trust(void *user, long long frame_number, int slot, int last,
         memset(log->trusted + log->size, -1, (size_t)(size - log->size));
         log->size = size;
     }
-    log->trusted[frame_number] = (signed char)(info.deliver && !uncorrectable[0]);
+    /* A priming frame delivers nothing and logs as unjudged */
+    log->trusted[frame_number] = (signed char)(info.deliver ? !uncorrectable[0] : -1);
 }
 
 int scw_dpi_rx_new(int z, int n_proc)
@@ -537,6 +538,19 @@ int scw_dpi_rx_arm(int h, int index, int *slot, long long *after)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
     return rx && scw_rx_arm_info(rx, index, slot, after) == 0;
+}
+
+int scw_dpi_rx_arm_hold(int h, int index, int *slot, long long *vote, long long *arrival)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx && scw_rx_arm_hold(rx, index, slot, vote, arrival) == 0;
+}
+
+int scw_dpi_rx_armed(int h, long long cycle, int entry_delay, int *defined)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    *defined = rx != NULL;
+    return rx ? scw_rx_armed(rx, cycle, entry_delay) : 0;
 }
 
 int scw_dpi_rx_in_use(int h, long long cycle, int entry_delay, int *defined)
