@@ -59,12 +59,16 @@ export HOLD_SLACK_MARGIN = 20
 # and 1.7 times that of a BUFx4 of the same area. The margin is 10 ps, still
 # more than twice what extraction was seen to take after repair. The
 # platform sets its list after this file is read, hence the override.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
+# scw_txfrm lets them through for the same reason (see Framer below).
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_txfrm),)
 override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
                            INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
                            OAI31xp67_ASAP7* SDF* ICG*
 export DONT_USE_CELLS
+endif
+
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
 export HOLD_SLACK_MARGIN = 10
 endif
 
@@ -168,14 +172,8 @@ endif
 # every path from an input port needs a chain of hold cells against the 50 ps
 # minimum input delay. With buffers alone both hold repairs stopped at their
 # limit of inserted cells and left 47 ps of hold to repair. The platform's
-# hold buffers are let through, as for scw_wctl and scw_wmem.
-ifeq ($(DESIGN_NICKNAME),scw_txfrm)
-override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
-                           *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
-                           INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
-                           OAI31xp67_ASAP7* SDF* ICG*
-export DONT_USE_CELLS
-endif
+# hold buffers are let through, as for scw_wctl and scw_wmem (see the
+# override list under Timing repair).
 
 # The hold chains of scw_txfrm took WC setup to -18.01 ps after extraction,
 # on a path from the from_enc.phase input to u_line.scrambled that carried
