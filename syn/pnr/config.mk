@@ -165,6 +165,16 @@ ifeq ($(DESIGN_NICKNAME),scw_wmem)
 export LIMIT_WIRE_LENGTH     = 60
 endif
 
+# The five nets lay within 8 um of the die edge and spanned 94 to 102 um
+# between their cells. In scw_proc.1 each net of one load over 70 um with
+# both ends within 10 um of the edge gets a BUFx4 halfway (limit_repair.tcl).
+# The long permutation paths inside the die are left as they are.
+ifeq ($(DESIGN_NICKNAME),scw_proc.1)
+export EDGE_NET_LENGTH       = 70
+export EDGE_NET_BAND         = 10
+export EDGE_NET_BUFFER       = BUFx4_ASAP7_75t_R
+endif
+
 # ----------------------------------------------------------------------------
 # Framer
 # ----------------------------------------------------------------------------

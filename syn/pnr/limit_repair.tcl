@@ -21,6 +21,74 @@ if {[info exists ::env(LIMIT_WIRE_LENGTH)]} {
   set limit_wire_args [list -max_wire_length $::env(LIMIT_WIRE_LENGTH)]
 }
 
+# Edge nets of one load
+# Detailed routing took some long nets of scw_proc.1 that run along the die
+# edge through the pin escapes in short pieces on every layer, and their
+# slew came out of extraction at up to 2.6 times its global-route figure.
+# Where EDGE_NET_LENGTH is set, every net of one load whose driver and load
+# both lie within EDGE_NET_BAND um of the edge and that spans more than
+# EDGE_NET_LENGTH um gets a buffer halfway along it, ahead of the slew repair
+# below, which then sees the new nets on their own routes. A limit on all wires
+# had cost setup on the permutation paths, which this leaves alone.
+if {[info exists ::env(EDGE_NET_LENGTH)]} {
+  set block [ord::get_db_block]
+  set dbu   [$block getDbUnitsPerMicron]
+  set die   [$block getDieArea]
+  set span  [expr {$::env(EDGE_NET_LENGTH) * $dbu}]
+  set band  [expr {$::env(EDGE_NET_BAND) * $dbu}]
+
+  proc edge_distance {box die} {
+    set x [expr {([$box xMin] + [$box xMax]) / 2}]
+    set y [expr {([$box yMin] + [$box yMax]) / 2}]
+    return [expr {min($x - [$die xMin], [$die xMax] - $x, $y - [$die yMin], [$die yMax] - $y)}]
+  }
+
+  set edge_nets {}
+  foreach net [$block getNets] {
+    if {[$net getSigType] ne "SIGNAL" || [llength [$net getBTerms]] > 0} {
+      continue
+    }
+    set iterms [$net getITerms]
+    if {[llength $iterms] != 2} {
+      continue
+    }
+    set driver {}
+    set load {}
+    foreach iterm $iterms {
+      if {[$iterm isOutputSignal]} {
+        set driver $iterm
+      } elseif {[$iterm isInputSignal]} {
+        set load $iterm
+      }
+    }
+    if {$driver eq {} || $load eq {}} {
+      continue
+    }
+    set from [[$driver getInst] getBBox]
+    set to   [[$load getInst] getBBox]
+    set length [expr {abs([$from xMin] - [$to xMin]) + abs([$from yMin] - [$to yMin])}]
+    if {$length <= $span || [edge_distance $from $die] > $band || [edge_distance $to $die] > $band} {
+      continue
+    }
+    lappend edge_nets [list [[$load getInst] getName]/[[$load getMTerm] getName] \
+                         [expr {([$from xMin] + [$to xMin]) / 2.0 / $dbu}] \
+                         [expr {([$from yMin] + [$to yMin]) / 2.0 / $dbu}] \
+                         [expr {$length / double($dbu)}]]
+  }
+
+  puts "edge nets over $::env(EDGE_NET_LENGTH) um: [llength $edge_nets]"
+  log_cmd global_route -start_incremental
+  foreach edge_net $edge_nets {
+    lassign $edge_net pin x y length
+    puts [format "  %s %.1f um" $pin $length]
+    insert_buffer -buffer_cell $::env(EDGE_NET_BUFFER) \
+      -load_pins [sta::find_pin $pin] -location [list $x $y] \
+      -buffer_name edge_buffer -net_name edge_net
+  }
+  log_cmd detailed_placement
+  log_cmd global_route -end_incremental
+}
+
 log_cmd estimate_parasitics -global_routing
 log_cmd repair_design \
   -slew_margin $limit_slew_margin \
