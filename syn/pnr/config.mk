@@ -157,19 +157,18 @@ export CAP_MARGIN            = 20
 # Five pins of scw_proc.1 missed the slew limit after extraction at the far
 # end of single-load nets of 94 to 102 um in the rows along the die edge,
 # at 1.5 to 2.6 times their global-route slew, which no slew margin covers.
-# Cutting every wire past 60 um there took WC setup of scw_proc.1 to
-# -362.64 ps on its permutation paths, and the repairs that followed left
-# -208.62 ps, so the processors keep their long wires. scw_wmem keeps the
-# limit, with which its fourth attempt runs.
-ifeq ($(DESIGN_NICKNAME),scw_wmem)
-export LIMIT_WIRE_LENGTH     = 60
-endif
-
+# Cutting every wire past 60 um (LIMIT_WIRE_LENGTH) took WC setup of
+# scw_proc.1 to -362.64 ps on its permutation paths, and the repairs that
+# followed left -208.62 ps. In scw_wmem the same limit cut 9,241 nets after
+# the last setup repair and took WC setup from 50.10 ps to -261.69 ps at
+# sign-off, on a write-back path with six of its buffers. Neither unit
+# keeps it.
+#
 # The five nets lay within 8 um of the die edge and spanned 94 to 102 um
-# between their cells. In scw_proc.1 each net of one load over 70 um with
-# both ends within 10 um of the edge gets a BUFx4 halfway (limit_repair.tcl).
-# The long permutation paths inside the die are left as they are.
-ifeq ($(DESIGN_NICKNAME),scw_proc.1)
+# between their cells. Instead, each net of one load over 70 um with both
+# ends within 10 um of the edge gets a BUFx4 halfway (limit_repair.tcl), and
+# the long paths inside the die are left as they are.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.1),)
 export EDGE_NET_LENGTH       = 70
 export EDGE_NET_BAND         = 10
 export EDGE_NET_BUFFER       = BUFx4_ASAP7_75t_R
