@@ -16,9 +16,10 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # Port delays are taken from a virtual clock that reaches the boundary as
 # late as the earliest register of any unit, because the registers on the
 # far side of a port hang from the same tree as these. The value is the
-# smallest register clock latency measured at BC (45.7 ps in scw_stat, the
-# smallest unit), rounded down to 10 ps. It is a source latency, because a
-# propagated virtual clock loses its network latency once the tree is built.
+# smallest register clock latency measured at BC (45.7 to 47.4 ps in the
+# routed scw_stat, the smallest unit), rounded down to 10 ps. It is a
+# source latency, because a propagated virtual clock loses its network
+# latency once the tree is built.
 create_clock -name clk_boundary -period $clock_period
 set_clock_latency -source $boundary_latency [get_clocks clk_boundary]
 
