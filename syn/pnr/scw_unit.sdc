@@ -9,17 +9,18 @@ set output_max       [expr {$clock_period * 0.40}]
 set output_min       50
 set setup_margin     50
 set hold_margin      20
-set boundary_latency 40
+set boundary_latency 400
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
-# Port delays are taken from a virtual clock that reaches the boundary as
-# late as the earliest register of any unit, because the registers on the
-# far side of a port hang from the same tree as these. The value is the
-# smallest register clock latency measured at BC (45.7 to 47.4 ps in the
-# routed scw_stat, the smallest unit), rounded down to 10 ps. It is a
-# source latency, because a propagated virtual clock loses its network
-# latency once the tree is built.
+# Port delays are taken from a virtual clock with the insertion delay of a
+# large unit's tree, because in the chip the register on the far side of a
+# port hangs from the same balanced tree as the one here. 400 ps lies
+# within the register latency of scw_wmem and scw_proc.1 between BC and WC,
+# so their ports are timed close to the chip on both sides. Units with a
+# shallower tree pay for it with hold cells on their outputs. It is a source
+# latency, because a propagated virtual clock loses its network latency once
+# the tree is built.
 create_clock -name clk_boundary -period $clock_period
 set_clock_latency -source $boundary_latency [get_clocks clk_boundary]
 
