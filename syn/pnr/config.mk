@@ -59,8 +59,12 @@ export HOLD_SLACK_MARGIN = 20
 # and 1.7 times that of a BUFx4 of the same area. The margin is 10 ps, still
 # more than twice what extraction was seen to take after repair. The
 # platform sets its list after this file is read, hence the override.
-# scw_txfrm lets them through for the same reason (see Framer below).
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_txfrm),)
+# scw_txfrm lets them through for the same reason (see Framer below), and
+# scw_stat for its outputs. Its tree reaches the registers 47 to 61 ps after
+# the clock port at BC, so against the boundary latency of 400 ps each of its
+# 576 outputs needs some 300 ps of hold cells, and with plain buffers both
+# hold repairs stopped at their cell limit, 111.24 ps short at BC.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_txfrm scw_stat),)
 override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
                            INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
@@ -76,9 +80,15 @@ endif
 # its default limit of inserted cells (hold_repair.tcl). scw_wctl needs about
 # 12,800 padded ends, scw_proc.1 about 23,000 and scw_wmem about 90,400, more
 # than that limit lets through.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_stat),)
 export POST_CTS_TCL        = $(LAYOUT_DIR)hold_repair.tcl
 export HOLD_BUFFER_PERCENT = 60
+endif
+
+# The output chains of scw_stat take several hold cells for each of its
+# few thousand cells, so its hook may add as many cells as the unit holds.
+ifeq ($(DESIGN_NICKNAME),scw_stat)
+export HOLD_BUFFER_PERCENT = 100
 endif
 
 # scw_proc.1 pads every input path with a chain of hold cells at BC. Its
