@@ -12,20 +12,23 @@ extraction, and its routed netlist is proved equal to its RTL by the
 equivalence checker. The whole reduced top is also synthesized flat and run
 in the simulator. The tools that run each step are named in ``tools/``.
 
-Every result of this document comes from one run of ``make pnr`` on commit
-``484eb4f``, started as ``make pnr PNR_JOBS=3``, so that three units ran side
-by side and the two processors started first. The second attempts of
-``scw_txfrm``, ``scw_wmem`` and ``scw_proc.1`` ran as ``make pnr-unit-UNIT``
-with the settings of section 2, on commits ``5478e06``, ``305382e`` and
-``f3b0a17``, which change only those settings. The second attempt of
-``scw_proc.1`` and a third of ``scw_wmem`` ran on an otherwise quiet machine.
-A third attempt of ``scw_proc.1`` and a fourth of ``scw_wmem`` ran in the
-same way on commits ``2fa4130`` and ``6fca621``, which change only the
-settings of section 2, side by side with 2 and 1 threads on a machine that
-other jobs kept at a load average of about 20. The figures were taken 109
-minutes into the run, before it had finished, and a unit without figures had
-not finished that step by then (section 8). Figures of earlier runs appear
-only as the reason for a setting (sections 2 and 7).
+The figures come from runs under three forms of the port constraints
+(section 3). The present form times the ports from a boundary clock of
+400 ps and keeps 20 ps of hold uncertainty. Under it ``scw_wmem`` and
+``scw_proc.1`` were laid out side by side on commit ``677f826``, and
+``scw_regs``, ``scw_stat``, ``scw_wctl`` and ``scw_txfrm`` one after another
+beside them, each by ``make pnr-unit-UNIT PNR_CORES=2``, while other jobs
+kept the machine at a load average of 12 to 16. ``scw_stat`` missed BC hold
+in that run and was laid out again on commit ``300d26b``, which gives it the
+hold buffers and the hold hook (section 2). A first form of 40 ps ran
+on commits ``793ef50`` and ``22dcef9``, and its figures appear only where
+they explain the change. The units ``scw_rxalign``, ``scw_proc.0``,
+``scw_ohp`` and ``scw_enc`` and the top netlist come from one run of ``make
+pnr PNR_JOBS=3`` on commit ``484eb4f``, under the earlier constraints (port
+delays from the ideal clock edge, 50 ps of hold uncertainty). They were not
+laid out again, so their rows say nothing about the present constraints.
+Figures of earlier attempts appear only as the reason for a setting
+(sections 2, 5 and 7).
 
 1 Flow
 ======
@@ -75,7 +78,7 @@ File                              Contents
 ``syn/pnr/reset_timed.tcl``       Reset paths timed again
 ``syn/pnr/macro_fence.tcl``       Macro fence inside the core
 ``syn/pnr/hold_repair.tcl``       Hold repair after the clock tree
-``syn/pnr/limit_repair.tcl``      Slew and load repair after global routing
+``syn/pnr/limit_repair.tcl``      Edge nets, slew and load after global routing
 ``syn/pnr/signoff_report.tcl``    Worst paths, unrouted nets and limits by corner
 ``syn/pnr/check_reports.py``      Pass or fail of one unit's reports
 ``syn/pnr/netlist/``              Shell and reset bench of the top netlist
@@ -117,19 +120,23 @@ Variable                   Value                   Reason
                            processors              detailed routing took up to 4 ps of
                                                    hold slack at BC in ``scw_rxalign``
                                                    and at least 12 ps in ``scw_wmem``
-``DONT_USE_CELLS``         platform's list, less   Inputs and register chains that each
+``DONT_USE_CELLS``         platform's list, less   Ports and register chains that each
                            the hold buffers, in    need a hold chain (section 7). HB4xp67
                            ``scw_wctl``,           gives 1.7 times the delay of a BUFx4
                            ``scw_wmem``,           of the same area at BC
+                           ``scw_stat``,
                            ``scw_txfrm`` and the
                            processors
 ``POST_CTS_TCL``           ``hold_repair.tcl`` in  The clock tree step's own hold repair
                            ``scw_wctl``,           stops at its cell limit
-                           ``scw_wmem`` and the
+                           ``scw_wmem``,
+                           ``scw_stat`` and the
                            processors
 ``HOLD_BUFFER_PERCENT``    60 %, and 100 % in      Cell limit of that repair, as a share
-                           ``scw_wmem``            of the unit's cells. ``scw_wmem``
-                                                   needs some 280,000 hold cells
+                           ``scw_wmem`` and        of the unit's cells. ``scw_wmem``
+                           ``scw_stat``
+                                                   needed some 280,000 hold cells
+                                                   under the earlier constraints
                                                    (section 7), and 100 % is the most
                                                    that the repair accepts
 ``POST_GLOBAL_ROUTE_TCL``  ``limit_repair.tcl``    The hold cells of the repair after
@@ -140,29 +147,40 @@ Variable                   Value                   Reason
                            ``limit_repair.tcl``    net 39 % above its global-route
                                                    estimate
 ``CAP_MARGIN``             20 %                    As for slew
-``LIMIT_WIRE_LENGTH``      60 um in ``scw_wmem``   Longest wire that the last slew
-                                                   repair of ``limit_repair.tcl``
-                                                   leaves. Edge nets of ``scw_proc.1``
-                                                   came out of extraction at up to 2.6
-                                                   times their global-route slew, and
-                                                   the limit cost it setup (section 5)
+``EDGE_NET_LENGTH``,       70 um and 10 um in      Nets of one load longer than 70 um
+``EDGE_NET_BAND``          ``scw_wmem`` and        with both ends within 10 um of the die
+                           ``scw_proc.1``          edge get a BUFx4 halfway before the
+                                                   last slew repair. Such nets came out
+                                                   of extraction at up to 2.6 times
+                                                   their global-route slew, and a limit
+                                                   on every wire (``LIMIT_WIRE_LENGTH``,
+                                                   set in no unit) cost setup
+                                                   (section 5)
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS view
 =========================  ======================  ======================================
 
 3 Constraints
 =============
 
-Every unit and the top are constrained by ``syn/pnr/scw_unit.sdc``. Its values
-are those of the synthesis constraints of the top (``syn/scw.sdc``). The one
-difference is that the ports are taken from the design (every input but the
-clock, and every output) instead of being named, because the units have ports
-of their own that the top's list does not hold. The values are listed below.
+Every unit and the top are constrained by ``syn/pnr/scw_unit.sdc``. Its
+period, setup uncertainty and port delays are those of the synthesis
+constraints of the top (``syn/scw.sdc``). It differs from them in three
+ways. The ports are taken from the design (every input but the clock, and
+every output) instead of being named, because the units have ports of their
+own that the top's list does not hold. The port delays are timed from a
+virtual clock (``clk_boundary``) that carries a source latency of 400 ps.
+The hold uncertainty is 20 ps, apart from the setup uncertainty of 50 ps.
+The values are listed below.
 
 ============================  ==================  =============================
-Constraint                    Value               Ports
+Constraint                    Value               Ports or clocks
 ============================  ==================  =============================
-Clock period                  2,604 ps            ``clk``
-Clock uncertainty             50 ps               setup and hold
+Clock period                  2,604 ps            ``clk``, ``clk_boundary``
+Clock uncertainty, setup      50 ps               ``clk``, ``clk_boundary``
+Clock uncertainty, hold       20 ps               ``clk``, ``clk_boundary``
+Source latency                400 ps              ``clk_boundary``
+Ideal latency before the      400 ps              ``clk``
+clock tree
 Input delay, maximum          1,041.6 ps (40 %)   every input but ``clk``
 Input delay, minimum          50 ps               every input but ``clk``
 Output delay, maximum         1,041.6 ps (40 %)   every output
@@ -170,6 +188,61 @@ Output delay, minimum         50 ps               every output
 Driving cell                  ``BUFx4``           every input but ``clk``
 Load                          2 fF                every output
 ============================  ==================  =============================
+
+In the chip the register on the far side of a unit port hangs from the same
+balanced clock tree as the registers of the unit, so it is clocked about as
+late as they are. The port delays are therefore taken from a clock edge that
+stands for the insertion delay of a unit's tree, not from the ideal edge at
+the clock port. One value serves every unit and both corners, although the
+trees differ by unit and the BC tree is about 0.6 times as fast as the WC
+tree. A value below a unit's register latency asks for hold cells on its
+inputs, and a value above it asks for hold cells on its outputs (an output
+hold check is the latency less 50 ps of minimum delay plus 20 ps of
+uncertainty). The value of 400 ps lies between the BC and WC register
+latencies of ``scw_wmem`` and ``scw_proc.1``, the units with the most port
+bits (16,848 and 16,631 inputs), so that neither side of their ports needs
+long hold chains. The units with shallower trees take hold cells on their
+outputs instead, which are fewer than the inputs of those two units. The
+register latencies measured after routing are listed below.
+
+===============  ===============  ===============  ==============================
+Unit             WC               BC               Layout
+===============  ===============  ===============  ==============================
+``scw_stat``     82.9 to 101.9    47.4 to 60.6     40 ps latency, ``22dcef9``
+``scw_regs``     198.0 to 225.3   106.5 to 122.1   40 ps latency, ``22dcef9``
+``scw_wctl``     194.6 to 216.8   107.9 to 126.6   40 ps latency, ``22dcef9``
+``scw_txfrm``    178.6 to 401.6   102.5 to 228.3   40 ps latency, ``22dcef9``
+``scw_proc.1``   420.0 to 477.4   240.7 to 282.2   400 ps latency, ``677f826``
+``scw_wmem``     332.1 to 575.8   198.5 to 345.2   400 ps latency, ``677f826``
+===============  ===============  ===============  ==============================
+
+The figures are in picoseconds, for the rising clock edge, and include the
+clock pins of the macros. They were read from the routed layouts by the
+latency report of the timer at each corner. At BC the value lies 118 ps
+above the latest register of ``scw_proc.1``, whose outputs make that up
+with hold cells (section 5).
+
+A first form of these constraints took 40 ps, the smallest register latency
+of the smallest unit, so that no register of any unit would be clocked
+before the boundary. That keeps every input hold check stricter than the
+chip would make it, but it left close to 600 ps of hold cells on every
+input of ``scw_wmem`` at WC, whose registers were clocked 655 to 683 ps
+after the clock port in that layout, and those chains cost it setup
+(section 5).
+
+The latency is a source latency, because the flow makes every clock
+propagated after the clock tree step, and a propagated virtual clock keeps
+no network latency. The report after the clock tree step and the sign-off
+report both show it on every port path (``clock network delay (ideal)`` at
+the virtual clock). Until the tree is built, ``clk`` carries the same
+latency as an ideal network latency, so that synthesis and placement see
+the input paths as the routed unit will.
+
+Hold is checked between two registers on the same clock edge, so the cycle
+jitter that the setup uncertainty holds does not reach it, and 20 ps is kept
+for variation of the tree. In the earlier runs the 50 ps hold uncertainty
+alone made every stage of the posterior conveyor of ``scw_wmem`` need a hold
+cell (section 7).
 
 The reset input (``rst`` of a unit, ``rst_n`` of the top) carries the same
 delays as every other input. It is the one timing exception of the layout.
@@ -192,26 +265,27 @@ pin to check, and the report check gives it as ``no_limit``.
 The layout units are those of the reduced build's synthesis partition, less
 the top level, read from one make variable (``PNR_UNITS``). ``scw_proc.N`` is
 ``scw_proc`` with ``PROC_INDEX`` N, and processors 1 and 2 of the build are
-alike, so ``scw_proc.1`` stands for both. The units that finished their
-layout, with the size of their netlists before layout and after routing, are
-listed below. Routed cells are standard cells other than fill, including the
-tap, clock tree and repair cells.
+alike, so ``scw_proc.1`` stands for both. The units, with the size of their
+netlists before layout and after routing, are listed below. Routed cells are
+standard cells other than fill, including the tap, clock tree and repair
+cells. The rows of ``scw_regs``, ``scw_wctl``, ``scw_wmem``, ``scw_proc.1``,
+``scw_stat`` and ``scw_txfrm`` are under the present constraints, and that of
+``scw_wmem`` gives its third attempt.
 
 ===============  ===============================  ===========  =======  ======  =========
 Unit             Function                         Synthesized  Routed   Macros  Die (um2)
 ===============  ===============================  ===========  =======  ======  =========
-``scw_regs``     APB4 registers, profile slots    41,401       67,516   0       15,709
+``scw_regs``     APB4 registers, profile slots    41,537       70,311   0       15,746
 ``scw_rxalign``  Alignment hunt, descrambling     45,376       70,924   0       17,842
-``scw_wctl``     Chain and window control         38,111       67,662   0       16,970
+``scw_wctl``     Chain and window control         38,110       66,575   0       16,970
+``scw_wmem``     Window memory                    249,187      424,425  6       172,925
 ``scw_proc.0``   Check processor 0                265,958      365,400  28      92,432
-``scw_proc.1``   Check processors 1 and 2         365,861      545,823  42      128,867
+``scw_proc.1``   Check processors 1 and 2         365,904      472,885  42      128,913
 ``scw_ohp``      Syndromes, vote, client blocks   46,588       75,744   23      23,306
-``scw_stat``     Counters and histogram           4,321        7,549    0       1,782
-``scw_txfrm``    Client FIFO, framer, line stage  24,140       47,855   36      29,398
+``scw_stat``     Counters and histogram           4,313        8,308    0       1,782
+``scw_txfrm``    Client FIFO, framer, line stage  24,126       36,675   36      29,396
 ``scw_enc``      Coupled encoder                  58,765       85,227   0       20,601
 ===============  ===============================  ===========  =======  ======  =========
-
-``scw_wmem`` had not finished its layout when the figures were taken.
 
 ``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
 the names of the RTL, because the equivalence check of their routed netlists
@@ -221,27 +295,30 @@ free to merge and recode them.
 5 Results
 =========
 
-The results of each unit that finished its layout are listed below, as
-``make pnr`` measured them (``make pnr-unit-UNIT`` for one unit). The target
-of every slack is 0 ps or more, and of the DRC and unrouted counts zero.
-Slacks are in picoseconds.
+The results of each unit are listed below, as ``make pnr`` or ``make
+pnr-unit-UNIT`` measured them. The rows of ``scw_regs``, ``scw_wctl``,
+``scw_wmem``, ``scw_proc.1``, ``scw_stat`` and ``scw_txfrm`` are under the
+present constraints, the others under the earlier ones (see the opening
+paragraphs). The target of every slack is 0 ps or more, and of the DRC and
+unrouted counts zero. Slacks are in picoseconds.
 
 ===============  ========  =======  ========  =======  ===  ========  ============
 Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
 ===============  ========  =======  ========  =======  ===  ========  ============
-``scw_regs``     68.50     94.65    273.93    15.95    0    0         proved
+``scw_regs``     358.83    66.83    411.20    13.73    0    0         proved
 ``scw_rxalign``  918.92    81.50    1,254.56  14.94    0    0         proved
-``scw_wctl``     54.15     78.09    268.39    9.03     0    0         proved
+``scw_wctl``     30.00     38.06    264.60    4.08     0    0         proved
+``scw_wmem``     204.88    20.32    707.80    6.36     0    0         proved
 ``scw_proc.0``   76.45     44.83    852.86    6.49     0    0         proved
-``scw_proc.1``   46.45     58.72    865.35    2.00     0    0         proved
+``scw_proc.1``   312.62    41.51    758.05    -24.92   0    0         proved
 ``scw_ohp``      363.98    79.39    430.36    9.59     0    0         proved
-``scw_stat``     176.25    77.88    869.61    18.80    0    0         proved
-``scw_txfrm``    23.00     21.49    283.32    12.47    0    0         proved
+``scw_stat``     210.48    70.52    680.80    11.42    0    0         proved
+``scw_txfrm``    147.75    66.80    315.94    17.60    0    0         proved
 ``scw_enc``      465.09    88.79    1,037.64  17.51    0    0         proved
 ===============  ========  =======  ========  =======  ===  ========  ============
 
-The limit violations of each of these units after extraction are listed below,
-against a target of zero for each. No pin has a fanout limit (section 3).
+The limit violations of each unit after extraction are listed below, against
+a target of zero for each. No pin has a fanout limit (section 3).
 
 ===============  =======  ======  =======  ======  ========
 Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
@@ -249,35 +326,70 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ``scw_regs``     0        0       0        0       no limit
 ``scw_rxalign``  0        0       0        0       no limit
 ``scw_wctl``     0        0       0        0       no limit
+``scw_wmem``     0        0       0        0       no limit
 ``scw_proc.0``   0        0       0        0       no limit
-``scw_proc.1``   5        0       1        0       no limit
+``scw_proc.1``   0        0       0        0       no limit
 ``scw_ohp``      0        0       0        0       no limit
 ``scw_stat``     0        0       0        0       no limit
 ``scw_txfrm``    0        0       0        0       no limit
 ``scw_enc``      0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
 
-One slack missed its target in a first attempt. The WC setup slack of
-``scw_txfrm`` was -18.01 ps, from the ``from_enc.phase`` input to
-``u_line.scrambled``, on a path of about 600 ps of logic and about 1,430 ps
-of hold cells that the hold repairs inserted while the estimate of setup still
-passed. Its second attempt kept 50 ps of setup slack in those repairs
-(section 2) and closed, and the tables give that attempt.
+``scw_proc.1`` misses BC hold by 24.92 ps and does not close under the
+present constraints. Its worst end is the ``next.rows[1492]`` output, driven
+by ``g_link.link_rows[1492]`` through an inverter and the output buffer. The
+register is clocked 263.21 ps after the clock port at BC, and the output
+hold check asks for 370 ps (400 ps of latency, 20 ps of uncertainty, less
+50 ps of minimum output delay). Hold repair on global routes had left every
+end at least 10 ps past that (``HOLD_SLACK_MARGIN``). On a path between two
+registers a change of the tree's delay after extraction reaches both ends,
+but on a path to a port it reaches only the launch, against a boundary clock
+that does not move, so the 10 ps margin does not cover such paths. A wider
+hold margin for the port paths, or a boundary latency nearer the BC
+latency of the processor's tree, was not tried, because the unit had had
+both of its attempts.
 
-``scw_proc.1`` missed WC setup in its first attempt, by 40.24 ps from the
-``port.rd_post[1799]`` input through the lane select to
-``u_perm.picked_q[4][24][4]``, on a path of about 370 ps of logic and about
-1,900 ps of hold cells, with the clock reaching the register 455 ps after
-the clock port. Four pins also missed the slew limit at WC. Its second
-attempt kept 120 ps of setup slack in the hold repairs (section 2) and met
-setup and hold at both corners, and the tables give that attempt. It still
-misses the slew limit of 320 ps on five pins at WC, by up to 42.47 ps
-(``hold90180/A``, a hold cell, and ``rebuffer64214/A`` by 41.63 ps), and on
-the first of them at BC by 3.48 ps, so ``scw_proc.1`` does not close.
+The attempts of ``scw_wmem`` and ``scw_proc.1`` since the earlier
+constraints are listed below. The third attempt of ``scw_wmem`` is beyond
+the two that were planned, because the boundary latency was changed after
+its second. Slacks are in picoseconds.
 
-The five pins that miss are listed below. Each is the far end of a net with
-one load, which runs 94 to 102 um along the top rows of the die, within 8 um
-of its edge, from the lane select at the ``rd_post`` pins toward the read
+==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
+Unit            Attempt  Commit       Settings                      WC setup  WC hold  BC setup  BC hold  Slew  Equivalence
+==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
+``scw_wmem``    1        ``793ef50``  40 ps, ``LIMIT_WIRE_LENGTH``  -261.69   36.60    692.95    10.05    0     proved
+``scw_wmem``    2        ``22dcef9``  40 ps, edge nets              -49.16    32.83    786.85    13.41    0     proved
+``scw_wmem``    3        ``677f826``  400 ps, edge nets             204.88    20.32    707.80    6.36     0     proved
+``scw_proc.1``  1        ``793ef50``  40 ps, edge nets              113.94    37.28    875.18    7.39     0     proved
+``scw_proc.1``  2        ``677f826``  400 ps, edge nets             312.62    41.51    758.05    -24.92   0     proved
+==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
+
+Every attempt had no capacitance violation, no DRC entry and no unrouted
+net. The settings of the first attempt of ``scw_wmem`` were those of its
+fourth attempt under the earlier constraints. There the 60 um wire-length
+limit of the last slew repair cut 9,241 nets with 10,067 buffers after the
+last setup repair, and took WC setup from 50.10 ps on global routes to
+-261.69 ps at sign-off, on a write-back path from the ``wb_valid[0]`` input
+that held six of those buffers. The second attempt buffered only the 14 edge
+nets of section 2, and missed WC setup by 49.16 ps from the
+``wb_delta[10632]`` input to ``cell_q[4][392]`` of segment 1, a write-back
+cell, through about 170 ps of logic and about 1,900 ps of hold cells in
+three chains. The chains served the input paths, which under the boundary
+latency of 40 ps each needed close to 600 ps at WC (section 7). At 400 ps
+the unit meets every target, with 204.88 ps of WC setup slack. Its thinnest
+margin is 6.36 ps of BC hold, from ``cell_q[17][115]`` of segment 0 to
+``cell_q[0][115]`` of segment 1, a conveyor stage.
+
+``scw_proc.1`` met every target in its first attempt, with the boundary
+latency of 40 ps. The rule for edge nets buffered 65 nets of 70.4 to
+110.4 um, and after extraction the highest slew of the unit was 261.41 ps
+at WC, 58.59 ps inside the limit. In its second attempt the rule buffered 46
+nets and the highest slew was within the limit as well. Under the earlier
+constraints it had met setup and hold but missed the slew limit of 320 ps
+on five pins at WC, by up to 42.47 ps, and on one of them at BC by 3.48 ps.
+The five pins are listed below. Each is the far end of a net with one load,
+which ran 94 to 102 um along the top rows of the die, within 8 um of its
+edge, from the lane select at the ``rd_post`` pins toward the read
 registers. Detailed routing took these nets along the edge in short pieces
 on every layer from M2 to M7, and extraction put their slew at 1.5 to 2.6
 times the estimate on global routes, which no margin of the slew repair
@@ -293,36 +405,37 @@ Pin                   Driver            Length  Global route  Extraction
 ``_460742_/A``        OR3x4             102 um  180.82        323.73
 ====================  ================  ======  ============  ==========
 
-The lengths are the distances between the placed cells, and the
-global-route slews were taken from the second attempt's design after global
-routing. The third attempt (commit ``2fa4130``) had the last slew repair
-buffer every wire longer than 60 um (``LIMIT_WIRE_LENGTH``), so that the
-hold cells that follow could only split nets further. That repair cut 19,906
-wires with 23,546 buffers and took setup on global routes to -362.64 ps,
-on a path into ``u_perm.picked_q``. The setup repair that followed removed 6,855
-buffers and resized 30,823 cells, which took hold to -253.39 ps
-(``u_perm.shift_q[16]``), and after 16,038 more hold cells it ended at
--208.62 ps of setup. The limit was taken off the processors again. The
-attempt was routed, but its final report stopped when the disk was full, so
-it has no sign-off figures. A limit confined to the rows
-along the die edge, or registers ahead of the lane select, was not tried.
+The lengths are the distances between the placed cells. A third attempt
+under the earlier constraints buffered every wire longer than 60 um in the
+last slew repair (``LIMIT_WIRE_LENGTH``). That repair cut 19,906 wires with
+23,546 buffers and took setup on global routes to -362.64 ps on a path into
+``u_perm.picked_q``, and the repairs that followed left -208.62 ps. The edge
+rule leaves the permutation paths inside the die as they are.
 
-The thinnest margins are at BC hold and WC setup. The BC hold slack of
-``scw_proc.0`` is 6.49 ps, from a register of ``u_cnp.form_signs`` to the
-write data of a sign macro of ``u_new_signs``, that of ``scw_wctl`` 9.03 ps,
-between two registers of its entry delay (``llr_q[0][497]`` to
-``llr_q[1][497]``), and that of ``scw_ohp`` 9.59 ps, from ``u_asm.shifted`` to
-the write data of a block macro. The WC setup slack of ``scw_txfrm`` is 23.00
-ps, on the path that missed in its first attempt (to
-``u_line.scrambled[87]``), that of ``scw_wctl`` 54.15 ps, from the
-``arm.frame_idx`` input to the ``rxctl.claim`` output, that of ``scw_regs``
-68.50 ps, from the ``rst`` input to the ``apb.pready`` output, and that of
-``scw_proc.0`` 76.45 ps, from a ``port.rd_post`` input through the permutation
-network to ``u_perm.picked_q``. The WC hold slack of ``scw_txfrm`` is 21.49
-ps, from a macro of the client FIFO to ``u_fifo.queue``.
+The WC setup slack of ``scw_txfrm`` failed in its first attempt under the
+earlier constraints, at -18.01 ps from the ``from_enc.phase`` input to
+``u_line.scrambled``, on a path of about 600 ps of logic and about 1,430 ps
+of hold cells, and ``scw_proc.1`` first missed WC setup by 40.24 ps on an
+input path through the lane select for the same reason. Both keep a wider
+setup margin in their hold repairs since (section 2).
 
-The compare points of each equivalence check that ended (outputs and macro
-pins) and the registers of the two sides are listed below. The check leaves
+The thinnest margins of the units that close are at BC hold and WC setup.
+The BC hold slack of ``scw_wctl`` is 4.08 ps, that of ``scw_wmem`` 6.36 ps,
+that of ``scw_proc.0`` 6.49 ps, from a register of ``u_cnp.form_signs`` to
+the write data of a sign macro of ``u_new_signs``, and that of ``scw_ohp``
+9.59 ps, from ``u_asm.shifted`` to the write data of a block macro. The WC
+setup slack of ``scw_wctl`` is 30.00 ps and that of ``scw_proc.0`` 76.45 ps,
+from a ``port.rd_post`` input through the permutation network to
+``u_perm.picked_q``. ``scw_proc.0``, ``scw_ohp``, ``scw_rxalign`` and
+``scw_enc`` were laid out under the earlier constraints, and their margins
+will move when they are laid out again. Against those, the present
+constraints take 400 ps from the setup slack of every path from an input
+port and give 400 ps to every path to an output port. They give 30 ps to
+the hold slack of every path between registers and 430 ps to every path
+from an input port, and take 370 ps from every path to an output port.
+
+The compare points of each equivalence check (outputs and macro pins) and
+the registers of the two sides are listed below. The check leaves
 registers free, so they need not pair one to one. The RTL side can hold more
 registers, because synthesis removes those that are unread, constant or equal
 to another.
@@ -333,41 +446,62 @@ Unit             Compare points  RTL registers  Netlist registers
 ``scw_regs``     2,576           9,878          9,793
 ``scw_rxalign``  977             10,718         10,289
 ``scw_wctl``     1,484           18,854         18,688
+``scw_wmem``     16,814          98,129         98,092
 ``scw_proc.0``   11,293          32,012         30,038
-``scw_proc.1``   12,777          not counted    not counted
+``scw_proc.1``   12,777          37,777         37,707
 ``scw_ohp``      3,474           7,470          7,224
 ``scw_stat``     576             1,088          1,088
 ``scw_txfrm``    5,387           5,037          5,030
 ``scw_enc``      171             5,705          5,595
 ===============  ==============  =============  =================
 
-The check of ``scw_regs`` ended 311 s inside its budget of 3,600 s
-(``PNR_EQ_WALL``), after 1,978 s of processor time, so on a busier machine it
-can end with no answer, which fails the unit. The row flag copies of
-``scw_cnp``, which carry keep, stay in the netlist of ``scw_proc.0`` and are
-matched as free registers like every other.
+The check of ``scw_regs`` took 45 s in release 1.0 and 3,289 s of its budget
+of 3,600 s (``PNR_EQ_WALL``) in the run on commit ``484eb4f``, with 1,978 s
+of processor time. The options of the check and the layout settings of
+``scw_regs`` did not change between the two. Its RTL did, with a memory field
+and B3 entries for each profile slot, which took the RTL registers from
+8,098 to 9,878 and the synthesized cells from 33,094 to 41,401. The layout
+of that run was repeated on this branch with the earlier constraints, and it
+gave the same netlist by every figure of the report check (67,516 routed
+cells, the same slacks at both corners). Its check then took 167 s of wall
+time and 173 s of processor time with two threads, so the routed netlist and
+the options of the proof do not account for the 3,289 s. That run shared the
+machine with a load average of 11 to 43, and whether the load alone cost
+the time was not found, because the check was not repeated under such a
+load. The 167 s are still about four times the 45 s of release 1.0, which
+the larger RTL and the busier machine share in a part that was not
+measured. Under the first form of the present constraints (40 ps) the
+routed netlist held 1,121 hold cells instead of 18,315, and its check took
+188 s of wall time and 172 s of processor time. Under the present
+constraints it holds 21,068, most of them on its outputs, and its check
+took 77 s of wall time and 180 s of processor time, 2 % of the budget.
+Nothing of the check was changed. The runs of ``scw_regs`` are on the
+register block RTL of this branch. The row flag copies of ``scw_cnp``, which
+carry keep, stay in the netlist of ``scw_proc.0`` and are matched as free
+registers like every other.
 
-Three units ran at a time, each with two threads, on a machine of 8 cores
-that other jobs shared, with a load average between 11 and 43 during the run.
-Each step got about a third of one core for its two threads, so every time
-below is several times that of a machine of its own. The run times of each unit and the
-peak memory of its largest process are listed below. The layout time is the
-sum of the flow's steps, and the unit's time runs from the start of its
-synthesis to the end of its equivalence check. The rows give the run of
-``make pnr``, and the times of the second attempts are not listed.
+The run times of each unit and the peak memory of its largest process are
+listed below. The layout time is the sum of the flow's steps, and the unit's
+time runs from the start of its synthesis to the end of its equivalence
+check. The rows of the units under the present constraints give those runs,
+at most two units side by side with two threads each, at a load average of
+12 to 16. The other rows give the run of ``make pnr`` on commit ``484eb4f``,
+three units at a time with two threads each, at a load average of 11 to 43,
+where each step got about a third of one core, so those times are several
+times that of a machine of their own.
 
 ===============  =========  ============  ============  ============  ============  ================
 Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
 ===============  =========  ============  ============  ============  ============  ================
-``scw_regs``     84 s       12.7 min      3,289 s       71.6 min      0.9 GB        1.5 GB
+``scw_regs``     9 s        1.3 min       77 s          3.2 min       1.0 GB        1.8 GB
 ``scw_rxalign``  23 s       5.3 min       150 s         9.3 min       0.9 GB        1.5 GB
-``scw_wctl``     5 s        1.5 min       17 s          2.4 min       0.7 GB        0.8 GB
-``scw_wmem``     61 s       not finished  not finished  not finished  not finished  not finished
+``scw_wctl``     2 s        0.7 min       9 s           1.3 min       0.7 GB        0.8 GB
+``scw_wmem``     32 s       8.6 min       91 s          11.5 min      4.2 GB        3.7 GB
 ``scw_proc.0``   503 s      65.7 min      238 s         80.9 min      4.8 GB        3.6 GB
-``scw_proc.1``   679 s      92.6 min      not finished  not finished  7.2 GB        not finished
+``scw_proc.1``   96 s       15.2 min      150 s         20.1 min      6.8 GB        4.6 GB
 ``scw_ohp``      9 s        5.1 min       58 s          7.2 min       1.0 GB        1.0 GB
-``scw_stat``     1 s        0.9 min       5 s           1.9 min       0.4 GB        0.2 GB
-``scw_txfrm``    9 s        3.7 min       45 s          5.4 min       0.9 GB        0.7 GB
+``scw_stat``     0.4 s      0.2 min       1 s           0.5 min       0.4 GB        0.2 GB
+``scw_txfrm``    2 s        0.8 min       7 s           1.3 min       0.8 GB        0.7 GB
 ``scw_enc``      17 s       7.4 min       81 s          10.3 min      1.1 GB        1.0 GB
 ===============  =========  ============  ============  ============  ============  ================
 
@@ -375,14 +509,12 @@ Unit             Synthesis  Layout        Equivalence   Unit          Layout pea
 =============
 
 The whole reduced top is synthesized flat (``make pnr-netlist-synth``), with
-the same libraries and constraints as the units. The testbench runs it in
+the same libraries and constraints as the units. Its figures come from the
+run on commit ``484eb4f``, under the earlier constraints. The testbench runs it in
 place of the RTL inside a shell of the same name and parameters, which
 refuses any parameters other than those that the netlist was built with. The
 cell models of the platform run without their specify blocks, and the register
 file macros run from the project's own models. The results are listed below.
-
-A check marked not finished had not ended when the figures were taken
-(section 8).
 
 =========================  ==========================  ====================  ==========================
 Check                      Target                      Result                Measured by
@@ -413,113 +545,56 @@ The synthesis of the top took 508 s with a peak of 3.3 GB.
 7 Hold Chains and Limits
 ========================
 
-The minimum input delay is 50 ps, and the clock tree of a unit reaches its
-registers some hundreds of picoseconds after the clock port, so nearly every
-path from an input port needs a chain of hold cells at BC. The entry delay of
+Under the earlier constraints the minimum input delay was taken from the
+ideal clock edge, and the clock tree of a unit reaches its registers some
+hundreds of picoseconds after the clock port, so nearly every path from an
+input port needed a chain of hold cells. Under the present constraints the
+inputs of the deep units need short chains or none, and the outputs of the
+units with shallow trees need them instead (section 3). The entry delay of
 ``scw_wctl`` and the posterior conveyor of ``scw_wmem`` are chains of
-registers that feed each other directly and need them too. The hold cells
-that each repair inserted are listed below. Besides the ends that miss hold,
-each repair pads ends that meet it narrowly. Units without the hook after the
-clock tree show no figure in its column, and units that had not finished
-their layout are left out.
+registers that feed each other directly and need hold cells too. The hold
+cells that each repair inserted are listed below. Besides the ends that miss
+hold, each repair pads ends that meet it narrowly. Units without the hook
+after the clock tree show no figure in its column. The rows of
+``scw_rxalign``, ``scw_proc.0``, ``scw_ohp`` and ``scw_enc`` are under the
+earlier constraints.
 
 ===============  ==========  ==========  ==============  ============
 Unit             Clock tree  Hook after  Global routing  Limit repair
 ===============  ==========  ==========  ==============  ============
-``scw_regs``     9,838                   8,335           142
+``scw_regs``     9,846                   10,908          314
 ``scw_rxalign``  10,343                  8,620           191
-``scw_wctl``     8,663       14,132      975             576
+``scw_wctl``     8,709       13,224      1,019           76
+``scw_wmem``     60,430      51,689      6,397           3,747
 ``scw_proc.0``   33,959      0           7,981           1,842
-``scw_proc.1``   82,503      8,711       5,788           1,155
+``scw_proc.1``   16,155      0           5,580           3,956
 ``scw_ohp``      11,680                  4,868           783
-``scw_stat``     1,079                   1,065           4
-``scw_txfrm``    6,971                   3,628           2,046
+``scw_stat``     1,080       1,640       108             74
+``scw_txfrm``    1,696                   235             57
 ``scw_enc``      13,728                  2,848           0
 ===============  ==========  ==========  ==============  ============
 
-In this run the hook after the clock tree inserted 14,132 cells in
-``scw_wctl`` and none in ``scw_proc.0``. In ``scw_proc.1`` the clock tree
-step's own repair inserted 82,503 cells and left 14 ends below the hold
-margin, and the hook inserted 8,711 more.
+The hold cells of ``scw_wmem`` came to 122,263, against 266,782 at the
+boundary latency of 40 ps and some 280,000 that the fourth attempt under
+the earlier constraints needed. Those of ``scw_proc.1`` came to 25,691,
+against 70,921 at 40 ps and 98,157 in its second attempt under the earlier
+constraints. ``scw_regs``, ``scw_stat`` and ``scw_wctl`` hold more than at
+40 ps, because their outputs now need chains. The clock tree step's own
+repair of ``scw_wmem`` stopped at its cell limit, and the hook
+(``hold_repair.tcl``) met the hold margin after it.
 
-The hook after the clock tree (``hold_repair.tcl``) is needed where the clock
-tree step's own repair stops at its limit of inserted cells, which it did in
-``scw_wctl`` (12,858 failing ends) and ``scw_wmem`` (90,469). In a first
-attempt with plain buffers, the repair after the clock tree of ``scw_proc.0``
-had inserted 53,554 cells and stood at -118 ps of hold slack, with pass after
-pass undone because the rows at its input pins were full and each cell that
-made way cost setup. That attempt was stopped there. With the platform's hold
-buffers, the lower density and the setup margin of ``scw_proc.1``, the step's
-own repair met hold with 28,298 cells. Settings of the clock tree (cluster
-size and diameter, buffer distance and buffer list) were tried on a placement
-of ``scw_proc.1``, and none shortened the latency that the hold chains make
-up for, so the flow's defaults stay.
-
-The third attempt of ``scw_wmem`` stopped in the hook after the clock tree.
-Its tree drives 98,104 sinks through 12 levels, with a latency of 340.4 to
-641.6 ps at WC. The step's own repair found 97,949 of those ends below the
-hold margin, with misses that added up to 7,446,341 ps, and inserted 47,989
-cells. The hook then inserted 209,381 cells, its limit of 60 % of the unit's
-cells, and stopped with 508,236 ps still missing and a worst slack of -522.93
-ps. At the hook's average of about 20 ps a cell, the unit needs some 280,000
-hold cells in all. The ends fall in two kinds, listed below with the worst
-path of each before repair.
-
-==================  ==============  ============================================
-Ends                Worst slack     Cause of the hold need
-==================  ==============  ============================================
-Posterior conveyor  -50.43 ps, BC   Each stage feeds the next through one
-(most of the                        inverter. Clock to output and inverter give
-98,092 registers)                   42 ps at BC, against 50 ps of uncertainty,
-                                    13 ps of hold time and the 20 ps margin, so
-                                    every stage needs hold cells even with no
-                                    skew. Neighbours on different leaves add
-                                    skew (37 ps from ``cell_q[12][987]`` to
-                                    ``cell_q[13][987]`` of segment 1).
-Input paths         -613.80 ps, WC  The minimum input delay of 50 ps is taken
-(16,848 bits)                       at the clock port, and the tree reaches the
-                                    registers up to 642 ps later at WC, so an
-                                    input that reaches a register directly
-                                    needs about 580 ps of hold cells
-                                    (``entry.word[904]`` to ``cell_q[1][904]``
-                                    of segment 0).
-==================  ==============  ============================================
-
-Both needs are real under the constraints of section 3, and neither comes
-from a fault of the clock tree. The input need is a property of the port
-delays against a propagated tree, because the registers of a neighbouring
-unit would be clocked as late as these. The die adds to it, because the pin
-count sets its edge at 412 um (24 % utilization), which the tree of 98,104
-sinks has to span. The constraints stay as they are, so the hook of the fourth
-attempt has a limit of 100 %, the most that the repair accepts, and the
-density of its placement is 0.35, because the hook reported 2,367 fixes whose
-rows were full. A first start of that attempt with 120 % was refused by the
-repair when the hook began, and the attempt was started again.
-
-In the fourth attempt the sparser placement lengthened the tree to 381.8 to
-678.3 ps at WC. The step's own repair inserted 54,639 cells, and the hook
-inserted 227,223 and ended below its limit, with 137,810.56 ps still missing
-and a worst slack of -536.16 ps. It reported 88,313 fixes whose rows were
-full, and 2,745 ends whose hold cells would take setup slack that no repair
-won back, so it left them short. The worst ends of both attempts
-(``cell_q[10][175]`` of segment 2 here, ``cell_q[16][1055]`` of segment 1 in
-the third) are write-back cells. Each adds ``wb_delta``, gated by
-``wb_valid``, to the conveyor word through a saturating adder. The short
-and the long paths from those inputs (50 ps and 1,041.6 ps of input delay)
-share the adder, and the worst setup path of the unit (``wb_valid[1]`` to
-``cell_q[10][726]`` of segment 2, 49.74 ps after the clock tree) ends at the
-same kind of cell. A hold cell there pays for hold with setup, so no setting
-of the layout is expected to close these ends. Registering the write-back
-inputs ahead of the adder would part the two paths, which was not tried. How
-many of the 2,745 ends are write-back cells was not counted.
-
-The attempt went on to global routing, whose repairs padded most of those
-ends. After the hold repair of ``limit_repair.tcl`` 65 ends still missed
-hold, by up to 150.78 ps and by 715.21 ps in all, and the repair reported
-that they lacked the setup slack for more cells. The worst of them is again
-a write-back cell (``cell_q[16][308]`` of segment 1). These figures are on
-global-route parasitics. The attempt was routed, but its final report
-stopped when the disk was full, so it has no sign-off figures.
+The tree of ``scw_wmem`` drives 98,104 sinks through 7 to 12 levels. Each
+stage of its conveyor feeds the next through one inverter, with 42 ps of
+clock to output and inverter at BC against 20 ps of uncertainty, 13 ps of
+hold time and the 20 ps margin, so a stage needs about 11 ps of hold cells,
+and more where the two registers sit on different leaves of the tree. Under
+the earlier constraints that need was 41 ps a stage. The worst ends of
+every earlier attempt were write-back cells. Each adds ``wb_delta``, gated
+by ``wb_valid``, to the conveyor word through a saturating adder, and the
+long and short paths from those inputs (1,041.6 ps and 50 ps of input
+delay) share the adder and the gates after it, so a hold chain there pays
+for hold with setup. At 400 ps of boundary latency those inputs need little
+hold delay, and the worst setup path of the unit keeps 204.88 ps.
 
 The hold cells of the repair after global routing get no slew repair of their
 own. In ``scw_wmem`` some of them drive one write data bit of a column of two
@@ -544,33 +619,32 @@ Slew margin 20 %, no hold buffers        ``scw_proc.1``: one inverter (INVx4) dr
 Slew margin 40 %, no hold buffers        no violation in any unit
 =======================================  ==============================================
 
-In this run the slew repair of the step found 1,252 pins within its margin in
-``scw_proc.1``, 922 in the second attempt of ``scw_txfrm``, 727 in
-``scw_proc.0`` and at most 52 in each other unit that finished, and none within the capacitance margin. The
-hold cells that the step inserted afterwards are in the last column of the
-table above.
+In the run on commit ``484eb4f`` the slew repair of the step found 1,252
+pins within its margin in ``scw_proc.1``, 922 in the second attempt of
+``scw_txfrm``, 727 in ``scw_proc.0`` and at most 52 in each other unit, and
+none within the capacitance margin. These counts were not taken for the
+runs under the present constraints. The hold cells that the step inserted
+afterwards are in the last column of the table above.
 
 8 Not Run
 =========
 
 The following were not run or are not covered:
 
-- A finished layout of ``scw_wmem`` on the memory-3 RTL. Its first attempt
-  stopped at pin placement, because its 32,799 pins did not fit the 26,796
-  places on the edge of a 40 % die. The second attempt, at 24 % (section 2),
-  placed its pins in 34,532 places and was in global placement when the
-  figures were taken. The third stopped in the hold repair after the clock
-  tree at its cell limit, and the fourth, with a higher limit and a sparser
-  placement, left 2,745 ends short of hold there. After global routing 65
-  ends, the worst a write-back cell, still missed hold by up to 150.78 ps
-  (section 7). The attempt was routed, and its final report stopped when
-  the disk was full.
-- A closed layout of ``scw_proc.1``. Its second attempt misses the slew
-  limit, and its third lost WC setup on global routes to the wire-length
-  limit that was meant to remove that miss (section 5).
+- A closed layout of ``scw_proc.1`` under the present constraints. It
+  misses BC hold by 24.92 ps on an output (section 5). It closed under the
+  first form of these constraints (40 ps), and a wider hold margin for port
+  paths was not tried.
+- A layout of ``scw_rxalign``, ``scw_proc.0``, ``scw_ohp`` and ``scw_enc``
+  under the present constraints, and of the top netlist with them. Their
+  figures are those of the earlier constraints, and their outputs will need
+  hold cells against the boundary latency, as those of ``scw_stat`` did.
+- One ``make pnr`` of every unit on one commit. The units of section 5 ran
+  one by one on the commits that the opening paragraphs name.
 - The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
-  of section 3.
+  of section 3, whose boundary latency stands for a balanced chip tree that
+  was not built.
 - A fanout limit. Neither the libraries nor the constraints set one, so the
   fanout check of the report finds no pin to check.
 - DRC and LVS outside the router (no sign-off deck for ASAP7 beyond the
