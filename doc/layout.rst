@@ -17,17 +17,18 @@ The figures come from runs under three forms of the port constraints
 400 ps and keeps 20 ps of hold uncertainty. Under it ``scw_wmem`` and
 ``scw_proc.1`` were laid out side by side on commit ``677f826``, and
 ``scw_regs``, ``scw_stat``, ``scw_wctl`` and ``scw_txfrm`` one after another
-beside them, each by ``make pnr-unit-UNIT PNR_CORES=2``, while other jobs
-kept the machine at a load average of 12 to 16. ``scw_stat`` missed BC hold
-in that run and was laid out again on commit ``300d26b``, which gives it the
-hold buffers and the hold hook (section 2). A first form of 40 ps ran
-on commits ``793ef50`` and ``22dcef9``, and its figures appear only where
-they explain the change. The units ``scw_rxalign``, ``scw_proc.0``,
-``scw_ohp`` and ``scw_enc`` and the top netlist come from one run of ``make
-pnr PNR_JOBS=3`` on commit ``484eb4f``, under the earlier constraints (port
-delays from the ideal clock edge, 50 ps of hold uncertainty). They were not
-laid out again, so their rows say nothing about the present constraints.
-Figures of earlier attempts appear only as the reason for a setting
+beside them. ``scw_stat`` missed BC hold in that run and was laid out again
+on commit ``300d26b``, which gives it the hold buffers and the hold hook
+(section 2). ``scw_proc.0`` and, one after another beside it,
+``scw_rxalign``, ``scw_ohp`` and ``scw_enc`` ran on commit ``c06f215``,
+whose layout files are those of ``300d26b``. Each unit ran by ``make
+pnr-unit-UNIT PNR_CORES=2``, at most two at a time, while other jobs kept
+the machine at a load average of 12 to 16. A first form of 40 ps ran on
+commits ``793ef50`` and ``22dcef9``, and its figures appear only where they
+explain the change. The top netlist comes from one run of ``make pnr
+PNR_JOBS=3`` on commit ``484eb4f``, under the earlier constraints (port
+delays from the ideal clock edge, 50 ps of hold uncertainty), and so do the
+figures of earlier attempts, which appear only as the reason for a setting
 (sections 2, 5 and 7).
 
 1 Flow
@@ -268,23 +269,22 @@ the top level, read from one make variable (``PNR_UNITS``). ``scw_proc.N`` is
 alike, so ``scw_proc.1`` stands for both. The units, with the size of their
 netlists before layout and after routing, are listed below. Routed cells are
 standard cells other than fill, including the tap, clock tree and repair
-cells. The rows of ``scw_regs``, ``scw_wctl``, ``scw_wmem``, ``scw_proc.1``,
-``scw_stat`` and ``scw_txfrm`` are under the present constraints, and that of
-``scw_wmem`` gives its third attempt.
+cells. Every row is under the present constraints, and that of ``scw_wmem``
+gives its third attempt.
 
 ===============  ===============================  ===========  =======  ======  =========
 Unit             Function                         Synthesized  Routed   Macros  Die (um2)
 ===============  ===============================  ===========  =======  ======  =========
 ``scw_regs``     APB4 registers, profile slots    41,537       70,311   0       15,746
-``scw_rxalign``  Alignment hunt, descrambling     45,376       70,924   0       17,842
+``scw_rxalign``  Alignment hunt, descrambling     45,374       63,277   0       17,841
 ``scw_wctl``     Chain and window control         38,110       66,575   0       16,970
 ``scw_wmem``     Window memory                    249,187      424,425  6       172,925
-``scw_proc.0``   Check processor 0                265,958      365,400  28      92,432
+``scw_proc.0``   Check processor 0                266,098      338,962  28      92,428
 ``scw_proc.1``   Check processors 1 and 2         365,904      472,885  42      128,913
-``scw_ohp``      Syndromes, vote, client blocks   46,588       75,744   23      23,306
+``scw_ohp``      Syndromes, vote, client blocks   46,581       60,468   23      23,306
 ``scw_stat``     Counters and histogram           4,313        8,308    0       1,782
 ``scw_txfrm``    Client FIFO, framer, line stage  24,126       36,675   36      29,396
-``scw_enc``      Coupled encoder                  58,765       85,227   0       20,601
+``scw_enc``      Coupled encoder                  58,743       70,965   0       20,598
 ===============  ===============================  ===========  =======  ======  =========
 
 ``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
@@ -296,25 +296,23 @@ free to merge and recode them.
 =========
 
 The results of each unit are listed below, as ``make pnr`` or ``make
-pnr-unit-UNIT`` measured them. The rows of ``scw_regs``, ``scw_wctl``,
-``scw_wmem``, ``scw_proc.1``, ``scw_stat`` and ``scw_txfrm`` are under the
-present constraints, the others under the earlier ones (see the opening
-paragraphs). The target of every slack is 0 ps or more, and of the DRC and
-unrouted counts zero. Slacks are in picoseconds.
+pnr-unit-UNIT`` measured them, every one under the present constraints.
+The target of every slack is 0 ps or more, and of the DRC and unrouted
+counts zero. Slacks are in picoseconds.
 
 ===============  ========  =======  ========  =======  ===  ========  ============
 Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
 ===============  ========  =======  ========  =======  ===  ========  ============
 ``scw_regs``     358.83    66.83    411.20    13.73    0    0         proved
-``scw_rxalign``  918.92    81.50    1,254.56  14.94    0    0         proved
+``scw_rxalign``  1,070.08  59.06    1,122.85  9.28     0    0         proved
 ``scw_wctl``     30.00     38.06    264.60    4.08     0    0         proved
 ``scw_wmem``     204.88    20.32    707.80    6.36     0    0         proved
-``scw_proc.0``   76.45     44.83    852.86    6.49     0    0         proved
+``scw_proc.0``   515.39    40.63    847.21    -6.97    0    0         proved
 ``scw_proc.1``   312.62    41.51    758.05    -24.92   0    0         proved
-``scw_ohp``      363.98    79.39    430.36    9.59     0    0         proved
+``scw_ohp``      330.15    55.05    407.63    5.28     0    0         proved
 ``scw_stat``     210.48    70.52    680.80    11.42    0    0         proved
 ``scw_txfrm``    147.75    66.80    315.94    17.60    0    0         proved
-``scw_enc``      465.09    88.79    1,037.64  17.51    0    0         proved
+``scw_enc``      992.29    65.87    1,058.96  14.54    0    0         proved
 ===============  ========  =======  ========  =======  ===  ========  ============
 
 The limit violations of each unit after extraction are listed below, against
@@ -335,19 +333,22 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ``scw_enc``      0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
 
-``scw_proc.1`` misses BC hold by 24.92 ps and does not close under the
-present constraints. Its worst end is the ``next.rows[1492]`` output, driven
-by ``g_link.link_rows[1492]`` through an inverter and the output buffer. The
+``scw_proc.1`` misses BC hold by 24.92 ps and ``scw_proc.0`` by 6.97 ps,
+so neither closes under the present constraints. The worst end of
+``scw_proc.0`` is the ``next.rows[2185]`` output, and that of
+``scw_proc.1`` the ``next.rows[1492]`` output, driven by
+``g_link.link_rows[1492]`` through an inverter and the output buffer. That
 register is clocked 263.21 ps after the clock port at BC, and the output
-hold check asks for 370 ps (400 ps of latency, 20 ps of uncertainty, less
-50 ps of minimum output delay). Hold repair on global routes had left every
-end at least 10 ps past that (``HOLD_SLACK_MARGIN``). On a path between two
-registers a change of the tree's delay after extraction reaches both ends,
-but on a path to a port it reaches only the launch, against a boundary clock
-that does not move, so the 10 ps margin does not cover such paths. A wider
-hold margin for the port paths, or a boundary latency nearer the BC
-latency of the processor's tree, was not tried, because the unit had had
-both of its attempts.
+hold check asks for 370 ps (400 ps of latency and 20 ps of uncertainty,
+less 50 ps of minimum output delay). Hold repair on global routes had left
+every end at least 10 ps past its target (``HOLD_SLACK_MARGIN``). The likely
+cause is that a change of the tree's delay after extraction reaches both
+ends of a path between two registers, but only the launch of a path to a
+port, whose boundary clock does not move, so that the 10 ps margin does not
+cover such paths. That was not checked against the register's latency on
+global routes. A wider hold margin for the port paths, or a boundary
+latency nearer the BC latency of the processors' trees, was not tried,
+because ``scw_proc.1`` had had both of its attempts.
 
 The attempts of ``scw_wmem`` and ``scw_proc.1`` since the earlier
 constraints are listed below. The third attempt of ``scw_wmem`` is beyond
@@ -420,16 +421,9 @@ input path through the lane select for the same reason. Both keep a wider
 setup margin in their hold repairs since (section 2).
 
 The thinnest margins of the units that close are at BC hold and WC setup.
-The BC hold slack of ``scw_wctl`` is 4.08 ps, that of ``scw_wmem`` 6.36 ps,
-that of ``scw_proc.0`` 6.49 ps, from a register of ``u_cnp.form_signs`` to
-the write data of a sign macro of ``u_new_signs``, and that of ``scw_ohp``
-9.59 ps, from ``u_asm.shifted`` to the write data of a block macro. The WC
-setup slack of ``scw_wctl`` is 30.00 ps and that of ``scw_proc.0`` 76.45 ps,
-from a ``port.rd_post`` input through the permutation network to
-``u_perm.picked_q``. ``scw_proc.0``, ``scw_ohp``, ``scw_rxalign`` and
-``scw_enc`` were laid out under the earlier constraints, and their margins
-will move when they are laid out again. Against those, the present
-constraints take 400 ps from the setup slack of every path from an input
+The BC hold slack of ``scw_wctl`` is 4.08 ps, that of ``scw_ohp`` 5.28 ps
+and that of ``scw_wmem`` 6.36 ps. The WC setup slack of ``scw_wctl`` is
+30.00 ps. Against the earlier constraints, the present constraints take 400 ps from the setup slack of every path from an input
 port and give 400 ps to every path to an output port. They give 30 ps to
 the hold slack of every path between registers and 430 ps to every path
 from an input port, and take 370 ps from every path to an output port.
@@ -483,26 +477,22 @@ registers like every other.
 The run times of each unit and the peak memory of its largest process are
 listed below. The layout time is the sum of the flow's steps, and the unit's
 time runs from the start of its synthesis to the end of its equivalence
-check. The rows of the units under the present constraints give those runs,
-at most two units side by side with two threads each, at a load average of
-12 to 16. The other rows give the run of ``make pnr`` on commit ``484eb4f``,
-three units at a time with two threads each, at a load average of 11 to 43,
-where each step got about a third of one core, so those times are several
-times that of a machine of their own.
+check. The rows give the runs under the present constraints, at most two
+units side by side with two threads each, at a load average of 12 to 16.
 
 ===============  =========  ============  ============  ============  ============  ================
 Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
 ===============  =========  ============  ============  ============  ============  ================
 ``scw_regs``     9 s        1.3 min       77 s          3.2 min       1.0 GB        1.8 GB
-``scw_rxalign``  23 s       5.3 min       150 s         9.3 min       0.9 GB        1.5 GB
+``scw_rxalign``  8 s        1.1 min       70 s          2.8 min       0.9 GB        1.5 GB
 ``scw_wctl``     2 s        0.7 min       9 s           1.3 min       0.7 GB        0.8 GB
 ``scw_wmem``     32 s       8.6 min       91 s          11.5 min      4.2 GB        3.7 GB
-``scw_proc.0``   503 s      65.7 min      238 s         80.9 min      4.8 GB        3.6 GB
+``scw_proc.0``   41 s       8.1 min       82 s          10.7 min      4.8 GB        3.4 GB
 ``scw_proc.1``   96 s       15.2 min      150 s         20.1 min      6.8 GB        4.6 GB
-``scw_ohp``      9 s        5.1 min       58 s          7.2 min       1.0 GB        1.0 GB
+``scw_ohp``      5 s        1.3 min       21 s          2.1 min       1.0 GB        1.0 GB
 ``scw_stat``     0.4 s      0.2 min       1 s           0.5 min       0.4 GB        0.2 GB
 ``scw_txfrm``    2 s        0.8 min       7 s           1.3 min       0.8 GB        0.7 GB
-``scw_enc``      17 s       7.4 min       81 s          10.3 min      1.1 GB        1.0 GB
+``scw_enc``      6 s        1.6 min       20 s          2.5 min       1.0 GB        0.9 GB
 ===============  =========  ============  ============  ============  ============  ================
 
 6 Top Netlist
@@ -555,23 +545,22 @@ units with shallow trees need them instead (section 3). The entry delay of
 registers that feed each other directly and need hold cells too. The hold
 cells that each repair inserted are listed below. Besides the ends that miss
 hold, each repair pads ends that meet it narrowly. Units without the hook
-after the clock tree show no figure in its column. The rows of
-``scw_rxalign``, ``scw_proc.0``, ``scw_ohp`` and ``scw_enc`` are under the
-earlier constraints.
+after the clock tree show no figure in its column. Every row is under the
+present constraints.
 
 ===============  ==========  ==========  ==============  ============
 Unit             Clock tree  Hook after  Global routing  Limit repair
 ===============  ==========  ==========  ==============  ============
 ``scw_regs``     9,846                   10,908          314
-``scw_rxalign``  10,343                  8,620           191
+``scw_rxalign``  10,226                  708             556
 ``scw_wctl``     8,709       13,224      1,019           76
 ``scw_wmem``     60,430      51,689      6,397           3,747
-``scw_proc.0``   33,959      0           7,981           1,842
+``scw_proc.0``   14,919      0           3,392           2,714
 ``scw_proc.1``   16,155      0           5,580           3,956
-``scw_ohp``      11,680                  4,868           783
+``scw_ohp``      1,372                   814             757
 ``scw_stat``     1,080       1,640       108             74
 ``scw_txfrm``    1,696                   235             57
-``scw_enc``      13,728                  2,848           0
+``scw_enc``      1,560                   652             208
 ===============  ==========  ==========  ==============  ============
 
 The hold cells of ``scw_wmem`` came to 122,263, against 266,782 at the
@@ -631,14 +620,13 @@ afterwards are in the last column of the table above.
 
 The following were not run or are not covered:
 
-- A closed layout of ``scw_proc.1`` under the present constraints. It
-  misses BC hold by 24.92 ps on an output (section 5). It closed under the
-  first form of these constraints (40 ps), and a wider hold margin for port
-  paths was not tried.
-- A layout of ``scw_rxalign``, ``scw_proc.0``, ``scw_ohp`` and ``scw_enc``
-  under the present constraints, and of the top netlist with them. Their
-  figures are those of the earlier constraints, and their outputs will need
-  hold cells against the boundary latency, as those of ``scw_stat`` did.
+- A closed layout of ``scw_proc.0`` and ``scw_proc.1`` under the present
+  constraints. They miss BC hold by 6.97 ps and 24.92 ps on outputs
+  (section 5). ``scw_proc.1`` closed under the first form of these
+  constraints (40 ps), and a wider hold margin for port paths was not
+  tried.
+- The top netlist under the present constraints. Its figures are those of
+  the earlier constraints.
 - One ``make pnr`` of every unit on one commit. The units of section 5 ran
   one by one on the commits that the opening paragraphs name.
 - The layout of the top level with the units as blocks. The units are laid
