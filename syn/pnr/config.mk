@@ -59,12 +59,20 @@ export HOLD_SLACK_MARGIN = 20
 # and 1.7 times that of a BUFx4 of the same area. The margin is 10 ps, still
 # more than twice what extraction was seen to take after repair. The
 # platform sets its list after this file is read, hence the override.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
+# scw_txfrm lets them through for the same reason (see Framer below), and
+# scw_stat for its outputs. Its tree reaches the registers 47 to 61 ps after
+# the clock port at BC, so against the boundary latency of 400 ps each of its
+# 576 outputs needs some 300 ps of hold cells, and with plain buffers both
+# hold repairs stopped at their cell limit, 111.24 ps short at BC.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_txfrm scw_stat),)
 override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
                            *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
                            INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
                            OAI31xp67_ASAP7* SDF* ICG*
 export DONT_USE_CELLS
+endif
+
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
 export HOLD_SLACK_MARGIN = 10
 endif
 
@@ -72,9 +80,15 @@ endif
 # its default limit of inserted cells (hold_repair.tcl). scw_wctl needs about
 # 12,800 padded ends, scw_proc.1 about 23,000 and scw_wmem about 90,400, more
 # than that limit lets through.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1),)
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wctl scw_wmem scw_proc.0 scw_proc.1 scw_stat),)
 export POST_CTS_TCL        = $(LAYOUT_DIR)hold_repair.tcl
 export HOLD_BUFFER_PERCENT = 60
+endif
+
+# The output chains of scw_stat take several hold cells for each of its
+# few thousand cells, so its hook may add as many cells as the unit holds.
+ifeq ($(DESIGN_NICKNAME),scw_stat)
+export HOLD_BUFFER_PERCENT = 100
 endif
 
 # scw_proc.1 pads every input path with a chain of hold cells at BC. Its
@@ -153,12 +167,21 @@ export CAP_MARGIN            = 20
 # Five pins of scw_proc.1 missed the slew limit after extraction at the far
 # end of single-load nets of 94 to 102 um in the rows along the die edge,
 # at 1.5 to 2.6 times their global-route slew, which no slew margin covers.
-# Cutting every wire past 60 um there took WC setup of scw_proc.1 to
-# -362.64 ps on its permutation paths, and the repairs that followed left
-# -208.62 ps, so the processors keep their long wires. scw_wmem keeps the
-# limit, with which its fourth attempt runs.
-ifeq ($(DESIGN_NICKNAME),scw_wmem)
-export LIMIT_WIRE_LENGTH     = 60
+# Cutting every wire past 60 um (LIMIT_WIRE_LENGTH) took WC setup of
+# scw_proc.1 to -362.64 ps on its permutation paths, and the repairs that
+# followed left -208.62 ps. In scw_wmem the same limit cut 9,241 nets after
+# the last setup repair and took WC setup from 50.10 ps to -261.69 ps at
+# sign-off, on a write-back path with six of its buffers. Neither unit
+# keeps it.
+#
+# The five nets lay within 8 um of the die edge and spanned 94 to 102 um
+# between their cells. Instead, each net of one load over 70 um with both
+# ends within 10 um of the edge gets a BUFx4 halfway (limit_repair.tcl), and
+# the long paths inside the die are left as they are.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_wmem scw_proc.1),)
+export EDGE_NET_LENGTH       = 70
+export EDGE_NET_BAND         = 10
+export EDGE_NET_BUFFER       = BUFx4_ASAP7_75t_R
 endif
 
 # ----------------------------------------------------------------------------
@@ -168,14 +191,8 @@ endif
 # every path from an input port needs a chain of hold cells against the 50 ps
 # minimum input delay. With buffers alone both hold repairs stopped at their
 # limit of inserted cells and left 47 ps of hold to repair. The platform's
-# hold buffers are let through, as for scw_wctl and scw_wmem.
-ifeq ($(DESIGN_NICKNAME),scw_txfrm)
-override DONT_USE_CELLS  = *x1p*_ASAP7* *xp2_ASAP7* *xp25_ASAP7* *xp33_ASAP7* \
-                           *xp5_ASAP7* *xp75_ASAP7* AOI31xp67_ASAP7* \
-                           INVxp67_ASAP7* NAND2xp67_ASAP7* NOR2xp67_ASAP7* \
-                           OAI31xp67_ASAP7* SDF* ICG*
-export DONT_USE_CELLS
-endif
+# hold buffers are let through, as for scw_wctl and scw_wmem (see the
+# override list under Timing repair).
 
 # The hold chains of scw_txfrm took WC setup to -18.01 ps after extraction,
 # on a path from the from_enc.phase input to u_line.scrambled that carried
