@@ -58,14 +58,13 @@ it is by design. An open item is still to be closed.
        firmware can load any other legal profile.
    * - 5
      - Open
-     - ``.ci/run`` misses the half-hour aim on two cores. A clean clone of
-       commit ``6e4df4f`` held to two cores of this machine passed every check
-       in 5,627 s against 1,800 s, while the other six cores ran synthesis,
-       layout and simulation. Later commits add 24 top-level tests and four
-       proof tasks, and were not timed on two cores.
-     - The time is processor time of the testbench builds, the top-level
-       tests, the proofs and the mutant rows. No check is dropped or
-       shortened to save time.
+     - The time of ``.ci/run`` on two cores is 2,461 s against the aim of
+       1,800 s and the limit of 3,600 s (clean clone of commit
+       ``a4b872e``, held to two cores with ``taskset -c 0,1``, nothing
+       else running, ``CI=true`` and an empty HOME).
+     - The checks take 4,757 s of processor time. The two top-level bench
+       builds are the longest single checks, and the first top-level test
+       waits for the first of them (Verification Summary, section 2).
    * - 6
      - Open
      - The block order at the deframer is proved without bound only at
@@ -120,30 +119,27 @@ it is by design. An open item is still to be closed.
        Results, section 8).
    * - 12
      - Open
-     - The memory checks of the encoder and the framer (Verification
-       Summary, section 4.1) run in the encoder and framer benches only. The
-       top-level builds of ``make test`` compile no checker module, and the
-       simulation runs of ``make formal`` compile only the window, slot and
-       order checkers.
-     - The checkers hold the memory rules of the Functional Specification at
-       the units' own ports and state, and each was seen to fire on a planted
-       fault in a copy. Binding every checker into the top-level builds would
-       lengthen each build, which was not weighed.
+     - A mutant row of the register and window benches runs their builds
+       one after another and stops at the first that fails its test, so a
+       build error in a later part of a killed row is not seen.
+     - The row still counts only a test that fails after a clean build of
+       what it ran, and a survivor runs every part.
    * - 13
      - Open
-     - The layout of ``scw_proc.1`` does not close after three attempts. The
-       second (commit ``f3b0a17``, ``make pnr-unit-scw_proc.1``) meets setup
-       and hold at both corners (46.45 ps WC setup, 2.00 ps BC hold) and is
-       proved equal to its RTL, but five pins miss the slew limit at WC, by
-       up to 42.47 ps, and one at BC, by 3.48 ps. They are the far ends of
-       one-load nets of 94 to 102 um along the die edge, whose slew after
-       extraction is 1.5 to 2.6 times the global-route figure. The third
-       (commit ``2fa4130``) buffered every wire over 60 um, which left
-       -208.62 ps of setup on global routes, and its final report was lost to
-       a full disk, so it has no sign-off figures (Layout Results, section 5).
-     - Routing along the pin edge adds resistance that the global-route
-       estimate does not see. Registers ahead of the lane select, or a wire
-       limit in the edge rows only, were not tried.
+     - The processors miss BC hold on the outputs of their passed-on rows
+       (``next.rows``) under the boundary clock of 400 ps: by 6.97 ps in
+       ``scw_proc.0`` and by 24.92 ps in ``scw_proc.1``, after two attempts
+       of ``scw_proc.1`` (commits ``793ef50`` and ``677f826``, ``make
+       pnr-unit-scw_proc.1``). Setup, slew, capacitance, DRC and equivalence
+       pass. Under the first form of the boundary clock (40 ps) ``scw_proc.1``
+       met every check, with 113.94 ps of WC setup and 7.39 ps of BC hold,
+       but ``scw_wmem`` then missed WC setup by 49.16 ps.
+     - One boundary latency serves every unit. At BC it lies 118 ps above
+       the latest register of ``scw_proc.1``, and the hold repair on global
+       routes leaves too little margin for extraction on those outputs
+       (Layout Results, section 5). A wider hold margin for the processors
+       or a latency near 350 ps, which means a layout of every unit, was not
+       tried.
    * - 14
      - Open
      - While an allowance for a loss, reset or burst is open, the block
@@ -156,37 +152,33 @@ it is by design. An open item is still to be closed.
        with the model block for block.
    * - 15
      - Open
-     - The equivalence check of the routed ``scw_regs`` took 3,289 s of its
-       3,600 s budget on a loaded machine, against 45 s in release 1.0, and
-       the BC hold slack of ``scw_proc.1`` is 2.00 ps.
-     - The cause of the longer check is not found. A check that ends with no
-       answer fails the unit, and the budget is kept.
+     - ``make pnr`` has not run from start to end on one commit with the
+       present constraints. Every unit was laid out on its own (``make
+       pnr-unit-UNIT``) on commits ``677f826`` and ``300d26b``, which carry
+       the register block and deframer of release 1.1 before the arm hold
+       of the Interface Specification, section 2.5. The synthesized reduced
+       top was not run again in the simulator under these constraints.
+     - A run of every unit takes longer than the time that was left beside
+       the test runs. The arm hold adds no flip-flop to the deframer and one
+       register that synthesis had merged before to the register block.
    * - 16
      - Open
-     - The layout of ``scw_wmem`` has no finished run on the memory-3 RTL
-       after four attempts. The first stopped at pin placement, because its
-       32,799 pins did not fit the edge of a die at 40 % utilization, the
-       second was stopped in global placement on a loaded machine, and the
-       third stopped in hold repair after the clock tree at the flow's buffer
-       limit. The fourth (commit ``6fca621``, ``make pnr-unit-scw_wmem``)
-       ended that repair with 227,223 hold cells and 2,745 ends short, and
-       after global routing 65 ends still missed hold, by up to 150.78 ps, the
-       worst at a write-back cell. Its final report was lost to a full disk,
-       so it has no sign-off figures (Layout Results, section 8).
-     - Every conveyor stage needs hold cells for the 50 ps clock uncertainty,
-       and every input path up to 580 ps against a clock tree latency of 340
-       to 642 ps. At the write-back adders a hold cell costs setup, because
-       short and long paths from ``wb_delta`` and ``wb_valid`` share the
-       adder. Registering the write-back inputs was not tried. The unit
-       closed in release 1.0 with 40.04 ps of WC setup slack.
+     - The cause of the equivalence check of the routed ``scw_regs`` that
+       took 3,289 s of its 3,600 s budget on a loaded machine is not found.
+       The same layout, run again under the old constraints, gave the same
+       netlist, and its check took 173 s of processor time. Under the
+       present constraints it takes 77 s.
+     - The check's options and the unit's settings are those of the slow
+       run. A check that ends with no answer fails the unit, and the budget
+       is kept.
    * - 17
      - Open
-     - An arm that the deframer vote has made, while it waits its four slots
-       before window entry, neither holds its slot in ``RX_IN_USE`` nor shows
-       in ``STATUS.RX_ARMED``. The model does the same. The Interface
-       Specification (section 2.5) does not say whether such an arm holds
-       the slot.
-     - Found by reading the window control, with no failing case. The arm
-       follows frames that the far end sent under the slot, and section 2.5
-       already asks firmware not to rewrite a slot that the far end may still
-       be receiving.
+     - No top-level test makes a slot write, rather than a load command, in
+       the cycle before the vote, and none puts a voted arm in its wait
+       before window entry at a loss of lock or an RX reset. The cover
+       groups of TX and receive switches between memories share bin names,
+       so the merged report adds their counts.
+     - The arm's release at L + 6 after a loss of lock and in the first
+       cycle of an RX reset is checked by the deframer bench and by the
+       model's comparison of every ``STATUS`` read in the top-level tests
+       that reach it (Verification Summary, section 6).

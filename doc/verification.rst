@@ -259,6 +259,41 @@ The figures of each target are given in the README's results table, the
 Formal Proofs, Synthesis Results and Layout Results documents, and the
 failing tests with their reasons in the Known Issues document.
 
+2.1 Run time
+------------
+
+``make ci`` runs every check of the CI set from one list, two at a time on a
+two-core machine, and prints the wall and processor time of each check. A
+clean clone of commit ``a4b872e`` ran ``.ci/run`` in 2,461 s held to two
+cores (``taskset -c 0,1``, ``CI=true``, an empty HOME, nothing else running
+on the machine), and its 214 checks took 4,757 s of processor time. The
+costliest checks of that run are listed below.
+
+=============================  ================
+Check                          Processor time
+=============================  ================
+``build-z40p12_rxonly``        611 s
+``build-z40p12``               568 s
+``z40p12/align_offsets``       222 s
+``model``                      196 s
+``regs``                       119 s
+``proc``                       106 s
+``wmem``                       91 s
+``formal-order-cover``         89 s
+``formal-window-cover``        76 s
+``formal-order-prove``         51 s
+=============================  ================
+
+The two top-level bench builds take a quarter of the run. The simulator
+inlines every task that the test sequences call, so the initial blocks of
+the testbench become coroutines of up to 44 MB of C++, which are compiled
+without optimization because their code runs only a few thousand times a
+test (``dv/tb/sequences.mk``). A test at Z = 40 takes 7 to 45 s of
+processor time, mostly in the evaluation of the decoder, and
+``align_offsets``, which tries every bit offset, takes 222 s. After a block reset the bench loads a
+profile by writing only its nonzero entries, because every entry resets to
+zero, and ``regs_basic`` reads back the reset value of every entry.
+
 3 Random Operations
 ===================
 
@@ -644,11 +679,20 @@ The following are not run or not checked:
 - The latency of the ``perf`` entries at full size is checked against the
   requirement of 360 cycles only, not against the bound of the Functional
   Specification (section 1.3). The three ``perf_switch`` entries are held to
-  the bound, and passed at 297 cycles on commit ``52df4d5``.
+  the bound, and passed at 297 cycles on commit ``a4b872e``, with every
+  checker bound.
 - The block scoreboard does not judge a gap that corrupt marked blocks
   could cover while an allowance is open, and it counts a missing block as
   lost when the model has no trust verdict for its frame, as in a frame cut
   by a loss of lock or an RX reset (section 1.2).
+- No top-level test makes a slot write, rather than a load command, in the
+  cycle before a vote, and none has a voted arm waiting for window entry
+  when lock is lost or an RX reset starts. The release of such an arm is
+  checked by the deframer bench.
+- A Verilator warning in a checker file of ``dv/sva`` does not fail a
+  top-level build, as one in a testbench file does. The builds give about
+  20 such warnings (widths, unused signals, a blocking assignment and one
+  long ``$past``), which were not cleared.
 - The two-delta tap saturation is counted in the window unit bench only, not
   at the top level (section 5).
 - ``tx_switch_cover`` and ``rx_switch_cover`` are two instances of one cover
