@@ -88,11 +88,11 @@ Each figure gives the commit it was measured on.
 | Formal proofs | every proof passes | 12 of 12 proof tasks of the window schedule, the conveyor, slot ownership and block order, unbounded but for block order without the priming rule (88 cycles), and 4 of 4 simulator runs of their assertions | `make formal` | `a4b872e` |
 | Mutants | none survives untested | 36 rows: 31 killed, 5 proved equivalent, none survives or is waived | `make mutants` | `a4b872e` |
 | CI run on two cores | half an hour, at most one hour | 2,461 s, every check passed, 4,757 s of processor time in its checks (aim missed, Known Issues) | `.ci/run` under `taskset -c 0,1` | `a4b872e` |
-| Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays | `make model` | `52df4d5` |
+| Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays | `make model` | `749a8d5` |
 | Largest unit of the reduced build | at most 400,000 cells | 365,178 cells (check processors 1 and 2) | `make synth-units` | `6a28d78` |
 | Timing of the reduced units at 384 MHz | no negative slack | worst slack 8.5 ps (top level) by the layout estimate | `make synth-units` | `6a28d78` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,871,446 cells as a sum of unit runs, worst slack 12.6 ps | `make synth` | `ba522c8` |
-| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC, slew or capacitance violation, no negative slack, every routed netlist proved equal. `scw_proc.0` and `scw_proc.1` miss BC hold by 6.97 and 24.92 ps (Known Issues) | `make pnr-unit-UNIT` | `677f826`, `300d26b`, `c06f215` |
+| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC, slew or capacitance violation, no negative slack, every routed netlist proved equal. `scw_proc.0` and `scw_proc.1` are routed with no violation and proved equal, but miss BC hold by 6.97 and 24.92 ps (Known Issues) | `make pnr-unit-UNIT` | `677f826`, `300d26b`, `c06f215` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X, under the earlier port constraints | `make pnr` | `484eb4f` |
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
