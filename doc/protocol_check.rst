@@ -166,19 +166,20 @@ dv/murphi counterexamples`` replays every counterexample with the constants
 that show it and passes only when each run stops on its own error. ``make
 model`` runs both, and it fails on a run that stops at the limit of 300 s.
 The runs of ``make model`` on the current tree are listed below. They ran
-with one thread each (``make model THREADS=1``) on a shared machine that
-carried about five times as many jobs as it has cores, beside two formal
-proofs. The time is the run of the checker alone, without its compilation.
+with the default of two threads each on an otherwise quiet machine. The time
+is the run of the checker alone, without its compilation. On a shared
+machine that carried about five times as many jobs as it has cores, with one
+thread each, the message model took 281 s and the pipeline model 93 s.
 The number of states explored before an error depends on the thread
 schedule.
 
 ==================================  ==============  ==========  ============================
 Run                                 States          Time        Result
 ==================================  ==============  ==========  ============================
-Message model, ``check``            1,688,840       281 s       passes, all covers hit
-Pipeline model, ``check``           378,432         93 s        passes, all covers hit
+Message model, ``check``            1,688,840       49 s        passes, all covers hit
+Pipeline model, ``check``           378,432         16 s        passes, all covers hit
 Each counterexample replay          at most         at most     stops on its own error
-                                    100,625         12 s
+                                    128,534         1 s
 ==================================  ==============  ==========  ============================
 
 The message model is the one run close to the limit. An earlier run of the
