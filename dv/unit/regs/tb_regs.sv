@@ -381,6 +381,12 @@ module tb_regs #(
     rxctl.lock_loss     = 1'b0;
   endtask
 
+  // One-cycle receive hold of the slots given: a voted arm or a claim
+  function automatic void hold_slots(input bit arm, input logic [1:0] slots);
+    rxctl.claim       = arm ? 2'b00 : slots;
+    rxctl.arm_pending = arm ? slots : 2'b00;
+  endfunction
+
   task automatic reset_block(input int cycles = 4);
     rst = 1'b1;
     idle(cycles);
@@ -1227,82 +1233,57 @@ module tb_regs #(
         if (source == 1) rxctl.in_use[s] = 1'b1;
         if (source == 3) rxctl.arm_pending[s] = 1'b1;
         step();
-        if (source == 4) begin
-          // A voted arm holds its slot from its own cycle, like a claim
+        if (source == 2 || source == 4) begin
+          // A claim or a voted arm holds its slot from its own cycle, so it
+          // shows in STATUS and refuses a write or load whose setup cycle it
+          // meets. A voted arm also shows in RX_ARMED.
+          bit    arm;
+          string what;
+          arm  = source == 4;
+          what = arm ? "an arm" : "a claim";
           busy_cycles = 0;
-          rxctl.arm_pending[s] = 1'b1;
+          hold_slots(arm, 2'(1 << s));
           apb_begin(REG_STATUS, 1'b0, 32'h0, 4'h0);
-          rxctl.arm_pending[s] = 1'b0;
+          hold_slots(arm, 2'b00);
           apb_finish(data, err);
-          check(!err && data[ST_RX_IN_USE+s] && !data[ST_RX_IN_USE+1-s] && data[ST_RX_ARMED],
-                $sformatf("STATUS 0x%08h read in the first cycle of a slot %0d arm", data, s));
-          rxctl.arm_pending[s] = 1'b1;
-          apb_begin(entry_addr(s, 1, 2, 5), 1'b1, 32'h0000_0066, 4'hF);
-          rxctl.arm_pending[s] = 1'b0;
-          apb_finish(data, err);
-          check(err, $sformatf("slot %0d write met an arm and was accepted", s));
-          check(cfg.slot_valid[s], $sformatf("slot %0d lost valid to a write refused by an arm", s));
-          rxctl.arm_pending[s] = 1'b1;
-          apb_begin(REG_PROF_CMD, 1'b1, 32'h100 | 32'(s), 4'hF);
-          rxctl.arm_pending[s] = 1'b0;
-          apb_finish(data, err);
-          check(err, $sformatf("slot %0d load met an arm and was accepted", s));
-          idle(2);
-          err_expect(10'h001, $sformatf("ERR after refusals by an arm of slot %0d", s));
-          check(busy_cycles == 0, "load refused by an arm ran");
-          // An arm of the other slot does not refuse the write
-          clear_err();
-          rxctl.arm_pending[1-s] = 1'b1;
-          apb_begin(entry_addr(s, 2, 3, 23), 1'b1, 32'h0000_0005, 4'hF);
-          rxctl.arm_pending[1-s] = 1'b0;
-          apb_finish(data, err);
-          check(!err, $sformatf("slot %0d write refused by an arm of the other slot", s));
-          check(cfg.slot_valid[s] == 1'b0, "write beside an arm left the slot valid");
-          prof_reference(s);
-          prof_load_check(s, 0, "reload after the arm");
-          clear_err();
-          continue;
-        end
-        if (source != 2) begin
-          wr(entry_addr(s, 0, 0, 0), 32'h0000_0077, !(source == 0 && !TX_PATH));
-          wr(rows_addr(s), 32'h3, !(source == 0 && !TX_PATH));
-          wr(REG_PROF_CMD, 32'h100 | 32'(s), !(source == 0 && !TX_PATH));
-        end else begin
-          // A claim shows in RX_IN_USE from its own cycle
-          rxctl.claim[s] = 1'b1;
-          apb_begin(REG_STATUS, 1'b0, 32'h0, 4'h0);
-          rxctl.claim[s] = 1'b0;
-          apb_finish(data, err);
-          check(!err && data[ST_RX_IN_USE+s] && !data[ST_RX_IN_USE+1-s], $sformatf(
-                "STATUS 0x%08h read in the claim cycle of slot %0d", data, s));
+          check(!err && data[ST_RX_IN_USE+s] && !data[ST_RX_IN_USE+1-s] && data[ST_RX_ARMED] == arm,
+                $sformatf("STATUS 0x%08h read in the first cycle of %0s of slot %0d", data, what, s));
 
-          // Claim in the setup cycle of the write, and of the load command
-          rxctl.claim[s] = 1'b1;
+          // In the setup cycle of the write, and of the load command
+          hold_slots(arm, 2'(1 << s));
           apb_begin(entry_addr(s, 0, 0, 0), 1'b1, 32'h0000_0077, 4'hF);
-          rxctl.claim[s] = 1'b0;
+          hold_slots(arm, 2'b00);
           apb_finish(data, err);
-          check(err, $sformatf("slot %0d write met a claim and was accepted", s));
-          check(cfg.slot_valid[s], $sformatf("slot %0d lost valid to a refused write", s));
-          rxctl.claim[s] = 1'b1;
+          check(err, $sformatf("slot %0d write met %0s and was accepted", s, what));
+          check(cfg.slot_valid[s], $sformatf("slot %0d lost valid to a write refused by %0s", s, what));
+          hold_slots(arm, 2'(1 << s));
           apb_begin(REG_PROF_CMD, 1'b1, 32'h100 | 32'(s), 4'hF);
-          rxctl.claim[s] = 1'b0;
+          hold_slots(arm, 2'b00);
           apb_finish(data, err);
-          check(err, $sformatf("slot %0d load met a claim and was accepted", s));
-          // A claim of the other slot does not refuse the write, which has
-          // cleared the valid bit by its access cycle
-          rxctl.claim[1-s] = 1'b1;
+          check(err, $sformatf("slot %0d load met %0s and was accepted", s, what));
+          idle(2);
+          err_expect(10'h001, $sformatf("ERR after refusals by %0s of slot %0d", what, s));
+          check(busy_cycles == 0, $sformatf("load refused by %0s ran", what));
+
+          // The other slot does not refuse the write, which has cleared the
+          // valid bit by its access cycle
+          clear_err();
+          hold_slots(arm, 2'(1 << (1 - s)));
           apb_begin(entry_addr(s, 2, 3, 23), 1'b1, 32'h0000_0005, 4'hF);
-          rxctl.claim[1-s] = 1'b0;
+          hold_slots(arm, 2'b00);
           check(cfg.slot_valid[s] == 1'b0, $sformatf(
                 "slot %0d still valid in the access cycle of an accepted write", s));
           apb_finish(data, err);
-          check(!err, $sformatf("slot %0d write refused by a claim of the other slot", s));
+          check(!err, $sformatf("slot %0d write refused by %0s of the other slot", s, what));
           check(cfg.slot_valid[s] == 1'b0, "accepted write left the slot valid");
           prof_reference(s);
           prof_load_check(s, 0, "reload");
           clear_err();
           continue;
         end
+        wr(entry_addr(s, 0, 0, 0), 32'h0000_0077, !(source == 0 && !TX_PATH));
+        wr(rows_addr(s), 32'h3, !(source == 0 && !TX_PATH));
+        wr(REG_PROF_CMD, 32'h100 | 32'(s), !(source == 0 && !TX_PATH));
         txctl.in_use = '0;
         rxctl.in_use = '0;
         rxctl.arm_pending = '0;
