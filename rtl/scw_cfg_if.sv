@@ -12,6 +12,7 @@ interface scw_cfg_if;
   // Decoder settings, sampled as each position enters
   logic [ITER_W-1:0]   iters;
   logic [OFFSET_W-1:0] offset;
+  logic                early_stop;
 
   // Path control
   logic                tx_en;
@@ -25,6 +26,7 @@ interface scw_cfg_if;
       output slot_valid,
       output iters,
       output offset,
+      output early_stop,
       output tx_en,
       output rx_en,
       output tx_start_slot,
@@ -37,6 +39,7 @@ interface scw_cfg_if;
       input slot_valid,
       input iters,
       input offset,
+      input early_stop,
       input tx_en,
       input rx_en,
       input tx_start_slot,

@@ -200,6 +200,9 @@ package scw_pkg;
     logic                mask_b3;
     logic [ITER_W-1:0]   iters;
     logic [OFFSET_W-1:0] offset;
+    logic                early_stop;
+    logic                prev_sat;
+    logic                stop;
   } rb_desc_t;
 
   // Position tag, made at entry
@@ -218,6 +221,7 @@ package scw_pkg;
   // Histogram bin per row block: first satisfied processor, N_PROC for none
   localparam int HIST_BINS        = N_PROC + 1;
   localparam int HIST_W           = $clog2(HIST_BINS + 1);
+  localparam int UPD_W            = $clog2(N_PROC + 1);
 
   // --------------------------------------------------------------------------
   // Statistics events

@@ -37,11 +37,13 @@ package scw_regmap_pkg;
   localparam int CTRL_TX_SLOT    = 2;
   localparam int CTRL_TX_SRST    = 4;
   localparam int CTRL_RX_SRST    = 5;
+  localparam int CTRL_GATE_OPEN  = 8;
 
   // DEC fields
   localparam int DEC_ITERS_LSB   = 0;
   localparam int DEC_OFFSET_LSB  = 8;
   localparam int DEC_OFFSET_RESET = 1;
+  localparam int DEC_EARLY_STOP  = 12;
 
   // STATUS fields
   localparam int ST_TX_RUN       = 0;

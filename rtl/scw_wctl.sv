@@ -245,12 +245,13 @@ module scw_wctl
   typedef struct packed {
     logic [ITER_W-1:0]   iters;
     logic [OFFSET_W-1:0] offset;
+    logic                early_stop;
   } settings_t;
 
   settings_t settings;
   settings_t settings_q[NUM_PHASES];
 
-  assign settings = '{iters: cfg.iters, offset: cfg.offset};
+  assign settings = '{iters: cfg.iters, offset: cfg.offset, early_stop: cfg.early_stop};
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -335,7 +336,10 @@ module scw_wctl
           mask_b2: cur_chain && (int'(enter_pos) < 2),
           mask_b3: cur_chain && (int'(enter_pos) < 3),
           iters: settings_q[NUM_PHASES-1].iters,
-          offset: settings_q[NUM_PHASES-1].offset
+          offset: settings_q[NUM_PHASES-1].offset,
+          early_stop: settings_q[NUM_PHASES-1].early_stop,
+          prev_sat: 1'b0,
+          stop: 1'b0
       };
     end
   end
