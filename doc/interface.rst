@@ -36,6 +36,7 @@ Port                  Dir    Width       Meaning
 ``m_axis_tdata``      out    1024        RX client block
 ``m_axis_tvalid``     out    1           RX client valid, no ready
 ``m_axis_tuser``      out    1           Block is marked (section 1.2)
+``scan_en``           in     1           Scan test, holds every processor clock gate open
 ====================  =====  ==========  ==================================================
 
 In a receive-only build (``TX_PATH`` = 0) the TX ports are present,
@@ -105,8 +106,9 @@ Address     Name             Access  Fields
 ==========  ===============  ======  ===========================================================
 0x0000      ``ID``           RO      0x53434C44
 0x0004      ``BUILD``        RO      [7:0] Z, [11:8] N_PROC, [12] TX_PATH, [13] HISTOGRAM
-0x0008      ``CTRL``         RW      [0] TX_EN, [1] RX_EN, [2] TX_SLOT, [4] TX_SRST, [5] RX_SRST
-0x000C      ``DEC``          RW      [3:0] ITERS, [9:8] OFFSET
+0x0008      ``CTRL``         RW      [0] TX_EN, [1] RX_EN, [2] TX_SLOT, [4] TX_SRST, [5] RX_SRST,
+                                     [8] GATE_OPEN
+0x000C      ``DEC``          RW      [3:0] ITERS, [9:8] OFFSET, [12] EARLY_STOP
 0x0010      ``STATUS``       RO      see section 2.3
 0x0014      ``ERR``          W1C     sticky error bits, see section 2.4
 0x0018      ``IRQ_EN``       RW      [9:0] interrupt enable per error bit
@@ -114,7 +116,7 @@ Address     Name             Access  Fields
 0x0024      ``PROF_STATUS``  RO      [1:0] VALID, [2] BUSY, [11:8] CAUSE0, [15:12] CAUSE1
 0x0030      ``ARM``          WO      [0] SLOT, [11:8] LEAD
 0x0040      ``SNAP``         WO      [0] TAKE, [1] CLEAR
-0x0044      ``CNT[0..13]``   RO      counter snapshot words, see section 2.6
+0x0044      ``CNT[0..14]``   RO      counter snapshot words, see section 2.6
 0x0100      ``HIST[0..N]``   RO      histogram snapshot, N = N_PROC, see section 2.6
 0x1000      ``SLOT0``        RW      profile slot 0, see section 2.5
 0x2000      ``SLOT1``        RW      profile slot 1
@@ -128,7 +130,9 @@ and the ``MEMORY`` word of each slot (2).
 
 ``TX_EN`` and ``RX_EN`` enable the two paths. ``TX_SLOT`` names the slot under
 which the TX path starts its first chain. ``TX_SRST`` and ``RX_SRST`` hold
-their path in reset for as long as they are 1 (section 4).
+their path in reset for as long as they are 1 (section 4). ``GATE_OPEN``
+holds every clock gate of the check processors open, as ``scan_en`` does. It
+is meant for debug and changes no decoded value or counter.
 
 ``DEC.ITERS`` is the iteration count, 1 to N_PROC, and ``DEC.OFFSET`` the
 min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
@@ -140,6 +144,9 @@ word of its aligned word k, which is the aligner's 6 cycles and the window
 entry delay of three slots. A position takes the values held at the start of
 its tag cycle, so a write whose access cycle is the tag cycle or later
 reaches only later positions. ``OFFSET`` and ``ITERS`` follow the same rule.
+``EARLY_STOP`` turns early stopping on (section 5.9 of the Functional
+Specification). It is tagged onto each position with ``ITERS`` and
+``OFFSET``, by the same rule, and a refused ``DEC`` write does not change it.
 
 2.3 Status
 ----------
@@ -328,11 +335,16 @@ Word   Name                 Counts
 11     RX_BLOCKS            client blocks delivered
 12     RX_MARKED            client blocks delivered with ``m_axis_tuser`` high
 13     TX_BLOCKS            client blocks taken at ``s_axis``
+14     UPDATES              row-block updates, the update count of every row block that
+                            the histogram counts
 =====  ===================  ===================================================
 
 Bin i of the histogram (``HIST[i]``, i below N_PROC) counts the row blocks
-leaving the window that processor i was the first to find satisfied. Bin
-N_PROC counts those that no processor found satisfied. Without the histogram
+leaving the window for which processor i was the lowest of the processors
+that read them to find them satisfied. Bin N_PROC counts those that no
+processor that read them found satisfied. UPDATES is built with or without
+the histogram. Firmware obtains the mean number of iterations per row block
+as UPDATES divided by the sum of the bins, when the histogram is built. Without the histogram
 (``HISTOGRAM`` = 0) the ``HIST`` addresses are unlisted.
 
 Every counter counts its event a fixed number of cycles after a reference
@@ -349,7 +361,7 @@ cycle.
 ===================================  ========================================  ===================  =========  =========
 Counter                              Reference cycle                           Delay                N_PROC 12  N_PROC 3
 ===================================  ========================================  ===================  =========  =========
-CORR, DEC, histogram bin             closing word of word 5 of position p      18 N_PROC + 51       267        105
+CORR, DEC, histogram bin, UPDATES    closing word of word 5 of position p      18 N_PROC + 51       267        105
 UNCORR_POS                           closing word of word 5 of position p      18 N_PROC + 72       288        126
 LOCK_GAIN, LOCK_LOSS, AW_MISS        closing word of the AW check              6                    6          6
 GAP_WORDS                            the gap word at ``rx_llr``                1                    1          1
@@ -366,7 +378,7 @@ the closing word of word 0 of the frame that would enter under an invalid
 slot.
 
 On loss of lock, let L be the closing word of the AW check that drops lock.
-CORR, DEC and the histogram count every position whose cycle in the table is
+CORR, DEC, UPDATES and the histogram count every position whose cycle in the table is
 L + 9 or earlier and no later one. UNCORR_POS counts likewise up to L + 7, and
 no transfer at ``m_axis`` follows cycle L + 7. The aligner counters go on.
 

@@ -384,10 +384,13 @@ applied in slot order. Write-backs of one slot reach distinct positions,
 except at stage 3i+6, where the B3 write-back of processor i and the B0
 write-back of processor i+1 reach the same word in the same cycle.
 
-Processor i updates row block r when the descriptor is valid, not skipped and
-i is below its iteration count. Otherwise it writes nothing back and passes on
-the check state that it received. Processor 0 receives the zero state, whose
-messages are all zero.
+Processor i reads row block r when the descriptor is valid, not skipped and
+not stopped (section 5.9), and i is below its iteration count. It updates r
+when it reads r and does not stop it. A processor that does not update r
+writes nothing back for r and passes no check state on, and no processor above
+it reads r, so the processors that update a row block are always processors 0
+to k-1 for some k. Processor 0 receives the zero state, whose messages are all
+zero.
 
 For an update, with offset f and the state S' received from processor i-1, the
 following is done for every unmasked edge e (matrix m, row j, column c,
@@ -424,9 +427,11 @@ counter equals that of release 1.0, whose window had one stage less. Only
 the times of sections 5.2 to 5.5 differ.
 
 The row block is satisfied when the XOR of the posterior sign bits read over
-every unmasked edge of each check is 0. The histogram bin of a row block is
-the lowest processor index that found it satisfied, whether or not that
-processor updated it, or N_PROC when none did.
+every unmasked edge of each check is 0. Only a processor that reads the row
+block finds it satisfied or not. The histogram bin of a row block is the
+lowest index among the processors that read it that found it satisfied, or
+N_PROC when none did. With the iteration count at N_PROC and early stopping
+off, every processor reads every valid, unskipped row block.
 
 5.4 Window exit and deframer
 ----------------------------
@@ -525,7 +530,9 @@ For every valid position that leaves the window, the decoded-bit counter adds
 24Z and the corrected-bit counter adds the number of bits whose hard decision
 differs from the sign bit of the descrambled channel LLR, also for
 termination bits, whose channel LLR is the received one. The histogram counts
-every valid, unskipped row block as it leaves. The uncorrectable-position
+every valid, unskipped row block as it leaves, and in the same cycle the
+update counter adds the number of processors that updated it. The
+uncorrectable-position
 counter and ``ERR.UNCORR`` count only positions of frames that are delivered,
 so a priming frame never moves them.
 
@@ -569,6 +576,49 @@ Z        N_PROC   d   Bound
 40       12       2   303 cycles
 40       3        2   141 cycles
 =======  =======  ==  ===========
+
+5.9 Early stopping
+------------------
+
+``DEC.EARLY_STOP`` is tagged onto each row block with the iteration count and
+the offset, in the same tag cycle, so row blocks already in the window keep
+the value with which they entered. Each row block carries two flags besides
+its histogram bin: ``prev_sat``, set when the last processor that read it
+found it satisfied, and ``stop``. Both are clear as the row block enters.
+
+With early stopping on, processor i stops row block r when it reads r, finds
+r satisfied, and ``prev_sat`` of r is set, which means that processor i-1 read
+r and found it satisfied too. Processor i then writes nothing back for r and
+passes no check state on, and ``stop`` is set, so processors i+1 and above
+neither read nor update r. The messages of r stay those that processor i read
+and found to satisfy every check. No update is made after the last check of
+a stopped row block, so no posterior sign that it holds is changed by its own
+messages after that check. Processor 0 never stops a row block, because its
+``prev_sat`` is always clear.
+
+Let read(i) be true when processor i reads r, and sat(i) when it found r
+satisfied. The record of r leaves processor i with the values below, which
+processor i+1 sees as it reads.
+
+=============  ===================================================================
+Field          Value after processor i
+=============  ===================================================================
+``prev_sat``   read(i) and sat(i)
+``stop``       ``stop``, or ``EARLY_STOP`` and ``prev_sat`` and read(i) and sat(i)
+update count   count, plus 1 when read(i) and processor i did not stop r
+=============  ===================================================================
+
+The update count of a row block is therefore its iteration count when it is
+not stopped and i when processor i stopped it. It is added to the update
+counter (``CNT[14]`` of the Interface Specification) as the row block leaves.
+With early stopping off no row block is stopped, so every decoded value and
+every counter but the histogram bins of processors at or above the iteration
+count equal those of release 1.1.
+
+Early stopping saves power only. The conveyor still moves one position per
+slot, so throughput and latency do not change with it on or off. A processor
+that does not read a row block clocks none of its pipeline registers for it
+(section 6.1).
 
 6 Decoder Storage
 =================
