@@ -21,6 +21,9 @@ interface scw_cfg_if;
   logic                tx_rst;
   logic                rx_rst;
 
+  // Processor clock gates held open
+  logic                gate_open;
+
   modport regs(
       output prof,
       output slot_valid,
@@ -31,7 +34,8 @@ interface scw_cfg_if;
       output rx_en,
       output tx_start_slot,
       output tx_rst,
-      output rx_rst
+      output rx_rst,
+      output gate_open
   );
 
   modport unit(
@@ -44,6 +48,7 @@ interface scw_cfg_if;
       input rx_en,
       input tx_start_slot,
       input tx_rst,
-      input rx_rst
+      input rx_rst,
+      input gate_open
   );
 endinterface

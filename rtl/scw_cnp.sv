@@ -7,24 +7,21 @@ module scw_cnp
 #(
     parameter int PROC_INDEX = 0
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst,
+    // Stage 2 and accumulator clocks
+    input  logic                                  clk_check,
+    input  logic                                  clk_acc,
     // Stage 1
     input  lane_post_t                            lane_post  [LANES][    Z],
     input  phase_signs_t                          old_neg,
     input  logic         [  MAG_W-1:0]            old_mag    [    Z][LANES],
     input  logic         [  LANES-1:0]            lane_valid,
     input  logic         [  LANES-1:0][ROW_W-1:0] lane_row,
-    input  logic                                  form_update,
-    input  phase_signs_t                          pass_signs,
     // Stage 2
     input  logic         [PHASE_W-1:0]            acc_phase,
-    // Satisfied flag, taken with the final accumulator and shown later
-    input  logic                                  sat_take,
-    input  logic                                  sat_load,
     output phase_signs_t                          form_signs,
     output rb_rows_t                              acc,
-    output logic                                  sat
+    // Every check read with even parity, valid once the accumulator is final
+    output logic                                  satisfied
 );
 
   localparam int LANE_W = PLACE_W - PHASE_W;
@@ -84,8 +81,7 @@ module scw_cnp
   // --------------------------------------------------------------------------
   // Variable-to-check magnitude and sign
   // --------------------------------------------------------------------------
-  // Processor 0 reads the zero state, whose messages are all zero. A lane
-  // that does not update passes the received sign on instead.
+  // Processor 0 reads the zero state, whose messages are all zero.
   mag_t                     mag         [Z] [LANES];
   logic         [LANES-1:0] post_sign   [Z];
   mag_t                     mag_q2      [Z] [LANES];
@@ -108,7 +104,7 @@ module scw_cnp
         end
         q_abs = q[Q_W-1] ? -q : q;
         mag[z][l] = (q_abs > Q_W'(MAG_MAX)) ? mag_t'(MAG_MAX) : q_abs[MAG_W-1:0];
-        sign_now[z][l] = form_update ? (q[Q_W-1] && lane_valid[l]) : pass_signs[z][l];
+        sign_now[z][l] = q[Q_W-1] && lane_valid[l];
         post_sign[z][l] = lane_post[l][z][LANE_POST_W-1];
       end
     end
@@ -127,7 +123,7 @@ module scw_cnp
     // verilator lint_on UNUSEDSIGNAL
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_check) begin
     mag_q2       <= mag;
     form_signs   <= sign_now;
     post_sign_q2 <= post_sign;
@@ -142,7 +138,7 @@ module scw_cnp
 
   (* keep *) logic [MAX_ROWS-1:0][LANES-1:0] row_lanes_q2[ROW_COPIES];
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_check) begin
     for (int c = 0; c < ROW_COPIES; c++) begin
       for (int j = 0; j < MAX_ROWS; j++) begin
         for (int l = 0; l < LANES; l++) begin
@@ -191,9 +187,9 @@ module scw_cnp
     end
   end
 
-  // The accumulator runs in every cycle, also between valid slots, because
-  // only the final value of a valid slot is ever taken.
-  always_ff @(posedge clk) begin
+  // The accumulator restarts at phase 0, so a row block that was not read
+  // leaves nothing behind that a later one takes.
+  always_ff @(posedge clk_acc) begin
     acc <= acc_next;
     /*verilator unroll_disable*/
     for (int z = 0; z < Z; z++) begin
@@ -201,20 +197,6 @@ module scw_cnp
     end
   end
 
-
-  // --------------------------------------------------------------------------
-  // Satisfied flag
-  // --------------------------------------------------------------------------
-  logic sat_pending;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      sat_pending <= 1'b0;
-      sat         <= 1'b0;
-    end else begin
-      if (sat_take) sat_pending <= ~|unsatisfied;
-      if (sat_load) sat <= sat_pending;
-    end
-  end
+  assign satisfied = ~|unsatisfied;
 
 endmodule

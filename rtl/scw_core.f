@@ -25,6 +25,7 @@ rtl/scw_rxalign.sv
 rtl/scw_perm.sv
 rtl/scw_cnp_msg.sv
 rtl/scw_cnp.sv
+rtl/scw_proc_ctl.sv
 rtl/scw_proc.sv
 rtl/scw_wmem_seg.sv
 rtl/scw_wmem.sv

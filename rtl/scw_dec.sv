@@ -7,6 +7,7 @@ module scw_dec
 (
     input logic clk,
     input logic rst,
+    input logic scan_en,
 
     scw_cfg_if.unit    cfg,
     scw_rxword_if.dst  rx,
@@ -83,12 +84,13 @@ module scw_dec
     scw_proc #(
         .PROC_INDEX(i)
     ) u_proc (
-        .clk (clk),
-        .rst (rst),
-        .cfg (cfg),
-        .port(proc_if[i]),
-        .prev(link[i]),
-        .next(link[i+1])
+        .clk    (clk),
+        .rst    (rst),
+        .scan_en(scan_en),
+        .cfg    (cfg),
+        .port   (proc_if[i]),
+        .prev   (link[i]),
+        .next   (link[i+1])
     );
   end
 

@@ -8,6 +8,8 @@ module scw_delay #(
 ) (
     input  logic             clk,
     input  logic             rst,
+    input  logic             write_en,
+    input  logic             read_en,
     input  logic [WIDTH-1:0] in,
     output logic [WIDTH-1:0] out
 );
@@ -19,6 +21,8 @@ module scw_delay #(
   // was written.
   localparam logic [ADDR_W-1:0] READ_BACK = ADDR_W'(DELAY - 1);
 
+  // The address runs on in every cycle, also while neither port is enabled,
+  // so every word keeps its delay. An output that was not read holds.
   logic [ADDR_W-1:0] write_ptr;
   logic [ADDR_W-1:0] read_ptr;
 
@@ -37,10 +41,10 @@ module scw_delay #(
       .WIDTH(WIDTH)
   ) u_ram (
       .clk  (clk),
-      .we   (1'b1),
+      .we   (write_en),
       .waddr(write_ptr),
       .wdata(in),
-      .re   (1'b1),
+      .re   (read_en),
       .raddr(read_ptr),
       .rdata(out)
   );

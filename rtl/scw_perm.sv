@@ -5,7 +5,10 @@
 module scw_perm
   import scw_pkg::*;
 (
-    input  logic                                  clk,
+    // Read, inverse-shift and sum stage clocks
+    input  logic                                  clk_read,
+    input  logic                                  clk_back,
+    input  logic                                  clk_sum,
     // Read side
     input  post_word_t  [NUM_MATS-1:0]            rd_post,
     input  logic        [   LANES-1:0][MAT_W-1:0] rd_mat,
@@ -87,7 +90,7 @@ module scw_perm
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_read) begin
     /*verilator unroll_disable*/
     for (int l = 0; l < LANES; l++) picked_q[l] <= picked[l];
     shift_q <= rd_shift;
@@ -133,7 +136,7 @@ module scw_perm
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_back) begin
     /*verilator unroll_disable*/
     for (int l = 0; l < LANES; l++) back_q[l] <= back[l][ROT_W];
     back_valid_q <= delta_valid;
@@ -196,7 +199,7 @@ module scw_perm
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk_sum) begin
     /*verilator unroll_disable*/
     for (int m = 0; m < NUM_MATS; m++) begin
       for (int a = 0; a < GROUP_COLS; a++) begin

@@ -9,6 +9,7 @@ module scw_proc
 ) (
     input logic            clk,
     input logic            rst,
+    input logic            scan_en,
           scw_cfg_if.unit  cfg,
           scw_proc_if.proc port,
           scw_link_if.dst  prev,
@@ -18,23 +19,14 @@ module scw_proc
   // --------------------------------------------------------------------------
   // Pipeline stages, in cycles after the read
   // --------------------------------------------------------------------------
-  localparam int LAST_PHASE = NUM_PHASES - 1;
   localparam int LAST_PROC = N_PROC - 1;
   localparam int OLD_STAGE = 1;
   localparam int ACC_STAGE = 2;
   localparam int FORM_STAGE = ACC_STAGE;
-  localparam int NEW_STAGE = ACC_STAGE + NUM_PHASES;
-  localparam int HOLD_STAGE = NUM_PHASES;
-  localparam int SAT_STAGE = 2 * NUM_PHASES - 1;
-  localparam int MSG_STAGE = 2 * NUM_PHASES + 1;
-  localparam int LOOKUP_STAGE = MSG_STAGE - 1;
+  localparam int LOOKUP_STAGE = 2 * NUM_PHASES;
+  localparam int MSG_STAGE = LOOKUP_STAGE + 1;
   localparam int LINK_STAGE = 3 * NUM_PHASES;
   localparam int WB_STAGE = 2 * NUM_PHASES + WB_LAG;
-
-  function automatic logic update(input logic valid, input logic skip,
-                                  input logic [ITER_W-1:0] iters);
-    return valid && !skip && (iters > ITER_W'(PROC_INDEX));
-  endfunction
 
   // Edges of masked matrices leave the lane table, mask bit m for Bm
   function automatic proc_lanes_t active_lanes(input group_lanes_t lanes,
@@ -50,51 +42,101 @@ module scw_proc
   endfunction
 
   // --------------------------------------------------------------------------
-  // Stage tags
+  // Stage tags and enables
   // --------------------------------------------------------------------------
-  logic     [WB_STAGE:1]              tag_valid;
   logic     [WB_STAGE:1][PHASE_W-1:0] tag_phase;
-  rb_desc_t [WB_STAGE:1]              tag_desc;
+  rb_desc_t [MSG_STAGE:1]             tag_desc;
+  logic                               satisfied;
+  logic                               hold_load;
+  logic                               new_load;
+  logic                               out_load;
+  logic                               link_load;
+  logic                               old_write;
+  logic                               new_write;
+  logic                               line_read;
+  logic                               link_write;
+  logic                               link_read;
+  logic                               gate_read;
+  logic                               gate_check;
+  logic                               gate_acc;
+  logic                               gate_hold;
+  logic                               gate_new;
+  logic                               gate_out;
+  logic                               gate_link;
+  logic                               gate_msg;
+  logic                               gate_delta;
+  logic                               gate_back;
+  logic                               gate_sum;
 
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      tag_valid <= '0;
-    end else begin
-      tag_valid <= {tag_valid[WB_STAGE-1:1], port.rd_valid};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    tag_phase <= {tag_phase[WB_STAGE-1:1], port.rd_phase};
-    tag_desc  <= {tag_desc[WB_STAGE-1:1], port.rd_desc};
-  end
-
-  // Row-part copies load once per slot, each in its own stage of phase 0 or 5
-  logic new_load;
-  logic new_update;
-  logic out_load;
-  logic link_load;
-  logic hold_load;
-  logic old_load;
-  logic sat_load;
-  logic form_update;
-  logic msg_enable;
-
-  assign new_load = tag_valid[NEW_STAGE] && (tag_phase[NEW_STAGE] == '0);
-  assign new_update = update(
-      tag_desc[NEW_STAGE].valid, tag_desc[NEW_STAGE].skip, tag_desc[NEW_STAGE].iters
+  scw_proc_ctl #(
+      .PROC_INDEX(PROC_INDEX)
+  ) u_ctl (
+      .clk       (clk),
+      .rst       (rst),
+      .rd_valid  (port.rd_valid),
+      .rd_phase  (port.rd_phase),
+      .rd_desc   (port.rd_desc),
+      .satisfied (satisfied),
+      .tag_phase (tag_phase),
+      .tag_desc  (tag_desc),
+      .hold_load (hold_load),
+      .new_load  (new_load),
+      .out_load  (out_load),
+      .link_load (link_load),
+      .old_write (old_write),
+      .new_write (new_write),
+      .line_read (line_read),
+      .link_write(link_write),
+      .link_read (link_read),
+      .gate_read (gate_read),
+      .gate_check(gate_check),
+      .gate_acc  (gate_acc),
+      .gate_hold (gate_hold),
+      .gate_new  (gate_new),
+      .gate_out  (gate_out),
+      .gate_link (gate_link),
+      .gate_msg  (gate_msg),
+      .gate_delta(gate_delta),
+      .gate_back (gate_back),
+      .gate_sum  (gate_sum),
+      .sat       (port.sat),
+      .wb_valid  (port.wb_valid),
+      .wb_phase  (port.wb_phase)
   );
-  assign out_load = tag_valid[MSG_STAGE-1] && (tag_phase[MSG_STAGE-1] == '0);
-  assign link_load = tag_valid[MSG_STAGE] && (tag_phase[MSG_STAGE] == PHASE_W'(LAST_PHASE));
-  assign hold_load = tag_valid[HOLD_STAGE] && (tag_phase[HOLD_STAGE] == '0);
-  assign old_load = tag_valid[2*NUM_PHASES] && (tag_phase[2*NUM_PHASES] == '0);
-  assign sat_load = tag_valid[SAT_STAGE] && (tag_phase[SAT_STAGE] == '0);
-  assign form_update = update(
-      tag_desc[OLD_STAGE].valid, tag_desc[OLD_STAGE].skip, tag_desc[OLD_STAGE].iters
-  );
-  assign msg_enable = tag_valid[LOOKUP_STAGE] && update(
-      tag_desc[LOOKUP_STAGE].valid, tag_desc[LOOKUP_STAGE].skip, tag_desc[LOOKUP_STAGE].iters
-  );
+
+  // --------------------------------------------------------------------------
+  // Clock gates
+  // --------------------------------------------------------------------------
+  logic gclk_read;
+  logic gclk_check;
+  logic gclk_acc;
+  logic gclk_hold;
+  logic gclk_new;
+  logic gclk_out;
+  logic gclk_link;
+  logic gclk_msg;
+  logic gclk_delta;
+  logic gclk_back;
+  logic gclk_sum;
+
+  assign gclk_read  = clk;
+  assign gclk_check = clk;
+  assign gclk_acc   = clk;
+  assign gclk_hold  = clk;
+  assign gclk_new   = clk;
+  assign gclk_out   = clk;
+  assign gclk_link  = clk;
+  assign gclk_msg   = clk;
+  assign gclk_delta = clk;
+  assign gclk_back  = clk;
+  assign gclk_sum   = clk;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_gates;
+  assign unused_gates = ^{gate_read, gate_check, gate_acc, gate_hold, gate_new, gate_out,
+                          gate_link, gate_msg, gate_delta, gate_back, gate_sum, scan_en,
+                          cfg.gate_open};
+  // verilator lint_on UNUSEDSIGNAL
 
   // --------------------------------------------------------------------------
   // Lane tables
@@ -124,11 +166,13 @@ module scw_proc
     rd_lanes = active_lanes(padded[port.rd_desc.slot][port.rd_phase], rd_mask);
     look_lanes =
         active_lanes(padded[tag_desc[LOOKUP_STAGE].slot][tag_phase[LOOKUP_STAGE]], look_mask);
-    for (int l = 0; l < LANES; l++) look_lanes[l].valid = look_lanes[l].valid && msg_enable;
   end
 
-  always_ff @(posedge clk) begin
-    msg_lanes   <= look_lanes;
+  always_ff @(posedge gclk_msg) begin
+    msg_lanes <= look_lanes;
+  end
+
+  always_ff @(posedge gclk_delta) begin
     delta_lanes <= msg_lanes;
   end
 
@@ -142,7 +186,7 @@ module scw_proc
   logic [LANES-1:0][MAT_W-1:0] delta_mat;
   logic [LANES-1:0][ROT_W-1:0] delta_shift;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk_read) begin
     for (int l = 0; l < LANES; l++) begin
       lane_valid_q[l] <= rd_lanes[l].valid;
       lane_row_q[l]   <= rd_lanes[l].row;
@@ -173,7 +217,9 @@ module scw_proc
   logic       [MSG_W:0] lane_delta[LANES][Z];
 
   scw_perm u_perm (
-      .clk        (clk),
+      .clk_read   (gclk_read),
+      .clk_back   (gclk_back),
+      .clk_sum    (gclk_sum),
       .rd_post    (port.rd_post),
       .rd_mat     (rd_mat),
       .rd_shift   (rd_shift),
@@ -192,15 +238,12 @@ module scw_proc
   logic         [MAG_W-1:0] old_mag    [Z][LANES];
   phase_signs_t             wb_old_neg;
   logic         [MAG_W-1:0] wb_old_mag [Z][LANES];
-  phase_signs_t             pass_signs;
-  rb_rows_t                 pass_rows;
 
   if (PROC_INDEX == 0) begin : g_zero_state
     // Processor 0 starts from the zero state, whose messages are all zero.
     always_comb begin
       /*verilator unroll_disable*/
       for (int z = 0; z < Z; z++) begin
-        pass_rows[z] = ZERO_CHECK_ROWS;
         for (int l = 0; l < LANES; l++) begin
           old_mag[z][l]    = '0;
           wb_old_mag[z][l] = '0;
@@ -209,11 +252,10 @@ module scw_proc
     end
     assign old_neg    = '0;
     assign wb_old_neg = '0;
-    assign pass_signs = '0;
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_prev;
-    assign unused_prev = ^{prev.rows, prev.signs, hold_load, old_load};
+    assign unused_prev = ^{prev.rows, prev.signs, hold_load, old_write, gclk_hold};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_received
     phase_signs_t rx_signs;
@@ -223,20 +265,28 @@ module scw_proc
 
     // The link rows stand from the cycle after the read of phase 0 to the
     // cycle after the read of phase 5, and are held for the write-back.
-    always_ff @(posedge clk) begin
+    always_ff @(posedge gclk_read) begin
       rx_signs <= prev.signs;
+    end
+
+    always_ff @(posedge gclk_hold) begin
       if (hold_load) held_rows <= prev.rows;
-      if (old_load) old_rows <= held_rows;
+    end
+
+    always_ff @(posedge gclk_out) begin
+      if (out_load) old_rows <= held_rows;
     end
 
     scw_delay #(
         .DELAY(MSG_STAGE - OLD_STAGE),
         .WIDTH($bits(phase_signs_t))
     ) u_old_signs (
-        .clk(clk),
-        .rst(rst),
-        .in (rx_signs),
-        .out(wb_old_signs)
+        .clk     (clk),
+        .rst     (rst),
+        .write_en(old_write),
+        .read_en (line_read),
+        .in      (rx_signs),
+        .out     (wb_old_signs)
     );
 
     scw_cnp_msg u_old_msg (
@@ -260,9 +310,6 @@ module scw_proc
         .neg       (wb_old_neg),
         .mag       (wb_old_mag)
     );
-
-    assign pass_signs = rx_signs;
-    assign pass_rows  = held_rows;
   end
 
   // --------------------------------------------------------------------------
@@ -274,21 +321,17 @@ module scw_proc
   scw_cnp #(
       .PROC_INDEX(PROC_INDEX)
   ) u_cnp (
-      .clk        (clk),
-      .rst        (rst),
-      .lane_post  (lane_post),
-      .old_neg    (old_neg),
-      .old_mag    (old_mag),
-      .lane_valid (lane_valid_q),
-      .lane_row   (lane_row_q),
-      .form_update(form_update),
-      .pass_signs (pass_signs),
-      .acc_phase  (tag_phase[ACC_STAGE]),
-      .sat_take   (new_load),
-      .sat_load   (sat_load),
-      .form_signs (form_signs),
-      .acc        (acc),
-      .sat        (port.sat)
+      .clk_check (gclk_check),
+      .clk_acc   (gclk_acc),
+      .lane_post (lane_post),
+      .old_neg   (old_neg),
+      .old_mag   (old_mag),
+      .lane_valid(lane_valid_q),
+      .lane_row  (lane_row_q),
+      .acc_phase (tag_phase[ACC_STAGE]),
+      .form_signs(form_signs),
+      .acc       (acc),
+      .satisfied (satisfied)
   );
 
   // --------------------------------------------------------------------------
@@ -299,8 +342,11 @@ module scw_proc
   rb_rows_t new_rows;
   rb_rows_t out_rows;
 
-  always_ff @(posedge clk) begin
-    if (new_load) new_rows <= new_update ? acc : pass_rows;
+  always_ff @(posedge gclk_new) begin
+    if (new_load) new_rows <= acc;
+  end
+
+  always_ff @(posedge gclk_out) begin
     if (out_load) out_rows <= new_rows;
   end
 
@@ -313,10 +359,12 @@ module scw_proc
       .DELAY(MSG_STAGE - FORM_STAGE),
       .WIDTH($bits(phase_signs_t))
   ) u_new_signs (
-      .clk(clk),
-      .rst(rst),
-      .in (form_signs),
-      .out(new_signs)
+      .clk     (clk),
+      .rst     (rst),
+      .write_en(new_write),
+      .read_en (line_read),
+      .in      (form_signs),
+      .out     (new_signs)
   );
 
   // The last processor has no one to pass its state to.
@@ -329,23 +377,27 @@ module scw_proc
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_link;
-    assign unused_link = link_load;
+    assign unused_link = ^{link_load, link_write, link_read, gclk_link};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_link
     rb_rows_t link_rows;
 
-    always_ff @(posedge clk) begin
+    always_ff @(posedge gclk_link) begin
       if (link_load) link_rows <= out_rows;
     end
 
+    // The link line takes the new line's output, which is only read once the
+    // stop is known, so a stopped row block writes nothing into it.
     scw_delay #(
-        .DELAY(LINK_STAGE - FORM_STAGE),
+        .DELAY(LINK_STAGE - MSG_STAGE),
         .WIDTH($bits(phase_signs_t))
     ) u_link_signs (
-        .clk(clk),
-        .rst(rst),
-        .in (form_signs),
-        .out(next.signs)
+        .clk     (clk),
+        .rst     (rst),
+        .write_en(link_write),
+        .read_en (link_read),
+        .in      (new_signs),
+        .out     (next.signs)
     );
 
     assign next.rows = link_rows;
@@ -375,7 +427,7 @@ module scw_proc
       .mag       (wb_new_mag)
   );
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge gclk_delta) begin
     /*verilator unroll_disable*/
     for (int z = 0; z < Z; z++) begin
       /*verilator unroll_disable*/
@@ -393,13 +445,5 @@ module scw_proc
       for (int l = 0; l < LANES; l++) lane_delta[l][z] = delta_q[z][l];
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Write-back strobe
-  // --------------------------------------------------------------------------
-  assign port.wb_valid = tag_valid[WB_STAGE] && update(
-      tag_desc[WB_STAGE].valid, tag_desc[WB_STAGE].skip, tag_desc[WB_STAGE].iters
-  );
-  assign port.wb_phase = tag_phase[WB_STAGE];
 
 endmodule

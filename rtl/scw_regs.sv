@@ -40,7 +40,7 @@ module scw_regs
   localparam logic [MEM_W-1:0] MEMORY_RESET = MEM_W'(MIN_MEMORY);
   localparam logic [MEM_W-1:0] MEMORY_LONG = MEM_W'(MAX_MEMORY);
 
-  localparam logic [DATA_W-1:0] CTRL_BITS = 32'h0000_0037;
+  localparam logic [DATA_W-1:0] CTRL_BITS = 32'h0000_0137;
   localparam logic [DATA_W-1:0] DEC_BITS = 32'h0000_130F;
   localparam logic [DATA_W-1:0] BUILD_VALUE = {18'd0, HISTOGRAM, TX_PATH, 4'(N_PROC), 8'(Z)};
 
@@ -540,6 +540,7 @@ module scw_regs
   assign cfg.iters         = dec_q[DEC_ITERS_LSB+:ITER_W];
   assign cfg.offset        = dec_q[DEC_OFFSET_LSB+:OFFSET_W];
   assign cfg.early_stop    = dec_q[DEC_EARLY_STOP];
+  assign cfg.gate_open     = ctrl_q[CTRL_GATE_OPEN];
   assign cfg.tx_en         = ctrl_q[CTRL_TX_EN];
   assign cfg.rx_en         = ctrl_q[CTRL_RX_EN];
   assign cfg.tx_start_slot = ctrl_q[CTRL_TX_SLOT];

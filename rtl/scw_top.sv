@@ -41,7 +41,10 @@ module scw_top
     // RX client
     output logic [CLIENT_W-1:0]        m_axis_tdata,
     output logic                       m_axis_tvalid,
-    output logic                       m_axis_tuser
+    output logic                       m_axis_tuser,
+
+    // Scan test
+    input  logic                       scan_en
 );
 
   // --------------------------------------------------------------------------
@@ -179,6 +182,7 @@ module scw_top
   scw_dec u_dec (
       .clk    (clk),
       .rst    (rx_rst),
+      .scan_en(scan_en),
       .cfg    (cfg),
       .rx     (rx_word),
       .arm    (switch_arm),

@@ -21,14 +21,16 @@ RTL := $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/scw_perm.sv \
        $(ROOT)/rtl/scw_cnp_msg.sv \
        $(ROOT)/rtl/scw_cnp.sv \
+       $(ROOT)/rtl/scw_proc_ctl.sv \
        $(ROOT)/rtl/scw_proc.sv
 
-SVA   := $(ROOT)/dv/sva/scw_proc_sva.sv
 HERE  := .
 
-# Slots per run at each circulant size
-SLOTS_40  := 240
-SLOTS_160 := 64
+# Slots per run and the second processor at each circulant size
+SLOTS_40   := 240
+SLOTS_160  := 64
+SECOND_40  := 1
+SECOND_160 := 11
 
 VERILATOR_FLAGS := --binary --timing --assert -Wall \
                    --x-assign unique --x-initial unique \
@@ -67,15 +69,16 @@ run: $(BUILD)/z$(Z)/Vtb_proc
 run-built:
 	$(BUILD)/z$(Z)/Vtb_proc +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +mode=$(MODE)
 
-$(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(HERE)/lint.vlt
+$(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(HERE)/lint.vlt
 	mkdir -p $(BUILD)/z$(Z)
 	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/z$(Z) -j 2 \
 	  +define+SCW_Z=$(Z) +define+SCW_N_PROC=12 +define+TB_SLOTS=$(SLOTS) \
-	  $(HERE)/lint.vlt $(RTL) $(SVA) $(HERE)/tb_proc.sv $(abspath proc_glue.c)
+	  +define+TB_SECOND_PROC=$(SECOND_$(Z)) \
+	  $(HERE)/lint.vlt $(RTL) $(HERE)/tb_proc.sv $(abspath proc_glue.c)
 
 # Lint the processor alone through its flat-port shell
 lint:
-	for index in 0 5; do \
+	for index in 0 5 11; do \
 	  verilator --lint-only -Wall +define+SCW_Z=$(Z) +define+SCW_N_PROC=12 -GPROC_INDEX=$$index \
 	    $(HERE)/lint.vlt $(RTL) $(HERE)/proc_lint_top.sv --top-module proc_lint_top || exit 1; \
 	done

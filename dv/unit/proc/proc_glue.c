@@ -49,10 +49,13 @@ typedef struct {
     unsigned char sign[PLACES];
 } cstate_t;
 
+/* The record flags prev_sat and stop are those that each processor sees */
 typedef struct {
-    int valid, slot, skip, mask[MATS], iters, offset;
+    int valid, slot, skip, mask[MATS], iters, offset, early_stop;
+    int prev_sat[DUTS], stop[DUTS];
     int post[MATS * COLS * MAX_Z];
     cstate_t st_in[MAX_Z];
+    int read[DUTS];
     int update[DUTS];
     int sat[DUTS];
     int delta[DUTS][MATS * COLS * MAX_Z];
@@ -77,6 +80,13 @@ static slot_t ring[RING];
 static int seen_offset[4], seen_mask[MASKS], seen_invalid, seen_skip, seen_prof[SLOTS];
 static int seen_iters_low, seen_iters_high, seen_after_mask, last_masked;
 static int seen_b3_delta[DUTS];
+
+/* Early stopping: stops per processor, stops of masked row blocks, row blocks
+   satisfied at processor 0 with stopping on, satisfied without a stop
+   although prev_sat was set (stopping off), row blocks stopped before the
+   second processor, and row blocks that it leaves idle for the iteration count */
+static int seen_stop[DUTS], seen_stop_masked, seen_first_sat, seen_sat_no_stop;
+static int seen_stopped_before, seen_idle_iters;
 
 /* -------------------------------------------------------------------------- */
 /* Random numbers                                                             */
@@ -361,25 +371,53 @@ static int message(const cstate_t *s, int row, int place, int offset)
     return (s->parity[row] ^ s->sign[place]) ? -mag : mag;
 }
 
+/* Every check of the row block has an even number of negative posteriors
+   over its unmasked edges */
+static int data_satisfied(const slot_t *t)
+{
+    for (int z = 0; z < z_size; z++) {
+        int read_parity[ROWS_MAX] = {0};
+        for (int place = 0; place < PLACES; place++) {
+            const lane_t *l = &lanes[t->slot][place / LANES][place % LANES];
+            int col = GROUP_COLS * (place / LANES) + (place % LANES) / COL_EDGES;
+            if (!l->valid || t->mask[l->mat]) continue;
+            read_parity[l->row] ^= t->post[(l->mat * COLS + col) * z_size + (z + l->shift) % z_size] < 0;
+        }
+        for (int j = 0; j < ROWS_MAX; j++)
+            if (read_parity[j]) return 0;
+    }
+    return 1;
+}
+
 /* One processor on one row block, from the rules of the decoder schedule:
    Q = L - R_old over every unmasked edge, min1, idx at the lowest place,
    min2, signs and row parity, then the write-back R_new - R_old summed per
-   matrix, column and bit. The satisfied flag is formed whether or not the
-   processor updates. */
-static void reference_update(const slot_t *t, int proc, cstate_t *st_out, int *delta, int *sat)
+   matrix, column and bit. A processor that reads the row block forms the
+   satisfied flag, and it stops the row block instead of updating it when
+   stopping is on and the record says that the processor before it found the
+   row block satisfied too. */
+static void reference_update(slot_t *t, int d, cstate_t *st_out, int *delta)
 {
     const prof_t *p = &prof[t->slot];
-    int update = t->valid && !t->skip && proc < t->iters;
-    int satisfied = 1;
+    int proc = proc_index[d];
+    int read = t->valid && !t->skip && !t->stop[d] && proc < t->iters;
+    int update;
+    int satisfied;
     int bits = COLS * z_size;
 
     memset(delta, 0, sizeof(int) * MATS * bits);
+    satisfied = data_satisfied(t);
+    t->read[d] = read;
+    t->sat[d] = read && satisfied;
+    update = read && !(t->early_stop && t->prev_sat[d] && t->sat[d]);
+    t->update[d] = update;
+    if (!update) return;
+
     for (int z = 0; z < z_size; z++) {
         cstate_t in;
         cstate_t out;
         int old_msg[PLACES];
         int q_neg[PLACES];
-        int read_parity[ROWS_MAX] = {0};
 
         if (proc == 0) zero_state(&in);
         else in = t->st_in[z];
@@ -389,7 +427,6 @@ static void reference_update(const slot_t *t, int proc, cstate_t *st_out, int *d
             out.min2[j] = MAG_MAX;
             out.idx[j] = PLACE_NONE;
         }
-
         for (int place = 0; place < PLACES; place++) {
             const lane_t *l = &lanes[t->slot][place / LANES][place % LANES];
             int col = GROUP_COLS * (place / LANES) + (place % LANES) / COL_EDGES;
@@ -402,7 +439,6 @@ static void reference_update(const slot_t *t, int proc, cstate_t *st_out, int *d
             if (mag > MAG_MAX) mag = MAG_MAX;
             q_neg[place] = q < 0;
             out.parity[l->row] ^= q < 0;
-            read_parity[l->row] ^= post < 0;
             if (mag < out.min1[l->row]) {
                 out.min2[l->row] = out.min1[l->row];
                 out.min1[l->row] = mag;
@@ -410,13 +446,6 @@ static void reference_update(const slot_t *t, int proc, cstate_t *st_out, int *d
             } else if (mag < out.min2[l->row]) {
                 out.min2[l->row] = mag;
             }
-        }
-        for (int j = 0; j < ROWS_MAX; j++)
-            if (read_parity[j]) satisfied = 0;
-
-        if (!update) {
-            st_out[z] = in;
-            continue;
         }
         for (int place = 0; place < PLACES; place++) {
             const lane_t *l = &lanes[t->slot][place / LANES][place % LANES];
@@ -429,7 +458,6 @@ static void reference_update(const slot_t *t, int proc, cstate_t *st_out, int *d
         }
         st_out[z] = out;
     }
-    *sat = satisfied;
 }
 
 /* -------------------------------------------------------------------------- */
@@ -450,6 +478,7 @@ void glue_make_slot(int u)
     mask_set = chance(40) ? 1 + below(MASKS - 1) : 0;
     t->iters = chance(5) ? below(16) : 1 + below(12);
     t->offset = below(4);
+    t->early_stop = chance(50);
 
     /* The first slots visit every mask set once, with one invalid and one
        skipped row block among them */
@@ -460,12 +489,14 @@ void glue_make_slot(int u)
         mask_set = u;
         t->iters = (u & 1) ? 12 : 3;
         t->offset = (u + (u >> 2)) & 3;
+        t->early_stop = 0;
     }
 
     /* Then come four chain starts, two under each profile, each three masked
        row blocks followed by two unmasked ones. The second of each pair
        lowers the iteration count to 3, so that processor 0 updates where the
-       second processor passes the state through. */
+       second processor may be idle. The first two row blocks of each chain
+       start are codewords with stopping on. */
     if (u >= MASKS && u < MASKS + 20) {
         static const int chain_masks[5] = {7, 6, 4, 0, 0};
         int i = u - MASKS;
@@ -475,6 +506,21 @@ void glue_make_slot(int u)
         mask_set = chain_masks[i % 5];
         t->iters = (i / 5) & 1 ? 3 : 12;
         t->offset = (i + 2) & 3;
+        t->early_stop = i % 5 < 2;
+        if (i % 5 < 2) style = 6;
+    }
+
+    /* Then one row block each: a codeword whose record says satisfied, one
+       with a few flipped bits, a codeword with prev_sat clear, one already
+       stopped, and one with the iteration count at the second processor */
+    if (u >= MASKS + 20 && u < MASKS + 25) {
+        int i = u - MASKS - 20;
+        t->valid = 1;
+        t->skip = 0;
+        t->iters = i == 4 ? proc_index[1] : 12;
+        t->early_stop = 1;
+        style = i == 1 ? 7 : 6;
+        mask_set = 0;
     }
 
     t->mask[0] = 0;
@@ -497,15 +543,44 @@ void glue_make_slot(int u)
     }
     for (int z = 0; z < z_size; z++) random_state(t->slot, &t->st_in[z]);
 
+    /* Processor 0 sees both flags clear. Processor 1 sees the result of
+       processor 0 on the same posteriors, and a later one sees flags that a
+       run of the processors before it could have left. */
+    {
+        int p = proc_index[1];
+        int eligible = t->valid && !t->skip && t->iters > p - 1;
+        int directed = u >= MASKS + 20 && u < MASKS + 25 ? u - MASKS - 20 : -1;
+        int data_sat = data_satisfied(t);
+        t->prev_sat[0] = 0;
+        t->stop[0] = 0;
+        if (p == 1) {
+            t->stop[1] = 0;
+            t->prev_sat[1] = eligible && data_sat;
+        } else {
+            t->stop[1] = t->early_stop && eligible && (directed == 3 || (directed < 0 && chance(12)));
+            if (t->stop[1]) t->prev_sat[1] = chance(50);
+            else if (directed == 0 || directed == 1) t->prev_sat[1] = eligible;
+            else if (directed == 2) t->prev_sat[1] = 0;
+            else t->prev_sat[1] = eligible && chance(data_sat ? 70 : 15);
+        }
+    }
+
     for (int d = 0; d < DUTS; d++) {
-        t->update[d] = t->valid && !t->skip && proc_index[d] < t->iters;
-        reference_update(t, proc_index[d], t->st_out[d], t->delta[d], &t->sat[d]);
+        reference_update(t, d, t->st_out[d], t->delta[d]);
+        if (t->read[d] && !t->update[d]) {
+            seen_stop[d]++;
+            if (mask_set) seen_stop_masked++;
+        }
         for (int i = 3 * COLS * z_size; i < cells; i++)
             if (t->delta[d][i]) {
                 seen_b3_delta[d]++;
                 break;
             }
     }
+    seen_first_sat += t->early_stop && t->sat[0];
+    seen_sat_no_stop += !t->early_stop && t->prev_sat[1] && t->sat[1];
+    seen_stopped_before += t->stop[1];
+    seen_idle_iters += t->valid && !t->skip && !t->stop[1] && t->iters <= proc_index[1];
 }
 
 int glue_desc(int u, int field)
@@ -520,6 +595,17 @@ int glue_desc(int u, int field)
     case 5: return t->iters;
     case 6: return t->offset;
     default: return t->mask[3];
+    }
+}
+
+/* Record flags seen by one processor: early_stop, prev_sat, stop */
+int glue_flag(int u, int dut, int field)
+{
+    const slot_t *t = &ring[u & (RING - 1)];
+    switch (field) {
+    case 0: return t->early_stop;
+    case 1: return t->prev_sat[dut];
+    default: return t->stop[dut];
     }
 }
 
@@ -562,6 +648,13 @@ int glue_summary(void)
     missing += !seen_invalid + !seen_skip + !seen_prof[0] + !seen_prof[1];
     missing += !seen_iters_high + !seen_iters_low + !seen_after_mask;
     missing += !seen_b3_delta[0] + !seen_b3_delta[1];
+    printf("stops %d and %d (%d masked), satisfied at processor 0 with stopping on %d, "
+           "satisfied with prev_sat and stopping off %d, stopped before %d, idle %d\n",
+           seen_stop[0], seen_stop[1], seen_stop_masked, seen_first_sat, seen_sat_no_stop,
+           seen_stopped_before, seen_idle_iters);
+    missing += seen_stop[0] != 0;
+    missing += !seen_stop[1] + !seen_stop_masked + !seen_first_sat + !seen_sat_no_stop;
+    missing += !seen_idle_iters + (proc_index[1] >= 2 && !seen_stopped_before);
     fflush(stdout);
     return missing;
 }
@@ -569,6 +662,11 @@ int glue_summary(void)
 /* -------------------------------------------------------------------------- */
 /* Reference results                                                          */
 /* -------------------------------------------------------------------------- */
+
+int glue_exp_read(int u, int dut)
+{
+    return ring[u & (RING - 1)].read[dut];
+}
 
 int glue_exp_update(int u, int dut)
 {

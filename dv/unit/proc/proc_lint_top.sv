@@ -9,6 +9,8 @@ module proc_lint_top
 ) (
     input  logic                        clk,
     input  logic                        rst,
+    input  logic                        scan_en,
+    input  logic                        gate_open,
     input  profile_t     [         1:0] prof,
     input  logic                        rd_valid,
     input  logic         [ PHASE_W-1:0] rd_phase,
@@ -39,6 +41,7 @@ module proc_lint_top
   assign cfg.tx_start_slot = 1'b0;
   assign cfg.tx_rst        = 1'b0;
   assign cfg.rx_rst        = 1'b0;
+  assign cfg.gate_open     = gate_open;
 
   // Processor port
   assign port.rd_valid     = rd_valid;
@@ -59,12 +62,13 @@ module proc_lint_top
   scw_proc #(
       .PROC_INDEX(PROC_INDEX)
   ) u_proc (
-      .clk (clk),
-      .rst (rst),
-      .cfg (cfg.unit),
-      .port(port.proc),
-      .prev(prev.dst),
-      .next(next.src)
+      .clk    (clk),
+      .rst    (rst),
+      .scan_en(scan_en),
+      .cfg    (cfg.unit),
+      .port   (port.proc),
+      .prev   (prev.dst),
+      .next   (next.src)
   );
 
 endmodule
