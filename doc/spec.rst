@@ -659,8 +659,7 @@ own read stage, which carries the same values.
 Register      Processor  Contents                    Cycles    Read by
 ============  =========  ==========================  ========  ======================================
 Accumulator   i          rows being updated          3 to 8    new register
-New           i          new rows, or received rows  9 to 14   outgoing register
-                         when the update is skipped
+New           i          new rows                    9 to 14   outgoing register
 Outgoing      i          copy of the new rows        13 to 18  own write-back of words 0 to 5
 Link          i          copy of the outgoing rows   19 to 24  old messages of the read at i+1
 Held          i+1        copy of the link            25 to 30  new register of i+1, old register
@@ -668,8 +667,7 @@ Old           i+1        copy of the held rows       31 to 36  write-back of pro
 ============  =========  ==========================  ========  ======================================
 
 The signs of phase k are formed in cycle k + 1, as the sign bits of Q of the
-16 lanes, or as the received signs of the same phase when the processor does
-not update. They then pass along delay lines, so that the sign of lane l of
+16 lanes. They then pass along delay lines, so that the sign of lane l of
 phase k always sits at the same bit and no lane selects among places. Each
 delay line is a RAM with one read and one write port that writes one word of
 16Z bits and reads one back every cycle. The delay lines are listed below.
@@ -678,13 +676,15 @@ delay line is a RAM with one read and one write port that writes one word of
 Line       Processor  Input                Delay  Output
 =========  =========  ===================  =====  ===========================================
 New        i          signs formed         11     new messages of the own write-back, k + 13
-Link       i          signs formed         16     link to processor i+1, k + 18
+Link       i          new line output      5      link to processor i+1, k + 18
 Old        i+1        signs received       12     old messages of the write-back of i+1, k + 31
 =========  =========  ===================  =====  ===========================================
 
 The formed signs are registered in cycle k + 2 and the received signs in cycle
 k + 19, one cycle after the link delivers them, which is where the delays
-start. Empty lanes and masked edges carry the sign 0.
+start. The link line starts from the new line output in cycle k + 13, after
+the stop is known, so that a stopped row block is never written into it.
+Empty lanes and masked edges carry the sign 0.
 
 Each processor passes the row part and the signs directly to the next one
 through the link signals listed below. Processor 0 starts every update from
@@ -703,10 +703,74 @@ Signal     Width   Meaning
 
 The sign lines are the compressed check messages that the requirements place
 in SRAM macros. At Z = 40 a line takes 14 macros of 32 words by 46 bits, and
-56 at Z = 160, each filled to its delay of 11 to 16 words. The row part stays
+56 at Z = 160, each filled to its delay of 5 to 12 words. The row part stays
 in registers, because every lane reads it whole in every cycle. A copy in
 macros would need Z words of 64 bits read at once, one macro per check, each
 holding a single word.
+
+A processor works only on the row blocks that it reads (section 5.3), and
+its pipeline registers are clocked only for them. Two tags travel with every
+word on the free-running clock. The read tag is set for a word of a row block
+that the processor reads, in stages 1 to 9. The update tag is the read tag
+less a stop, in stages 10 to 17. The stop is decided in stage 9, where the
+satisfied result of the read has been registered in cycle 8 together with
+the new rows, so that a stopping processor runs its read, check and
+accumulator stages and loads its new register, but none of the stages after
+it. Processor i therefore enables no gate and no delay-line port for a row
+block that it does not read, which includes every row block when i is at or
+above the iteration count.
+
+The registers that carry row-block work are grouped by stage, and each group
+is clocked through one clock gate. A gate's enable is the tag of the stage
+before the group, taken from a flip-flop, so the gate opens in exactly the
+cycles in which the group takes a word of a row block that is read or
+updated. The copy registers keep their load enables, which already carry the
+tag, and the pipeline registers load on every clock edge that reaches them.
+The groups are listed below, with k the phase of the word at the tag stage.
+
+========  ======================================================  ========================
+Group     Registers                                               Gate enable
+========  ======================================================  ========================
+Read      clamped lane words, shifts, lane valid and row,         read at the port
+          received signs
+Check     limited magnitudes, formed signs, posterior signs,      read, stage 1
+          row flags
+Acc       accumulator, read parity                                read, stage 2
+Hold      held rows (i > 0)                                       read, stage 6, k = 0
+New       new rows                                                read, stage 8, k = 0
+Out       outgoing rows, old rows (i > 0)                         update, stage 12, k = 0
+Link      link rows (i < N_PROC - 1)                              update, stage 13, k = 5
+Msg       write-back lane table                                   update, stage 12
+Delta     lane deltas, lane table                                 update, stage 13
+Back      inverse-shifted deltas, lane valid and matrix           update, stage 14
+Sum       write-back word                                         update, stage 15
+========  ======================================================  ========================
+
+A gated register holds whatever it last took, so every consumer is
+qualified by an ungated tag. The write-back strobe is the update tag of stage
+16, the satisfied flag is cleared for a row block that was not read, and the
+next processor reads the link only for a row block that this one updated.
+The accumulator restarts at phase 0, so it never carries a row block that was
+not read into the next one.
+
+The delay lines are macros on the free-running clock. Their write and read
+enables follow the tags, while their address counters run on in every cycle,
+so every word keeps its delay. The enables are listed below.
+
+=========  ===================  ===================
+Line       Write enable         Read enable
+=========  ===================  ===================
+New        read, stage 2        update, stage 12
+Link       update, stage 13     update, stage 17
+Old        read, stage 1        update, stage 12
+=========  ===================  ===================
+
+Every gate has a test enable that holds it open. It is asserted while the
+``scan_en`` input is high or the ``CTRL.GATE_OPEN`` bit is set, the bit taken
+through one register. Because every register keeps its load enable and every
+consumer its tag, a gate held open changes no decoded value or counter. The
+stage tags, the descriptors, the satisfied flag and the delay-line address
+counters stay on the free-running clock.
 
 6.2 Window memory and entry delay
 ---------------------------------

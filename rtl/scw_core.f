@@ -16,6 +16,7 @@ rtl/scw_event_if.sv
 rtl/scw_statrd_if.sv
 rtl/scw_entry_if.sv
 rtl/scw_ram_1r1w.sv
+rtl/scw_clkgate.sv
 rtl/scw_delay.sv
 rtl/scw_regs_load.sv
 rtl/scw_regs.sv

@@ -107,36 +107,93 @@ module scw_proc
   // --------------------------------------------------------------------------
   // Clock gates
   // --------------------------------------------------------------------------
+  // Each stage group has its own gate. Every register behind a gate keeps
+  // its load enable, so a gate held open for scan or debug changes no value.
+  logic gate_open_q;
+  logic test_enable;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      gate_open_q <= 1'b0;
+    end else begin
+      gate_open_q <= cfg.gate_open;
+    end
+  end
+
+  assign test_enable = scan_en | gate_open_q;
+
   logic gclk_read;
   logic gclk_check;
   logic gclk_acc;
-  logic gclk_hold;
   logic gclk_new;
   logic gclk_out;
-  logic gclk_link;
   logic gclk_msg;
   logic gclk_delta;
   logic gclk_back;
   logic gclk_sum;
 
-  assign gclk_read  = clk;
-  assign gclk_check = clk;
-  assign gclk_acc   = clk;
-  assign gclk_hold  = clk;
-  assign gclk_new   = clk;
-  assign gclk_out   = clk;
-  assign gclk_link  = clk;
-  assign gclk_msg   = clk;
-  assign gclk_delta = clk;
-  assign gclk_back  = clk;
-  assign gclk_sum   = clk;
+  scw_clkgate u_gate_read (
+      .clk        (clk),
+      .enable     (gate_read),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_read)
+  );
 
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_gates;
-  assign unused_gates = ^{gate_read, gate_check, gate_acc, gate_hold, gate_new, gate_out,
-                          gate_link, gate_msg, gate_delta, gate_back, gate_sum, scan_en,
-                          cfg.gate_open};
-  // verilator lint_on UNUSEDSIGNAL
+  scw_clkgate u_gate_check (
+      .clk        (clk),
+      .enable     (gate_check),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_check)
+  );
+
+  scw_clkgate u_gate_acc (
+      .clk        (clk),
+      .enable     (gate_acc),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_acc)
+  );
+
+  scw_clkgate u_gate_new (
+      .clk        (clk),
+      .enable     (gate_new),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_new)
+  );
+
+  scw_clkgate u_gate_out (
+      .clk        (clk),
+      .enable     (gate_out),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_out)
+  );
+
+  scw_clkgate u_gate_msg (
+      .clk        (clk),
+      .enable     (gate_msg),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_msg)
+  );
+
+  scw_clkgate u_gate_delta (
+      .clk        (clk),
+      .enable     (gate_delta),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_delta)
+  );
+
+  scw_clkgate u_gate_back (
+      .clk        (clk),
+      .enable     (gate_back),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_back)
+  );
+
+  scw_clkgate u_gate_sum (
+      .clk        (clk),
+      .enable     (gate_sum),
+      .test_enable(test_enable),
+      .gated_clk  (gclk_sum)
+  );
 
   // --------------------------------------------------------------------------
   // Lane tables
@@ -255,13 +312,21 @@ module scw_proc
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_prev;
-    assign unused_prev = ^{prev.rows, prev.signs, hold_load, old_write, gclk_hold};
+    assign unused_prev = ^{prev.rows, prev.signs, hold_load, old_write, gate_hold};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_received
     phase_signs_t rx_signs;
     phase_signs_t wb_old_signs;
     rb_rows_t     held_rows;
     rb_rows_t     old_rows;
+    logic         gclk_hold;
+
+    scw_clkgate u_gate_hold (
+        .clk        (clk),
+        .enable     (gate_hold),
+        .test_enable(test_enable),
+        .gated_clk  (gclk_hold)
+    );
 
     // The link rows stand from the cycle after the read of phase 0 to the
     // cycle after the read of phase 5, and are held for the write-back.
@@ -377,10 +442,18 @@ module scw_proc
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_link;
-    assign unused_link = ^{link_load, link_write, link_read, gclk_link};
+    assign unused_link = ^{link_load, link_write, link_read, gate_link};
     // verilator lint_on UNUSEDSIGNAL
   end else begin : g_link
     rb_rows_t link_rows;
+    logic     gclk_link;
+
+    scw_clkgate u_gate_link (
+        .clk        (clk),
+        .enable     (gate_link),
+        .test_enable(test_enable),
+        .gated_clk  (gclk_link)
+    );
 
     always_ff @(posedge gclk_link) begin
       if (link_load) link_rows <= out_rows;

@@ -12,11 +12,13 @@ MODE   ?= 0
 
 RTL := $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/macros/fakeregfile_64x64.sv \
+       $(ROOT)/rtl/macros/ICGx1_ASAP7_75t_R.sv \
        $(ROOT)/rtl/scw_pkg.sv \
        $(ROOT)/rtl/scw_cfg_if.sv \
        $(ROOT)/rtl/scw_proc_if.sv \
        $(ROOT)/rtl/scw_link_if.sv \
        $(ROOT)/rtl/scw_ram_1r1w.sv \
+       $(ROOT)/rtl/scw_clkgate.sv \
        $(ROOT)/rtl/scw_delay.sv \
        $(ROOT)/rtl/scw_perm.sv \
        $(ROOT)/rtl/scw_cnp_msg.sv \
