@@ -11,9 +11,9 @@ module scw_cnp
     input  logic                                  clk_check,
     input  logic                                  clk_acc,
     // Stage 1
-    input  lane_post_t                            lane_post  [LANES][    Z],
+    input  lane_post_t                            lane_post [LANES][    Z],
     input  phase_signs_t                          old_neg,
-    input  logic         [  MAG_W-1:0]            old_mag    [    Z][LANES],
+    input  logic         [  MAG_W-1:0]            old_mag   [    Z][LANES],
     input  logic         [  LANES-1:0]            lane_valid,
     input  logic         [  LANES-1:0][ROW_W-1:0] lane_row,
     // Stage 2

@@ -44,29 +44,29 @@ module scw_proc
   // --------------------------------------------------------------------------
   // Stage tags and enables
   // --------------------------------------------------------------------------
-  logic     [WB_STAGE:1][PHASE_W-1:0] tag_phase;
-  rb_desc_t [MSG_STAGE:1]             tag_desc;
-  logic                               satisfied;
-  logic                               hold_load;
-  logic                               new_load;
-  logic                               out_load;
-  logic                               link_load;
-  logic                               old_write;
-  logic                               new_write;
-  logic                               line_read;
-  logic                               link_write;
-  logic                               link_read;
-  logic                               gate_read;
-  logic                               gate_check;
-  logic                               gate_acc;
-  logic                               gate_hold;
-  logic                               gate_new;
-  logic                               gate_out;
-  logic                               gate_link;
-  logic                               gate_msg;
-  logic                               gate_delta;
-  logic                               gate_back;
-  logic                               gate_sum;
+  logic     [ WB_STAGE:1][PHASE_W-1:0] tag_phase;
+  rb_desc_t [MSG_STAGE:1]              tag_desc;
+  logic                                satisfied;
+  logic                                hold_load;
+  logic                                new_load;
+  logic                                out_load;
+  logic                                link_load;
+  logic                                old_write;
+  logic                                new_write;
+  logic                                line_read;
+  logic                                link_write;
+  logic                                link_read;
+  logic                                gate_read;
+  logic                                gate_check;
+  logic                                gate_acc;
+  logic                                gate_hold;
+  logic                                gate_new;
+  logic                                gate_out;
+  logic                                gate_link;
+  logic                                gate_msg;
+  logic                                gate_delta;
+  logic                                gate_back;
+  logic                                gate_sum;
 
   scw_proc_ctl #(
       .PROC_INDEX(PROC_INDEX)
