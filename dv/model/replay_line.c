@@ -547,6 +547,7 @@ int main(int argc, char **argv)
         scw_ref_prof_reference(id, z, &p);
         for (int iters = 4; iters <= 8; iters++) {
             scw_chainsim_cfg_t cfg;
+            memset(&cfg, 0, sizeof(cfg));
             cfg.prof = &p;
             cfg.z = z;
             cfg.n_proc = N_PROC;

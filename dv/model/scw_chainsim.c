@@ -26,6 +26,11 @@ static void tally(const scw_chainsim_cfg_t *cfg, const scw_exit_t *out, const se
     int z = cfg->z;
     int errors = 0;
 
+    if (out->desc.valid && !out->desc.skip) {
+        res->row_blocks++;
+        res->reads += out->reads;
+        res->updates += out->updates;
+    }
     if (!out->tag.valid || !sent->valid || out->tag.term) return;
     for (int b = 0; b < k * z; b++) errors += out->hard[b] != sent->bits[b];
     res->bits += k * z;
@@ -62,6 +67,8 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
     if (floating) memset(floating, 0, sizeof(*floating));
     if (win_fixed) scw_win_set_prof(win_fixed, 0, p);
     if (win_float) scw_win_set_prof(win_float, 0, p);
+    if (win_fixed && cfg->stop_run) scw_win_set_stop_run(win_fixed, cfg->stop_run);
+    if (win_float && cfg->stop_run) scw_win_set_stop_run(win_float, cfg->stop_run);
     for (int i = 0; i < ring; i++) sent[i].bits = (unsigned char *)calloc((size_t)size, 1);
     for (int m = 0; m < 3; m++) prev[m] = (unsigned char *)calloc((size_t)size, 1);
 
@@ -112,8 +119,10 @@ void scw_chainsim_run(const scw_chainsim_cfg_t *cfg, scw_chainsim_result_t *fixe
             desc.offset = cfg->offset;
         }
 
+        desc.early_stop = desc.valid && cfg->early_stop;
         if (win_fixed && scw_win_step(win_fixed, &tag, &desc, llr, NULL, llr, &out))
             tally(cfg, &out, &sent[out.number % ring], fixed);
+        desc.early_stop = desc.valid && cfg->early_stop_float;
         if (win_float && scw_win_step(win_float, &tag, &desc, NULL, real, llr, &out))
             tally(cfg, &out, &sent[out.number % ring], floating);
     }

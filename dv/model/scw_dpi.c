@@ -363,10 +363,10 @@ void scw_dpi_rx_set_slot(int h, int slot, int id, int valid)
     if (rx) scw_rx_set_slot(rx, slot, profile_of(id), valid);
 }
 
-void scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset)
+void scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset, int early_stop)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
-    if (rx) scw_rx_set_dec(rx, in_word, iters, offset);
+    if (rx) scw_rx_write_dec(rx, in_word, iters, offset, early_stop);
 }
 
 static void rx_push(int h, int timed, long long cycle, const svBitVecVal *llr, int valid)
@@ -445,6 +445,24 @@ long long scw_dpi_rx_hist(int h, int bin)
 {
     scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
     return rx ? (long long)scw_rx_hist(rx, bin) : 0;
+}
+
+int scw_dpi_rx_stop_count(int h, int proc)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (int)scw_rx_stop_count(rx, proc) : 0;
+}
+
+long long scw_dpi_rx_reads(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (long long)scw_rx_reads(rx) : 0;
+}
+
+long long scw_dpi_rx_updates(int h)
+{
+    scw_rx_t *rx = (scw_rx_t *)object_of(h, KIND_RX);
+    return rx ? (long long)scw_rx_updates(rx) : 0;
 }
 
 void scw_dpi_rx_count_at(int h, int word, long long cycle, long long amount)

@@ -101,7 +101,7 @@ int       scw_dpi_chan_word(int h, const svBitVecVal *line, svBitVecVal *llr);
 
 int       scw_dpi_rx_new(int z, int n_proc);
 void      scw_dpi_rx_set_slot(int h, int slot, int id, int valid);
-void      scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset);
+void      scw_dpi_rx_set_dec(int h, long long in_word, int iters, int offset, int early_stop);
 void      scw_dpi_rx_push(int h, const svBitVecVal *llr, int valid);
 void      scw_dpi_rx_reset(int h);
 
@@ -118,10 +118,17 @@ int       scw_dpi_rx_pop(int h, svBitVecVal *data, int *marked, int *at_risk,
 /* Releases the blocks held up to their delivery cycle, at the end of a run */
 void      scw_dpi_rx_drain(int h);
 
-/* Counter word 0 to 12 as in the snapshot (0 and 2 give whole 48-bit
+/* Counter word 0 to 14 as in the snapshot (0 and 2 give whole 48-bit
    values, 1 and 3 give the upper 16 bits), histogram bin 0 to N_PROC */
 long long scw_dpi_rx_counter(int h, int word);
 long long scw_dpi_rx_hist(int h, int bin);
+
+/* Over the row blocks that the histogram counted so far: those stopped at
+   processor proc, and the totals of reads and of updates (UPDATES before
+   its saturation and clears) */
+int       scw_dpi_rx_stop_count(int h, int proc);
+long long scw_dpi_rx_reads(int h);
+long long scw_dpi_rx_updates(int h);
 
 /* Counter snapshots, see scw_rx_snapshot: a port transfer of word 11, 12 or
    13 in its cycle, a snapshot by the cycle at whose end it is taken, the

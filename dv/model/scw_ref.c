@@ -168,14 +168,13 @@ int scw_ref_msg(const scw_prof_t *p, const scw_cstate_t *s, int m, int j,
     return state_msg(s, j, edge, f);
 }
 
-void scw_ref_update(const scw_prof_t *p, int z, int proc_index, int valid,
-                    int skip, int iters, int offset, int mask_b1, int mask_b2,
-                    int mask_b3, const int *post, const scw_cstate_t *st_in,
-                    scw_cstate_t *st_out, int *delta, int *sat)
+static void update_core(const scw_prof_t *p, int z, int proc_index, int update,
+                        int stop_armed, int offset, int mask_b1, int mask_b2,
+                        int mask_b3, const int *post, const scw_cstate_t *st_in,
+                        scw_cstate_t *st_out, int *delta, int *sat)
 {
     edge_t list[SCW_EDGES_MAX + 16];
     int count = edge_list(p, mask_b1, mask_b2, mask_b3, list);
-    int update = valid && !skip && proc_index < iters;
     int satisfied = 1;
     size_t cells = (size_t)(count > 0 ? count : 1) * z;
     signed char *old_msg = (signed char *)malloc(cells);
@@ -228,6 +227,7 @@ void scw_ref_update(const scw_prof_t *p, int z, int proc_index, int valid,
     }
     for (int i = 0; i < SCW_ROWS_MAX * z; i++)
         if (read_sign[i]) satisfied = 0;
+    if (stop_armed && satisfied) update = 0;
 
     /* New state and write-back */
     if (update) {
@@ -268,6 +268,24 @@ void scw_ref_update(const scw_prof_t *p, int z, int proc_index, int valid,
     free(idx);
     free(parity);
     free(read_sign);
+}
+
+void scw_ref_update(const scw_prof_t *p, int z, int proc_index, int valid,
+                    int skip, int iters, int offset, int mask_b1, int mask_b2,
+                    int mask_b3, const int *post, const scw_cstate_t *st_in,
+                    scw_cstate_t *st_out, int *delta, int *sat)
+{
+    update_core(p, z, proc_index, valid && !skip && proc_index < iters, 0, offset, mask_b1,
+                mask_b2, mask_b3, post, st_in, st_out, delta, sat);
+}
+
+void scw_ref_update_stop(const scw_prof_t *p, int z, int proc_index, int stop_armed,
+                         int offset, int mask_b1, int mask_b2, int mask_b3,
+                         const int *post, const scw_cstate_t *st_in,
+                         scw_cstate_t *st_out, int *delta, int *sat)
+{
+    update_core(p, z, proc_index, 1, stop_armed, offset, mask_b1, mask_b2, mask_b3, post,
+                st_in, st_out, delta, sat);
 }
 
 /* -------------------------------------------------------------------------- */

@@ -88,6 +88,14 @@ void scw_ref_update(const scw_prof_t *p, int z, int proc_index, int valid,
                     int mask_b3, const int *post, const scw_cstate_t *st_in,
                     scw_cstate_t *st_out, int *delta, int *sat);
 
+/* A processor that reads the row block. It updates unless stop_armed is set
+   and the row block is satisfied, in which case delta is all 0 and st_out
+   is the state it received. */
+void scw_ref_update_stop(const scw_prof_t *p, int z, int proc_index, int stop_armed,
+                         int offset, int mask_b1, int mask_b2, int mask_b3,
+                         const int *post, const scw_cstate_t *st_in,
+                         scw_cstate_t *st_out, int *delta, int *sat);
+
 /* Message of state s to edge (m, j, c) at its own check, for offset f */
 int scw_ref_msg(const scw_prof_t *p, const scw_cstate_t *s, int m, int j,
                 int c, int f);

@@ -68,6 +68,7 @@ typedef struct {
     long long in_word;
     int       iters;
     int       offset;
+    int       early_stop;
 } dec_change_t;
 
 /* Position after the window exit */
@@ -214,6 +215,9 @@ struct scw_rx {
     /* Counters and status */
     unsigned long long cnt[SCW_CNT_WORDS + 1];
     unsigned long long *hist;
+    unsigned long long *stops;
+    unsigned long long reads;
+    unsigned long long updates;
     event_t       *events;
     long long      event_count;
     long long      event_size;
@@ -283,7 +287,8 @@ static void drop_events(scw_rx_t *rx, int (*chosen)(int word), long long last)
 
 static int exit_word(int word)
 {
-    return word == SCW_CNT_CORR || word == SCW_CNT_DEC || (word >= HIST_WORD && word < ERR_WORD);
+    return word == SCW_CNT_CORR || word == SCW_CNT_DEC || word == SCW_CNT_UPDATES ||
+           (word >= HIST_WORD && word < ERR_WORD);
 }
 
 static int judge_word(int word)
@@ -394,6 +399,7 @@ scw_rx_t *scw_rx_new(int z, int n_proc)
         rx->frames[i].info = (unsigned char *)calloc((size_t)SCW_POS_PER_FRAME * size, 1);
     rx->queue = (queued_t *)calloc(BLOCK_RING, sizeof(queued_t));
     rx->hist = (unsigned long long *)calloc((size_t)n_proc + 1, sizeof(unsigned long long));
+    rx->stops = (unsigned long long *)calloc((size_t)n_proc, sizeof(unsigned long long));
     rx->dec_size = 16;
     rx->dec = (dec_change_t *)calloc((size_t)rx->dec_size, sizeof(dec_change_t));
     rx->dec[0].in_word = LLONG_MIN;
@@ -422,6 +428,7 @@ void scw_rx_free(scw_rx_t *rx)
     free(rx->channel);
     free(rx->queue);
     free(rx->hist);
+    free(rx->stops);
     free(rx->dec);
     free(rx->events);
     free(rx->snaps);
@@ -443,6 +450,11 @@ void scw_rx_set_slot(scw_rx_t *rx, int slot, const scw_prof_t *p, int valid)
 
 void scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset)
 {
+    scw_rx_write_dec(rx, in_word, iters, offset, 0);
+}
+
+void scw_rx_write_dec(scw_rx_t *rx, long long in_word, int iters, int offset, int early_stop)
+{
     if (rx->dec_count == rx->dec_size) {
         rx->dec_size *= 2;
         rx->dec = (dec_change_t *)realloc(rx->dec, sizeof(dec_change_t) * (size_t)rx->dec_size);
@@ -450,12 +462,13 @@ void scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset)
     rx->dec[rx->dec_count].in_word = in_word;
     rx->dec[rx->dec_count].iters = iters;
     rx->dec[rx->dec_count].offset = offset;
+    rx->dec[rx->dec_count].early_stop = early_stop != 0;
     rx->dec_count++;
 }
 
 /* The reset values sit at LLONG_MIN, so a write keyed before the first
    input word still overrides them. Equal keys go to the later call. */
-static void dec_values(const scw_rx_t *rx, long long in_word, int *iters, int *offset)
+static void dec_values(const scw_rx_t *rx, long long in_word, int *iters, int *offset, int *early_stop)
 {
     long long best = LLONG_MIN;
 
@@ -464,14 +477,25 @@ static void dec_values(const scw_rx_t *rx, long long in_word, int *iters, int *o
             best = rx->dec[i].in_word;
             *iters = rx->dec[i].iters;
             *offset = rx->dec[i].offset;
+            *early_stop = rx->dec[i].early_stop;
         }
 }
 
 void scw_rx_dec_at(const scw_rx_t *rx, long long in_word, int *iters, int *offset)
 {
+    int early_stop = 0;
+
     *iters = rx->n_proc;
     *offset = 1;
-    dec_values(rx, in_word, iters, offset);
+    dec_values(rx, in_word, iters, offset, &early_stop);
+}
+
+int scw_rx_early_stop_at(const scw_rx_t *rx, long long in_word)
+{
+    int iters = rx->n_proc, offset = 1, early_stop = 0;
+
+    dec_values(rx, in_word, &iters, &offset, &early_stop);
+    return early_stop;
 }
 
 /* -------------------------------------------------------------------------- */
@@ -780,6 +804,10 @@ static void position_exit(scw_rx_t *rx, const scw_exit_t *out)
     if (d->valid && !d->skip) {
         rx->hist[out->hist_bin]++;
         log_event(rx, HIST_WORD + out->hist_bin, when, 1);
+        count(rx, SCW_CNT_UPDATES, (unsigned long long)out->updates, when);
+        rx->reads += (unsigned long long)out->reads;
+        rx->updates += (unsigned long long)out->updates;
+        if (out->stop_proc >= 0) rx->stops[out->stop_proc]++;
     }
 
     /* Frame record and information bits */
@@ -952,7 +980,7 @@ static void enter_word(scw_rx_t *rx, const aligned_t *a)
     if (!rx->entered_any) return;
 
     if (phase == 0) {
-        int iters = rx->n_proc, offset = 1;
+        int iters = rx->n_proc, offset = 1, early_stop = 0;
         int memory = rx->frame_tag.memory;
         int term = first_term(memory);
 
@@ -967,7 +995,7 @@ static void enter_word(scw_rx_t *rx, const aligned_t *a)
             rx->frame_term = next_slot != rx->frame_tag.slot;
         }
 
-        dec_values(rx, a->in_word, &iters, &offset);
+        dec_values(rx, a->in_word, &iters, &offset, &early_stop);
         rx->pos_tag = rx->frame_tag;
         rx->pos_tag.pos = pos;
         rx->pos_tag.term = pos >= term && rx->frame_term;
@@ -982,6 +1010,7 @@ static void enter_word(scw_rx_t *rx, const aligned_t *a)
         rx->pos_desc.mask_b3 = rx->frame_tag.chain_start && pos <= 2;
         rx->pos_desc.iters = iters;
         rx->pos_desc.offset = offset;
+        rx->pos_desc.early_stop = early_stop;
         rx->pos_started = 1;
     }
     if (!rx->pos_started) return;
@@ -1183,6 +1212,22 @@ unsigned long long scw_rx_hist(const scw_rx_t *rx, int bin)
 {
     if (bin < 0 || bin > rx->n_proc) return 0;
     return rx->hist[bin];
+}
+
+unsigned long long scw_rx_stop_count(const scw_rx_t *rx, int proc)
+{
+    if (proc < 0 || proc >= rx->n_proc) return 0;
+    return rx->stops[proc];
+}
+
+unsigned long long scw_rx_reads(const scw_rx_t *rx)
+{
+    return rx->reads;
+}
+
+unsigned long long scw_rx_updates(const scw_rx_t *rx)
+{
+    return rx->updates;
 }
 
 void scw_rx_status(const scw_rx_t *rx, scw_rx_status_t *status)

@@ -36,7 +36,8 @@ typedef struct scw_rx scw_rx_t;
 #define SCW_CNT_RX_BLOCKS   11
 #define SCW_CNT_RX_MARKED   12
 #define SCW_CNT_TX_BLOCKS   13
-#define SCW_CNT_WORDS       14
+#define SCW_CNT_UPDATES     14
+#define SCW_CNT_WORDS       15
 
 /* ERR bits of the receive path */
 #define SCW_ERR_RX_SLOT_INV 4
@@ -85,11 +86,14 @@ void      scw_rx_free(scw_rx_t *rx);
 /* Slot contents and valid bit as the receive path sees them from now on */
 void      scw_rx_set_slot(scw_rx_t *rx, int slot, const scw_prof_t *p, int valid);
 
-/* DEC values for every position whose input word is in_word or later */
+/* DEC values for every position whose input word is in_word or later.
+   scw_rx_set_dec writes EARLY_STOP as 0. */
 void      scw_rx_set_dec(scw_rx_t *rx, long long in_word, int iters, int offset);
+void      scw_rx_write_dec(scw_rx_t *rx, long long in_word, int iters, int offset, int early_stop);
 
 /* DEC values that a position with the given input word takes */
 void      scw_rx_dec_at(const scw_rx_t *rx, long long in_word, int *iters, int *offset);
+int       scw_rx_early_stop_at(const scw_rx_t *rx, long long in_word);
 
 /* One input word of 4z LLRs (-32 to 31) with rx_valid. scw_rx_push_at
    names the cycle in which the word was on rx_llr, and scw_rx_push takes
@@ -117,6 +121,13 @@ unsigned long long scw_rx_counter(const scw_rx_t *rx, int word);
 
 /* Histogram bin, 0 to n_proc */
 unsigned long long scw_rx_hist(const scw_rx_t *rx, int bin);
+
+/* Over the row blocks that the histogram counted so far: those stopped at
+   processor proc, and the totals of reads and of updates. The update total
+   is UPDATES without its saturation. */
+unsigned long long scw_rx_stop_count(const scw_rx_t *rx, int proc);
+unsigned long long scw_rx_reads(const scw_rx_t *rx);
+unsigned long long scw_rx_updates(const scw_rx_t *rx);
 
 /* Counter snapshots. Every receive-side event is counted in the cycle that
    the counter timing of the Interface Specification gives it, from the

@@ -17,6 +17,17 @@ typedef struct {
     unsigned char sign[80];
 } float_state_t;
 
+/* Record that travels with a row block along the processors */
+typedef struct {
+    int hist;
+    int prev_sat;
+    int sat_run;
+    int stop;
+    int stop_proc;
+    int reads;
+    int updates;
+} record_t;
+
 typedef struct {
     int       active;
     long long row_block;
@@ -30,12 +41,13 @@ struct scw_win {
     int            floating;
     int            ring;
     int            pos_size;
+    int            stop_run;
     scw_prof_t     prof[2];
     long long      slot;
 
     scw_tag_t     *tag;
     scw_desc_t    *desc;
-    int           *hist;
+    record_t      *record;
     int           *post;
     double        *post_float;
     int           *channel;
@@ -69,10 +81,11 @@ scw_win_t *scw_win_new(int z, int n_proc, int floating)
     win->n_proc = n_proc;
     win->floating = floating;
     win->ring = 3 * n_proc + 8;
+    win->stop_run = 2;
     win->pos_size = size;
     win->tag = (scw_tag_t *)calloc((size_t)win->ring, sizeof(scw_tag_t));
     win->desc = (scw_desc_t *)calloc((size_t)win->ring, sizeof(scw_desc_t));
-    win->hist = (int *)calloc((size_t)win->ring, sizeof(int));
+    win->record = (record_t *)calloc((size_t)win->ring, sizeof(record_t));
     win->channel = (int *)calloc((size_t)win->ring * size, sizeof(int));
     win->pending = (pending_t *)calloc((size_t)3 * n_proc, sizeof(pending_t));
     if (floating) {
@@ -109,7 +122,7 @@ void scw_win_free(scw_win_t *win)
     free(win->pending);
     free(win->tag);
     free(win->desc);
-    free(win->hist);
+    free(win->record);
     free(win->channel);
     free(win->post);
     free(win->post_float);
@@ -145,6 +158,11 @@ long long scw_win_slot(const scw_win_t *win)
     return win->slot;
 }
 
+void scw_win_set_stop_run(scw_win_t *win, int run)
+{
+    win->stop_run = run < 2 ? 2 : run;
+}
+
 /* -------------------------------------------------------------------------- */
 /* Floating-point check update                                                */
 /* -------------------------------------------------------------------------- */
@@ -157,12 +175,12 @@ static double float_msg(const float_state_t *s, int row, int edge, double f)
 }
 
 static void float_update(const scw_prof_t *p, int z, int proc_index, const scw_desc_t *d,
-                         const double *post, const float_state_t *st_in,
+                         int stop_armed, const double *post, const float_state_t *st_in,
                          float_state_t *st_out, double *delta, int *sat)
 {
     int list_mat[96], list_row[96], list_col[96], list_shift[96], list_edge[96];
     int count = 0, edge = 0;
-    int update = d->valid && !d->skip && proc_index < d->iters;
+    int update = 1;
     int satisfied = 1;
     size_t cells = (size_t)96 * z;
     double *old_msg = (double *)malloc(sizeof(double) * cells);
@@ -228,6 +246,7 @@ static void float_update(const scw_prof_t *p, int z, int proc_index, const scw_d
     }
     for (int i = 0; i < 4 * z; i++)
         if (read_sign[i]) satisfied = 0;
+    if (stop_armed && satisfied) update = 0;
 
     /* New state and write-back */
     if (update) {
@@ -348,7 +367,10 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
         out->number = leaving;
         out->tag = win->tag[at];
         out->desc = win->desc[at];
-        out->hist_bin = win->hist[at];
+        out->hist_bin = win->record[at].hist;
+        out->stop_proc = win->record[at].stop_proc;
+        out->reads = win->record[at].reads;
+        out->updates = win->record[at].updates;
         out->hard = win->exit_hard;
         out->zero = win->exit_zero;
         out->channel_sign = win->exit_sign;
@@ -360,7 +382,9 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
         int at = (int)(s % win->ring);
         win->tag[at] = *tag;
         win->desc[at] = *desc;
-        win->hist[at] = win->n_proc;
+        memset(&win->record[at], 0, sizeof(record_t));
+        win->record[at].hist = win->n_proc;
+        win->record[at].stop_proc = -1;
         for (int b = 0; b < size; b++) {
             if (win->floating) {
                 win->post_float[(size_t)at * size + b] = entry_float ? entry_float[b] : 0.0;
@@ -376,15 +400,26 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
     /* Processors */
     for (int i = 0; i < win->n_proc; i++) {
         long long r = s - 3 * i - 1;
-        int at, sat = 0;
+        int at, sat = 0, armed, stopped;
         const scw_desc_t *d;
         const scw_prof_t *p;
+        record_t *rec;
         pending_t *pend = &due[i];
 
+        pend->active = 0;
         if (r < 0) continue;
         at = (int)(r % win->ring);
         d = &win->desc[at];
         p = &win->prof[d->slot & 1];
+        rec = &win->record[at];
+
+        /* A processor that does not read the row block leaves it alone and
+           clears its previous satisfied find. */
+        if (!d->valid || d->skip || rec->stop || i >= d->iters) {
+            rec->prev_sat = 0;
+            rec->sat_run = 0;
+            continue;
+        }
 
         for (int m = 0; m < SCW_MATS; m++) {
             long long q = r - m;
@@ -400,20 +435,33 @@ int scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *desc,
             }
         }
 
+        armed = d->early_stop && rec->prev_sat && rec->sat_run >= win->stop_run - 1;
         if (win->floating) {
-            float_update(p, z, i, d, win->read_float, win->state_float + (size_t)at * z,
+            float_update(p, z, i, d, armed, win->read_float, win->state_float + (size_t)at * z,
                          win->next_state_float, pend->delta_float, &sat);
             memcpy(win->state_float + (size_t)at * z, win->next_state_float,
                    sizeof(float_state_t) * z);
         } else {
-            scw_ref_update(p, z, i, d->valid, d->skip, d->iters, d->offset, d->mask_b1,
-                           d->mask_b2, d->mask_b3, win->read, win->state + (size_t)at * z,
-                           win->next_state, pend->delta, &sat);
+            scw_ref_update_stop(p, z, i, armed, d->offset, d->mask_b1, d->mask_b2, d->mask_b3,
+                                win->read, win->state + (size_t)at * z, win->next_state,
+                                pend->delta, &sat);
             memcpy(win->state + (size_t)at * z, win->next_state, sizeof(scw_cstate_t) * z);
         }
-        pend->active = d->valid && !d->skip && i < d->iters;
-        pend->row_block = r;
-        if (d->valid && !d->skip && sat && win->hist[at] == win->n_proc) win->hist[at] = i;
+
+        /* Record after processor i */
+        stopped = armed && sat;
+        rec->reads++;
+        if (sat && rec->hist == win->n_proc) rec->hist = i;
+        rec->prev_sat = sat;
+        rec->sat_run = sat ? rec->sat_run + 1 : 0;
+        if (stopped) {
+            rec->stop = 1;
+            rec->stop_proc = i;
+        } else {
+            rec->updates++;
+            pend->active = 1;
+            pend->row_block = r;
+        }
     }
 
     win->slot++;

@@ -22,6 +22,7 @@ typedef struct {
     int mask_b3;
     int iters;
     int offset;
+    int early_stop;
 } scw_desc_t;
 
 /* Position tag, made at entry */
@@ -39,12 +40,16 @@ typedef struct {
     long long ref_cycle;
 } scw_tag_t;
 
-/* Position leaving the window */
+/* Position leaving the window, with the record of its own row block.
+   stop_proc is the processor that stopped the row block, or -1. */
 typedef struct {
     long long      number;
     scw_tag_t      tag;
     scw_desc_t     desc;
     int            hist_bin;
+    int            stop_proc;
+    int            reads;
+    int            updates;
     unsigned char *hard;
     unsigned char *zero;
     unsigned char *channel_sign;
@@ -69,6 +74,10 @@ int        scw_win_step(scw_win_t *win, const scw_tag_t *tag, const scw_desc_t *
                         const int *channel, scw_exit_t *out);
 
 long long  scw_win_slot(const scw_win_t *win);
+
+/* Consecutive satisfied finds that stop a row block, the stopping
+   processor's own find included (2 and up, 2 by default) */
+void       scw_win_set_stop_run(scw_win_t *win, int run);
 
 #ifdef __cplusplus
 }

@@ -66,6 +66,7 @@ int main(int argc, char **argv)
         scw_ref_prof_reference((strcmp(rate, "5/6") ? 1 : 0) + (memory == 3 ? 2 : 0), z, &prof);
         for (int l = 0; l < 2; l++) {
             scw_chainsim_cfg_t cfg;
+            memset(&cfg, 0, sizeof(cfg));
             cfg.prof = &prof;
             cfg.z = z;
             cfg.n_proc = N_PROC;

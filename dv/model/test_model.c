@@ -282,7 +282,7 @@ static void test_window(void)
                            delta + (size_t)(u * n_proc + i) * 4 * size, &sat);
             memcpy(state + (size_t)r * z, next, sizeof(scw_cstate_t) * (size_t)z);
             if (!desc[r].skip && i < desc[r].iters) row_of[u % 64][i] = r;
-            if (!desc[r].skip && sat && hist[r] == n_proc) hist[r] = i;
+            if (!desc[r].skip && i < desc[r].iters && sat && hist[r] == n_proc) hist[r] = i;
         }
     }
     for (size_t b = 0; b < (size_t)total * size; b++) differs += post[b] != clamp_each[b];
@@ -914,6 +914,7 @@ typedef struct {
     int       kill_commit_aw;
     int       prof_index[2];
     double    ebn0;
+    long long early_stop_word;
 } e2e_cfg_t;
 
 typedef struct {
@@ -958,6 +959,7 @@ static void run_e2e(const e2e_cfg_t *cfg, e2e_res_t *res, scw_rx_t **rx_out)
         scw_rx_set_dec(rx, cfg->dec_word, cfg->dec_iters, 1);
         scw_rx_set_dec(rx, cfg->dec_word + 72 * 6, cfg->n_proc, 1);
     }
+    if (cfg->early_stop_word > 0) scw_rx_write_dec(rx, cfg->early_stop_word, cfg->n_proc, 1, 1);
     scw_tx_start(tx, origin, 0);
 
     for (long long cycle = 0; cycle < cycles; cycle++) {
@@ -1466,6 +1468,343 @@ static void test_snapshot(void)
 }
 
 /* ========================================================================== */
+/* Early stopping                                                             */
+/* ========================================================================== */
+
+/* Row block of one check with six edges in B0 columns 0 to 5 at Z = 1. The
+   received state gives e +5 and every other edge +1, as in the failing case
+   of the early-stopping review: e (L +2), f (L +4) and four g (L +40). */
+static void test_stop_update(void)
+{
+    scw_prof_t p;
+    scw_cstate_t in, out;
+    int post[4 * 24], delta[4 * 24];
+    int sat, sat_after, moved = 0, ok = 1;
+
+    memset(&p, 0, sizeof(p));
+    p.memory = 2;
+    p.rows = 3;
+    for (int c = 0; c < 6; c++) p.nz[0][0][c] = 1;
+    scw_ref_zero_state(&in);
+    in.min1[0] = 2;
+    in.min2[0] = 6;
+    in.idx[0] = 0;
+    memset(post, 0, sizeof(post));
+    post[0] = 2;
+    post[1] = 4;
+    for (int c = 2; c < 6; c++) post[c] = 40;
+    ok &= scw_ref_msg(&p, &in, 0, 0, 0, 1) == 5 && scw_ref_msg(&p, &in, 0, 0, 1, 1) == 1;
+
+    /* Without the stop the update breaks the check it has just found satisfied */
+    scw_ref_update_stop(&p, 1, 5, 0, 1, 0, 0, 0, post, &in, &out, delta, &sat);
+    ok &= sat == 1 && delta[0] == -3 && delta[1] == -3;
+    for (int c = 0; c < 6; c++) post[c] += delta[c];
+    scw_ref_update_stop(&p, 1, 6, 0, 1, 0, 0, 0, post, &out, &out, delta, &sat_after);
+    ok &= post[0] == -1 && sat_after == 0;
+
+    /* With the stop armed nothing is written back */
+    post[0] = 2;
+    post[1] = 4;
+    scw_ref_update_stop(&p, 1, 5, 1, 1, 0, 0, 0, post, &in, &out, delta, &sat);
+    for (int b = 0; b < 4 * 24; b++) moved += delta[b] != 0;
+    ok &= sat == 1 && moved == 0;
+    snprintf(detail, sizeof(detail), "first update sends %+d to e, check after it %s, %d deltas when stopped",
+             -3, sat_after ? "satisfied" : "failing", moved);
+    scw_check(&result, ok, "stopping processor writes nothing back (review case)", detail);
+}
+
+typedef struct {
+    int hist;
+    int stop_proc;
+    int reads;
+    int updates;
+} plain_record_t;
+
+/* Window with early stopping against a plain reading of the stop rule. The
+   plain reading always runs the full update and then throws it away at a
+   stop. Entries are the all-zero codeword with some weak and some wrong
+   LLRs, so row blocks become satisfied at different processors. */
+static void stop_window(int iters_low, int wrong_percent, int stops_at[16], int *bad_out,
+                        long long *reads_out, long long *updates_out, int *exits_out)
+{
+    const int z = 40, n_proc = 12, total = 60;
+    const int size = 24 * z;
+    const int slots = total + 3 * n_proc + 5;
+    scw_prof_t p;
+    scw_win_t *win = scw_win_new(z, n_proc, 0);
+    scw_rng_t rng;
+    int *entry = (int *)malloc(sizeof(int) * (size_t)total * size);
+    int *post = (int *)malloc(sizeof(int) * (size_t)total * size);
+    int *sum = (int *)calloc((size_t)total * size, sizeof(int));
+    int *delta = (int *)malloc(sizeof(int) * (size_t)slots * n_proc * 4 * size);
+    int *read = (int *)malloc(sizeof(int) * 4 * (size_t)size);
+    long long *row_of = (long long *)malloc(sizeof(long long) * (size_t)slots * n_proc);
+    plain_record_t *rec = (plain_record_t *)calloc((size_t)total, sizeof(plain_record_t));
+    int *prev_sat = (int *)calloc((size_t)total, sizeof(int));
+    int *stop = (int *)calloc((size_t)total, sizeof(int));
+    scw_cstate_t *state = (scw_cstate_t *)calloc((size_t)total * z, sizeof(scw_cstate_t));
+    scw_cstate_t *next = (scw_cstate_t *)calloc((size_t)z, sizeof(scw_cstate_t));
+    scw_desc_t *desc = (scw_desc_t *)calloc((size_t)total, sizeof(scw_desc_t));
+    int bad = 0, exits = 0;
+
+    scw_rng_seed(&rng, SEED_UPDATE + 11 + (uint64_t)wrong_percent);
+    scw_ref_prof_reference(2, z, &p);
+    scw_win_set_prof(win, 0, &p);
+    for (int t = 0; t < total; t++) {
+        desc[t].valid = 1;
+        desc[t].skip = t == 41;
+        desc[t].mask_b1 = t == 0;
+        desc[t].mask_b2 = t <= 1;
+        desc[t].mask_b3 = t <= 2;
+        desc[t].iters = iters_low && t % 4 == 1 ? 5 : n_proc;
+        desc[t].offset = 1;
+        desc[t].early_stop = t % 7 != 3;
+        rec[t].hist = n_proc;
+        rec[t].stop_proc = -1;
+        for (int b = 0; b < size; b++) {
+            int v = 8 + (int)(scw_rng_next(&rng) % 24);
+            if ((int)(scw_rng_next(&rng) % 1000) < wrong_percent * 10) v = -(int)(scw_rng_next(&rng) % 6) - 1;
+            entry[(size_t)t * size + b] = v;
+            post[(size_t)t * size + b] = v;
+        }
+    }
+
+    /* Plain schedule */
+    for (int u = 0; u < slots; u++) {
+        if (u >= 3)
+            for (int i = 0; i < n_proc; i++) {
+                long long r = row_of[(size_t)(u - 3) * n_proc + i];
+                if (r < 0) continue;
+                for (int m = 0; m < 4; m++) {
+                    const int *d = delta + ((size_t)((u - 3) * n_proc + i) * 4 + m) * size;
+                    if (r - m < 0) continue;
+                    for (int b = 0; b < size; b++) sum[(size_t)(r - m) * size + b] += d[b];
+                }
+            }
+        for (int q = 0; q < total; q++)
+            for (int b = 0; b < size; b++) {
+                int *v = &post[(size_t)q * size + b];
+                int add = sum[(size_t)q * size + b];
+                *v = *v + add > 127 ? 127 : *v + add < -127 ? -127 : *v + add;
+                sum[(size_t)q * size + b] = 0;
+            }
+        for (int i = 0; i < n_proc; i++) {
+            long long r = u - 3 * i - 1;
+            int sat;
+            row_of[(size_t)u * n_proc + i] = -1;
+            if (r < 0 || r >= total) continue;
+            if (desc[r].skip || stop[r] || i >= desc[r].iters) {
+                prev_sat[r] = 0;
+                continue;
+            }
+            for (int m = 0; m < 4; m++)
+                for (int b = 0; b < size; b++)
+                    read[(size_t)m * size + b] = r - m >= 0 ? post[(size_t)(r - m) * size + b] : 0;
+            scw_ref_update(&p, z, i, 1, 0, n_proc, 1, desc[r].mask_b1, desc[r].mask_b2, desc[r].mask_b3, read,
+                           state + (size_t)r * z, next, delta + (size_t)(u * n_proc + i) * 4 * size, &sat);
+            rec[r].reads++;
+            if (sat && rec[r].hist == n_proc) rec[r].hist = i;
+            if (desc[r].early_stop && sat && prev_sat[r]) {
+                stop[r] = 1;
+                rec[r].stop_proc = i;
+            } else {
+                memcpy(state + (size_t)r * z, next, sizeof(scw_cstate_t) * (size_t)z);
+                row_of[(size_t)u * n_proc + i] = r;
+                rec[r].updates++;
+            }
+            prev_sat[r] = sat;
+        }
+    }
+
+    /* Window under test */
+    memset(stops_at, 0, sizeof(int) * 16);
+    *reads_out = *updates_out = 0;
+    for (int u = 0; u < slots; u++) {
+        scw_tag_t tag;
+        scw_desc_t d;
+        scw_exit_t out;
+        memset(&tag, 0, sizeof(tag));
+        memset(&d, 0, sizeof(d));
+        if (u < total) {
+            tag.valid = 1;
+            d = desc[u];
+        }
+        if (scw_win_step(win, &tag, &d, u < total ? entry + (size_t)u * size : NULL, NULL, NULL, &out) &&
+            out.number < total) {
+            const plain_record_t *want = &rec[out.number];
+            const int *v = post + (size_t)out.number * size;
+            int wrong = out.hist_bin != want->hist || out.stop_proc != want->stop_proc ||
+                        out.reads != want->reads || out.updates != want->updates;
+            for (int b = 0; b < size; b++) wrong |= out.hard[b] != (v[b] < 0);
+            if (!desc[out.number].skip) {
+                int expect = out.stop_proc >= 0 ? out.stop_proc : out.reads;
+                wrong |= out.updates != expect || out.stop_proc == 0;
+                wrong |= out.reads > (iters_low && out.number % 4 == 1 ? 5 : n_proc);
+            }
+            if (out.stop_proc >= 0) stops_at[out.stop_proc]++;
+            *reads_out += out.reads;
+            *updates_out += out.updates;
+            bad += wrong;
+            exits++;
+        }
+    }
+    *bad_out = bad;
+    *exits_out = exits;
+
+    free(entry);
+    free(post);
+    free(sum);
+    free(delta);
+    free(read);
+    free(row_of);
+    free(rec);
+    free(prev_sat);
+    free(stop);
+    free(state);
+    free(next);
+    free(desc);
+    scw_win_free(win);
+}
+
+static void test_stop_window(void)
+{
+    static const int wrong[4] = {0, 3, 4, 5};
+    int stops[16], any_last = 0, any_first = 0, any_low = 0;
+
+    for (int k = 0; k < 4; k++)
+        for (int low = 0; low <= 1; low++) {
+            long long reads, updates;
+            int bad, exits, where = 0;
+            stop_window(low, wrong[k], stops, &bad, &reads, &updates, &exits);
+            for (int i = 0; i < 12; i++) where += stops[i] > 0;
+            any_first |= stops[1] > 0;
+            any_last |= stops[11] > 0;
+            any_low |= low && stops[4] > 0;
+            snprintf(detail, sizeof(detail),
+                     "%d%% wrong LLRs, iterations %s, %d row blocks, %d wrong, %lld reads, %lld updates, stops at "
+                     "%d processors (at 0: %d, at 1: %d, at 11: %d)",
+                     wrong[k], low ? "5 on every fourth" : "12", exits, bad, reads, updates, where, stops[0],
+                     stops[1], stops[11]);
+            scw_check(&result, exits == 60 && bad == 0 && stops[0] == 0 && updates < reads,
+                      "stop rule, record and update count against a plain reading", detail);
+        }
+    snprintf(detail, sizeof(detail), "stop at processor 1 %s, at processor 11 %s, at the last reader of "
+             "iterations 5 %s", any_first ? "seen" : "missing", any_last ? "seen" : "missing",
+             any_low ? "seen" : "missing");
+    scw_check(&result, any_first && any_last && any_low, "stops at the first and last possible processor",
+              detail);
+}
+
+/* A clean all-zero chain: every row block is satisfied at every reader, so
+   processor 0 reads and updates, processor 1 stops, and no other reads. Idle
+   processors at or above a low iteration count read nothing either. */
+static void test_stop_clean(void)
+{
+    const int z = 40, n_proc = 12, total = 30, size = 24 * z;
+    int ok[2] = {1, 1};
+
+    for (int floating = 0; floating <= 1; floating++) {
+        scw_win_t *win = scw_win_new(z, n_proc, floating);
+        scw_prof_t p;
+        int *entry = (int *)malloc(sizeof(int) * (size_t)size);
+        double *entry_float = (double *)malloc(sizeof(double) * (size_t)size);
+        int exits = 0;
+
+        scw_ref_prof_reference(3, z, &p);
+        scw_win_set_prof(win, 0, &p);
+        for (int b = 0; b < size; b++) {
+            entry[b] = 20;
+            entry_float[b] = 20.0;
+        }
+        for (int u = 0; u < total + 3 * n_proc + 5; u++) {
+            scw_tag_t tag;
+            scw_desc_t d;
+            scw_exit_t out;
+            memset(&tag, 0, sizeof(tag));
+            memset(&d, 0, sizeof(d));
+            if (u < total) {
+                tag.valid = 1;
+                d.valid = 1;
+                d.mask_b1 = u == 0;
+                d.mask_b2 = u <= 1;
+                d.mask_b3 = u <= 2;
+                d.iters = u % 3 == 2 ? 1 : u % 3 == 1 ? 4 : n_proc;
+                d.offset = 1;
+                d.early_stop = u % 3 != 2 || u % 2;
+            }
+            if (scw_win_step(win, &tag, &d, floating ? NULL : entry, floating ? entry_float : NULL, NULL, &out) &&
+                out.number < total) {
+                int iters = out.desc.iters;
+                int stop_want = iters >= 2 ? 1 : -1;
+                int reads_want = iters >= 2 ? 2 : 1;
+                if (out.hist_bin != 0 || out.stop_proc != stop_want || out.reads != reads_want ||
+                    out.updates != 1)
+                    ok[floating] = 0;
+                for (int b = 0; b < size; b++)
+                    if (out.hard[b]) ok[floating] = 0;
+                exits++;
+            }
+        }
+        if (exits != total) ok[floating] = 0;
+        free(entry);
+        free(entry_float);
+        scw_win_free(win);
+    }
+    snprintf(detail, sizeof(detail), "fixed %s, floating %s", ok[0] ? "right" : "wrong", ok[1] ? "right" : "wrong");
+    scw_check(&result, ok[0] && ok[1], "clean chain stops at processor 1, processor 0 never stops", detail);
+}
+
+/* The receive path with EARLY_STOP tagged per position: decoded blocks equal
+   those without stopping on a clean line, UPDATES follows the update counts
+   in the snapshot, and the stop counts add up. */
+static void test_stop_receive(void)
+{
+    e2e_cfg_t cfg;
+    e2e_res_t plain_res, stop_res;
+    scw_rx_t *plain, *stopped;
+    unsigned long long bins = 0, stop_total = 0, reads, updates;
+    int same = 1;
+
+    memset(&cfg, 0, sizeof(cfg));
+    cfg.prof_index[1] = 1;
+    cfg.z = 40;
+    cfg.n_proc = 12;
+    cfg.frames = 30;
+    cfg.bit_offset = 5;
+    cfg.dec_word = -1;
+    cfg.burst_word = -1;
+    cfg.ebn0 = EBN0_CHAIN_56;
+    run_e2e(&cfg, &plain_res, &plain);
+    cfg.early_stop_word = 72 * 8;
+    run_e2e(&cfg, &stop_res, &stopped);
+
+    scw_rx_snapshot(plain, 1LL << 40, 0);
+    scw_rx_snapshot(stopped, 1LL << 40, 0);
+    for (int b = 0; b <= 12; b++) bins += scw_rx_hist(stopped, b);
+    for (int i = 0; i < 12; i++) stop_total += scw_rx_stop_count(stopped, i);
+    reads = scw_rx_reads(stopped);
+    updates = scw_rx_updates(stopped);
+    for (int w = SCW_CNT_CORR; w < SCW_CNT_WORDS; w++)
+        if (w != SCW_CNT_UPDATES && scw_rx_counter(plain, w) != scw_rx_counter(stopped, w)) same = 0;
+    snprintf(detail, sizeof(detail),
+             "%lld and %lld blocks, %llu row blocks, %llu stopped (%llu at processor 0), %llu reads, UPDATES "
+             "%llu live and %llu in the snapshot, %llu without stopping",
+             plain_res.delivered, stop_res.delivered, bins, stop_total, scw_rx_stop_count(stopped, 0), reads,
+             updates, scw_rx_snap_counter(stopped, -1, SCW_CNT_UPDATES),
+             scw_rx_snap_counter(plain, -1, SCW_CNT_UPDATES));
+    scw_check(&result,
+              same && plain_res.delivered == stop_res.delivered && !stop_res.mismatched && !stop_res.gaps &&
+                  stop_total > 0 && scw_rx_stop_count(stopped, 0) == 0 && updates == reads - stop_total &&
+                  scw_rx_counter(stopped, SCW_CNT_UPDATES) == updates &&
+                  scw_rx_snap_counter(stopped, -1, SCW_CNT_UPDATES) == updates &&
+                  scw_rx_snap_counter(plain, -1, SCW_CNT_UPDATES) == 12 * bins && updates < 12 * bins &&
+                  scw_rx_early_stop_at(stopped, 72 * 8 - 1) == 0 && scw_rx_early_stop_at(stopped, 72 * 8) == 1,
+              "EARLY_STOP tagged per position, UPDATES and stop counts", detail);
+    scw_rx_free(plain);
+    scw_rx_free(stopped);
+}
+
+/* ========================================================================== */
 /* Settled rules                                                              */
 /* ========================================================================== */
 
@@ -1896,6 +2235,10 @@ int main(void)
     test_word_erasure();
     test_tx_reset_cut();
     test_snapshot();
+    test_stop_update();
+    test_stop_window();
+    test_stop_clean();
+    test_stop_receive();
     test_dec_keys();
     test_last_slots();
     test_tx_in_use();

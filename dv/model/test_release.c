@@ -252,20 +252,51 @@ int main(int argc, char **argv)
             scw_check(&result, 0, "recorded release values", path);
             return scw_check_done(&result, "test_release");
         }
+        long long moved[SCENARIOS];
+        int bins_moved = 0;
+        memset(moved, 0, sizeof(moved));
         while (fgets(text, sizeof(text), f)) {
             char key[64];
             unsigned long long value;
             if (text[0] == '#' || sscanf(text, "%63s %llx", key, &value) != 2) continue;
             for (int i = 0; i < n; i++)
                 if (!strcmp(lines[i].key, key)) {
+                    int scenario = -1, bin = -1, low = 0;
                     found++;
-                    if (lines[i].value != value) {
-                        differ++;
-                        printf("differs: %s recorded 0x%016llx, now 0x%016llx\n", key, value, lines[i].value);
+                    if (lines[i].value == value) continue;
+
+                    /* A row block no longer counts in the bin of a processor at
+                       or above its iteration count, which does not read it,
+                       and moves to bin N_PROC. */
+                    for (int k = 0; k < SCENARIOS; k++) {
+                        size_t len = strlen(scenarios[k].name);
+                        if (!strncmp(key, scenarios[k].name, len) && !strncmp(key + len, ".exit", 5)) {
+                            scenario = k;
+                            bin = atoi(key + len + 5) - 2;
+                        }
                     }
+                    if (scenario >= 0 && scenarios[scenario].dec_word >= 0) low = scenarios[scenario].dec_iters;
+                    if (low && bin >= low && bin < scenarios[scenario].n_proc && lines[i].value < value) {
+                        moved[scenario] += (long long)(value - lines[i].value);
+                        bins_moved++;
+                        continue;
+                    }
+                    if (low && bin == scenarios[scenario].n_proc && lines[i].value > value) {
+                        moved[scenario] -= (long long)(lines[i].value - value);
+                        bins_moved++;
+                        continue;
+                    }
+                    differ++;
+                    printf("differs: %s recorded 0x%016llx, now 0x%016llx\n", key, value, lines[i].value);
                 }
         }
         fclose(f);
+        for (int k = 0; k < SCENARIOS; k++)
+            if (moved[k]) {
+                differ++;
+                printf("differs: %s histogram total moved by %lld\n", scenarios[k].name, moved[k]);
+            }
+        printf("%d histogram bins at or above a lowered iteration count moved to bin N_PROC\n", bins_moved);
         snprintf(detail, sizeof(detail), "%d of %d values found, %d differ", found, n, differ);
         scw_check(&result, found == n && differ == 0, "memory-2 frames, blocks and counters equal release 1.0",
                   detail);
