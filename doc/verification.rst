@@ -294,6 +294,30 @@ processor time, mostly in the evaluation of the decoder, and
 profile by writing only its nonzero entries, because every entry resets to
 zero, and ``regs_basic`` reads back the reset value of every entry.
 
+2.2 Model accuracy
+------------------
+
+The accuracy target is measured by the model in ``make test``. The
+fixed-point decoder, with early stopping off and on, is compared with the
+floating-point decoder without stopping, at post-FEC BER 1e-5 on BPSK AWGN,
+Z = 160 and 12 iterations. The crossings of the last run are listed below,
+as the fixed-point threshold less the floating-point one.
+
+=======  ======  ================  ===============
+Rate     Memory  Stopping off      Stopping on
+=======  ======  ================  ===============
+5/6      2       0.025 dB          0.025 dB
+7/8      2       0.014 dB          0.017 dB
+5/6      3       0.019 dB          0.019 dB
+7/8      3       0.011 dB          0.012 dB
+=======  ======  ================  ===============
+
+Every figure is within the 0.15 dB limit. The stop rule of the Functional
+Specification (section 5.9) is kept, because it costs at most 0.003 dB. The
+stopping decoder adds 8 to 15 s of processor time per profile to the model
+run. With stopping on, a row block takes 11.2 to 11.8 updates on average at
+the points around the crossing, and 3.4 to 3.6 at 6.0 dB.
+
 3 Random Operations
 ===================
 
