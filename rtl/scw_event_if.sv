@@ -17,6 +17,7 @@ interface scw_event_if;
   logic [BITCNT_W-1:0] dec_bits;
   logic                hist_valid;
   logic [HIST_W-1:0]   hist_bin;
+  logic [UPD_W-1:0]    updates;
 
   // Window control
   logic                rx_switch;
@@ -42,7 +43,8 @@ interface scw_event_if;
       output corr_bits,
       output dec_bits,
       output hist_valid,
-      output hist_bin
+      output hist_bin,
+      output updates
   );
 
   modport wctl(
@@ -68,6 +70,7 @@ interface scw_event_if;
       input dec_bits,
       input hist_valid,
       input hist_bin,
+      input updates,
       input rx_switch,
       input unannounced,
       input uncorr_pos,

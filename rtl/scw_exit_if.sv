@@ -12,6 +12,7 @@ interface scw_exit_if;
   // Row block of the same index as the position
   rb_desc_t               desc;
   logic [HIST_W-1:0]      hist_bin;
+  logic [UPD_W-1:0]       updates;
   logic [WORD_BITS-1:0]   hard;
   logic [WORD_BITS-1:0]   zero;
   logic [WORD_BITS-1:0]   chan_sign;
@@ -22,6 +23,7 @@ interface scw_exit_if;
       output tag,
       output desc,
       output hist_bin,
+      output updates,
       output hard,
       output zero,
       output chan_sign
@@ -33,6 +35,7 @@ interface scw_exit_if;
       input tag,
       input desc,
       input hist_bin,
+      input updates,
       input hard,
       input zero,
       input chan_sign

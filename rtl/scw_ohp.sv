@@ -425,10 +425,12 @@ module scw_ohp
   assign ev.rx_block   = m_axis.tvalid;
   assign ev.rx_marked  = m_axis.tuser;
 
-  // Channel signs and histogram bins are counted by the window exit itself.
+  // Channel signs, histogram bins and update counts are counted by the
+  // window exit itself.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_exit;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_exit = (^exitp.chan_sign) ^ (^exitp.hist_bin) ^ m_axis.tready;
+  assign unused_exit = (^exitp.chan_sign) ^ (^exitp.hist_bin) ^ (^exitp.updates)
+                       ^ m_axis.tready;
 
 endmodule

@@ -105,8 +105,9 @@ package scw_regmap_pkg;
     CNT_UNANNOUNCED   = 10,
     CNT_RX_BLOCKS     = 11,
     CNT_RX_MARKED     = 12,
-    CNT_TX_BLOCKS     = 13
+    CNT_TX_BLOCKS     = 13,
+    CNT_UPDATES       = 14
   } cnt_word_e;
-  localparam int NUM_CNT_WORDS   = 14;
+  localparam int NUM_CNT_WORDS   = 15;
 
 endpackage

@@ -30,7 +30,7 @@ module scw_regs
   localparam logic [ADDR_W-1:0] SLOT0_BASE = REG_SLOT_BASE;
   localparam logic [ADDR_W-1:0] SLOT1_BASE = REG_SLOT_BASE + REG_SLOT_STRIDE;
   localparam logic [4:0] CNT_FIRST = 5'(CNT_FIRST_WORD);
-  localparam logic [4:0] CNT_END = 5'(CNT_FIRST_WORD + NUM_CNT_WORDS);
+  localparam logic [5:0] CNT_END = 6'(CNT_FIRST_WORD + NUM_CNT_WORDS);
   localparam logic [9:0] ENTRY_FIRST = 10'(ENTRY_FIRST_WORD);
   localparam logic [9:0] ENTRY_END = 10'(ENTRY_FIRST_WORD + NUM_ENTRIES);
   localparam logic [ITER_W-1:0] ITERS_MAX = ITER_W'(N_PROC);
@@ -120,7 +120,7 @@ module scw_regs
   assign is_prof_status = in_low && low_word == 5'(REG_PROF_STATUS >> 2);
   assign is_arm         = in_low && low_word == 5'(REG_ARM >> 2);
   assign is_snap        = in_low && low_word == 5'(REG_SNAP >> 2);
-  assign is_cnt         = in_low && low_word >= CNT_FIRST && low_word < CNT_END;
+  assign is_cnt         = in_low && low_word >= CNT_FIRST && {1'b0, low_word} < CNT_END;
   assign is_hist        = in_hist;
   assign is_rows        = in_slot && slot_word == 10'(SLOT_ROWS >> 2);
   assign is_memory      = in_slot && slot_word == 10'(SLOT_MEMORY >> 2);

@@ -59,7 +59,7 @@ module scw_stat
   // Event counters
   // --------------------------------------------------------------------------
   localparam int FIRST_EVENT = CNT_UNCORR_POS;
-  localparam int NUM_EVENTS = NUM_CNT_WORDS - FIRST_EVENT;
+  localparam int NUM_EVENTS = CNT_TX_BLOCKS - FIRST_EVENT + 1;
 
   logic [NUM_EVENTS-1:0] events;
 
@@ -92,6 +92,21 @@ module scw_stat
   end
 
   // --------------------------------------------------------------------------
+  // Row-block updates
+  // --------------------------------------------------------------------------
+  scw_stat_counter #(
+      .WIDTH(CNT_W),
+      .INC_W(UPD_W)
+  ) u_updates (
+      .clk     (clk),
+      .rst     (rst),
+      .inc     (ev.hist_valid ? ev.updates : '0),
+      .take    (take),
+      .clear   (clear),
+      .snapshot(snap.cnt[CNT_UPDATES])
+  );
+
+  // --------------------------------------------------------------------------
   // Histogram
   // --------------------------------------------------------------------------
   if (HISTOGRAM) begin : g_hist
@@ -105,11 +120,11 @@ module scw_stat
         .snapshot  (snap.hist)
     );
   end else begin : g_no_hist
-    // The histogram events have no sink in this build.
+    // The histogram bin has no sink in this build.
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_hist;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign unused_hist = ev.hist_valid ^ (^ev.hist_bin);
+    assign unused_hist = ^ev.hist_bin;
     assign snap.hist   = '0;
   end
 

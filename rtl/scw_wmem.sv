@@ -45,6 +45,7 @@ module scw_wmem
   pos_tag_t                   seg_tag     [SEGS];
   rb_desc_t                   seg_desc    [SEGS];
   logic        [  HIST_W-1:0] seg_bin     [SEGS];
+  logic        [   UPD_W-1:0] seg_updates [SEGS];
   logic        [         1:0] seg_busy    [SEGS];
   logic        [ PHASE_W-1:0] seg_phase   [SEGS];
 
@@ -103,47 +104,52 @@ module scw_wmem
     pos_tag_t                in_tag;
     rb_desc_t                in_desc;
     logic       [HIST_W-1:0] in_bin;
+    logic       [ UPD_W-1:0] in_updates;
 
     if (j == 0) begin : g_entry
-      assign in_word = entry.word;
-      assign in_tag  = entry.tag;
-      assign in_desc = entry.desc;
-      assign in_bin  = HIST_W'(N_PROC);
+      assign in_word    = entry.word;
+      assign in_tag     = entry.tag;
+      assign in_desc    = entry.desc;
+      assign in_bin     = HIST_W'(N_PROC);
+      assign in_updates = '0;
     end else begin : g_chain
-      assign in_word = seg_word[j-1];
-      assign in_tag  = seg_tag[j-1];
-      assign in_desc = seg_desc[j-1];
-      assign in_bin  = seg_bin[j-1];
+      assign in_word    = seg_word[j-1];
+      assign in_tag     = seg_tag[j-1];
+      assign in_desc    = seg_desc[j-1];
+      assign in_bin     = seg_bin[j-1];
+      assign in_updates = seg_updates[j-1];
     end
 
     scw_wmem_seg #(
         .SEG(j)
     ) u_seg (
-        .clk       (clk),
-        .rst       (rst),
-        .phase_lead(entry.phase_lead),
-        .flush     (entry.flush),
-        .in_word   (in_word),
-        .in_tag    (in_tag),
-        .in_desc   (in_desc),
-        .in_bin    (in_bin),
-        .out_word  (seg_word[j]),
-        .out_tag   (seg_tag[j]),
-        .out_desc  (seg_desc[j]),
-        .out_bin   (seg_bin[j]),
-        .busy      (seg_busy[j]),
-        .phase     (seg_phase[j]),
-        .rd_valid  (seg_rd_valid[j]),
-        .rd_phase  (seg_rd_phase[j]),
-        .rd_post   (seg_rd_post[j]),
-        .rd_desc   (seg_rd_desc[j]),
-        .wb_valid  (seg_wb_valid[j]),
-        .wb_phase  (seg_wb_phase[j]),
-        .wb_delta  (seg_wb_delta[j]),
-        .sat       (seg_sat[j]),
-        .b3_valid  (seg_b3_valid[j]),
-        .b3_phase  (seg_b3_phase[j]),
-        .b3_delta  (seg_b3_delta[j])
+        .clk        (clk),
+        .rst        (rst),
+        .phase_lead (entry.phase_lead),
+        .flush      (entry.flush),
+        .in_word    (in_word),
+        .in_tag     (in_tag),
+        .in_desc    (in_desc),
+        .in_bin     (in_bin),
+        .in_updates (in_updates),
+        .out_word   (seg_word[j]),
+        .out_tag    (seg_tag[j]),
+        .out_desc   (seg_desc[j]),
+        .out_bin    (seg_bin[j]),
+        .out_updates(seg_updates[j]),
+        .busy       (seg_busy[j]),
+        .phase      (seg_phase[j]),
+        .rd_valid   (seg_rd_valid[j]),
+        .rd_phase   (seg_rd_phase[j]),
+        .rd_post    (seg_rd_post[j]),
+        .rd_desc    (seg_rd_desc[j]),
+        .wb_valid   (seg_wb_valid[j]),
+        .wb_phase   (seg_wb_phase[j]),
+        .wb_delta   (seg_wb_delta[j]),
+        .sat        (seg_sat[j]),
+        .b3_valid   (seg_b3_valid[j]),
+        .b3_phase   (seg_b3_phase[j]),
+        .b3_delta   (seg_b3_delta[j])
     );
   end
 
@@ -173,6 +179,7 @@ module scw_wmem
   assign exitp.tag       = exit_tag;
   assign exitp.desc      = exit_desc;
   assign exitp.hist_bin  = seg_bin[SEGS-1];
+  assign exitp.updates   = seg_updates[SEGS-1];
   assign exitp.hard      = hard_q;
   assign exitp.zero      = zero_q;
   assign exitp.chan_sign = chan_sign;
@@ -221,16 +228,19 @@ module scw_wmem
   logic                   word_last_q;
   logic                   row_valid_q;
   logic [     HIST_W-1:0] bin_q;
+  logic [      UPD_W-1:0] updates_q;
   logic [ WORD_CNT_W-1:0] word_corr_qq;
   logic                   word_valid_qq;
   logic                   word_first_qq;
   logic                   word_last_qq;
   logic                   row_valid_qq;
   logic [     HIST_W-1:0] bin_qq;
+  logic [      UPD_W-1:0] updates_qq;
   logic [  POS_CNT_W-1:0] pos_corr_q;
   logic                   pos_valid_q;
   logic                   hist_valid_q;
   logic [     HIST_W-1:0] hist_bin_q;
+  logic [      UPD_W-1:0] hist_updates_q;
   logic [  POS_CNT_W-1:0] corr_sum;
   logic [   BITCNT_W-1:0] corr_q;
 
@@ -267,10 +277,12 @@ module scw_wmem
     word_last_q   <= (int'(exit_phase) == NUM_PHASES - 1);
     row_valid_q   <= exit_desc.valid && !exit_desc.skip;
     bin_q         <= seg_bin[SEGS-1];
+    updates_q     <= seg_updates[SEGS-1];
     word_first_qq <= word_first_q;
     word_last_qq  <= word_last_q;
     row_valid_qq  <= row_valid_q;
     bin_qq        <= bin_q;
+    updates_qq    <= updates_q;
   end
 
   // Sum of the earlier words of the position
@@ -288,7 +300,8 @@ module scw_wmem
       pos_valid_q  <= word_valid_qq && word_last_qq;
       hist_valid_q <= word_valid_qq && word_last_qq && row_valid_qq;
     end
-    hist_bin_q <= bin_qq;
+    hist_bin_q     <= bin_qq;
+    hist_updates_q <= updates_qq;
     if (word_valid_qq && word_last_qq) corr_q <= corr_sum;
   end
 
@@ -297,6 +310,7 @@ module scw_wmem
   assign ev_exit.dec_bits   = pos_valid_q ? BITCNT_W'(POS_BITS) : '0;
   assign ev_exit.hist_valid = hist_valid_q;
   assign ev_exit.hist_bin   = hist_bin_q;
+  assign ev_exit.updates    = hist_updates_q;
 
   // ==========================================================================
   // Slots in use

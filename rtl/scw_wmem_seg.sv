@@ -20,12 +20,14 @@ module scw_wmem_seg
     input pos_tag_t                in_tag,
     input rb_desc_t                in_desc,
     input logic       [HIST_W-1:0] in_bin,
+    input logic       [ UPD_W-1:0] in_updates,
 
     // Conveyor output, the exit word in the last segment
     output post_word_t               out_word,
     output pos_tag_t                 out_tag,
     output rb_desc_t                 out_desc,
     output logic       [ HIST_W-1:0] out_bin,
+    output logic       [  UPD_W-1:0] out_updates,
     output logic       [        1:0] busy,
     output logic       [PHASE_W-1:0] phase,
 
@@ -127,46 +129,69 @@ module scw_wmem_seg
   assign out_word = cell_q[CELLS-1];
 
   // ==========================================================================
-  // Tags, descriptors and histogram bins
+  // Records
   // ==========================================================================
-  pos_tag_t              tag_q  [STAGES];
-  rb_desc_t              desc_q [STAGES];
-  logic     [HIST_W-1:0] bin_q  [STAGES];
+  pos_tag_t              tag_q    [STAGES];
+  rb_desc_t              desc_q   [STAGES];
+  logic     [HIST_W-1:0] bin_q    [STAGES];
+  logic     [ UPD_W-1:0] updates_q[STAGES];
+  rb_desc_t              desc_in;
   logic     [HIST_W-1:0] bin_in;
+  logic     [ UPD_W-1:0] updates_in;
 
-  if (SEG == 0) begin : g_no_bin
-    assign bin_in = in_bin;
-  end else begin : g_bin
-    logic counted;
+  if (SEG == 0) begin : g_entry_record
+    assign desc_in    = in_desc;
+    assign bin_in     = in_bin;
+    assign updates_in = in_updates;
+  end else begin : g_proc_record
+    logic read;
+    logic found;
+    logic stopping;
 
-    // First processor that found the row block satisfied, whether or not it
-    // was below the iteration count
-    assign counted = in_desc.valid && !in_desc.skip;
-    assign bin_in  = (counted && sat && (in_bin == BIN_NONE)) ? HIST_W'(WB_PROC) : in_bin;
+    // Outcome of processor SEG-1 for the row block that leaves it now. The
+    // satisfied flag is masked by the read rule, so an idle processor never
+    // moves the bin or the flags whatever it drives.
+    assign read     = in_desc.valid && !in_desc.skip && !in_desc.stop
+                      && (ITER_W'(WB_PROC) < in_desc.iters);
+    assign found    = read && sat;
+    assign stopping = found && in_desc.early_stop && in_desc.prev_sat;
+
+    always_comb begin
+      desc_in          = in_desc;
+      desc_in.prev_sat = found;
+      desc_in.stop     = in_desc.stop || stopping;
+    end
+
+    assign bin_in     = (found && (in_bin == BIN_NONE)) ? HIST_W'(WB_PROC) : in_bin;
+    assign updates_in = in_updates + UPD_W'(read && !stopping);
   end
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
       for (int m = 0; m < STAGES; m++) begin
-        tag_q[m]  <= '0;
-        desc_q[m] <= '0;
-        bin_q[m]  <= BIN_NONE;
+        tag_q[m]     <= '0;
+        desc_q[m]    <= '0;
+        bin_q[m]     <= BIN_NONE;
+        updates_q[m] <= '0;
       end
     end else if (rec_move) begin
-      tag_q[0]  <= in_tag;
-      desc_q[0] <= in_desc;
-      bin_q[0]  <= bin_in;
+      tag_q[0]     <= in_tag;
+      desc_q[0]    <= desc_in;
+      bin_q[0]     <= bin_in;
+      updates_q[0] <= updates_in;
       for (int m = 1; m < STAGES; m++) begin
-        tag_q[m]  <= tag_q[m-1];
-        desc_q[m] <= desc_q[m-1];
-        bin_q[m]  <= bin_q[m-1];
+        tag_q[m]     <= tag_q[m-1];
+        desc_q[m]    <= desc_q[m-1];
+        bin_q[m]     <= bin_q[m-1];
+        updates_q[m] <= updates_q[m-1];
       end
     end
   end
 
-  assign out_tag  = tag_q[STAGES-1];
-  assign out_desc = desc_q[STAGES-1];
-  assign out_bin  = bin_q[STAGES-1];
+  assign out_tag     = tag_q[STAGES-1];
+  assign out_desc    = desc_q[STAGES-1];
+  assign out_bin     = bin_q[STAGES-1];
+  assign out_updates = updates_q[STAGES-1];
 
   always_ff @(posedge clk) begin
     if (rst) begin

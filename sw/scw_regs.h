@@ -67,6 +67,8 @@
 #define SCW_CTRL_TX_SRST_MASK       0x00000010u
 #define SCW_CTRL_RX_SRST_SHIFT      5
 #define SCW_CTRL_RX_SRST_MASK       0x00000020u
+#define SCW_CTRL_GATE_OPEN_SHIFT    8
+#define SCW_CTRL_GATE_OPEN_MASK     0x00000100u
 
 /* -------------------------------------------------------------------------- */
 /* DEC                                                                        */
@@ -76,6 +78,8 @@
 #define SCW_DEC_ITERS_MASK          0x0000000Fu
 #define SCW_DEC_OFFSET_SHIFT        8
 #define SCW_DEC_OFFSET_MASK         0x00000300u
+#define SCW_DEC_EARLY_STOP_SHIFT    12
+#define SCW_DEC_EARLY_STOP_MASK     0x00001000u
 #define SCW_DEC_ITERS_MIN           1u
 #define SCW_DEC_OFFSET_RESET        1u
 
@@ -197,7 +201,8 @@
 #define SCW_CNT_RX_BLOCKS       11u
 #define SCW_CNT_RX_MARKED       12u
 #define SCW_CNT_TX_BLOCKS       13u
-#define SCW_CNT_WORDS           14u
+#define SCW_CNT_UPDATES         14u
+#define SCW_CNT_WORDS           15u
 
 /* The high words hold bits 47 to 32 of the 48-bit counters. */
 #define SCW_CNT_WIDE_BITS       48u

@@ -15,6 +15,7 @@ module scw_conveyor_formal
     input logic        [         1:0]            slot_valid,
     input logic        [  ITER_W-1:0]            iters,
     input logic        [OFFSET_W-1:0]            offset,
+    input logic                                  early_stop,
 
     // Aligned words
     input logic                       rx_valid,

@@ -23,6 +23,7 @@ module scw_order_formal
     input pos_tag_t                   exit_tag,
     input rb_desc_t                   exit_desc,
     input logic     [     HIST_W-1:0] exit_hist_bin,
+    input logic     [      UPD_W-1:0] exit_updates,
     input logic     [  WORD_BITS-1:0] exit_hard,
     input logic     [  WORD_BITS-1:0] exit_zero,
     input logic     [  WORD_BITS-1:0] exit_chan_sign,
@@ -78,6 +79,7 @@ module scw_order_formal
   assign exitp.tag         = exit_tag;
   assign exitp.desc        = exit_desc;
   assign exitp.hist_bin    = exit_hist_bin;
+  assign exitp.updates     = exit_updates;
   assign exitp.hard        = exit_hard;
   assign exitp.zero        = exit_zero;
   assign exitp.chan_sign   = exit_chan_sign;

@@ -15,6 +15,7 @@ module scw_window_harness
     input logic        [         1:0]            slot_valid,
     input logic        [  ITER_W-1:0]            iters,
     input logic        [OFFSET_W-1:0]            offset,
+    input logic                                  early_stop,
 
     // Aligned words
     input logic                       rx_valid,
@@ -77,6 +78,7 @@ module scw_window_harness
   assign cfg.slot_valid      = slot_valid;
   assign cfg.iters           = iters;
   assign cfg.offset          = offset;
+  assign cfg.early_stop      = early_stop;
   assign cfg.tx_en           = 1'b0;
   assign cfg.rx_en           = 1'b1;
   assign cfg.tx_start_slot   = 1'b0;
@@ -206,12 +208,33 @@ module scw_window_harness
 
   assign slot_end = phase_q == PHASE_W'(LAST_PHASE);
 
+  // Processor i sets the two record flags as the record moves from entry
+  // 3i + 2 to entry 3i + 3, which processor i + 1 reads.
+  function automatic rb_desc_t after_proc(rb_desc_t desc, logic sat, int proc);
+    logic read;
+    logic found;
+    read                = desc.valid && !desc.skip && !desc.stop && (proc < int'(desc.iters));
+    found               = read && sat;
+    after_proc          = desc;
+    after_proc.prev_sat = found;
+    after_proc.stop     = desc.stop || (found && desc.early_stop && desc.prev_sat);
+  endfunction
+
+  record_t window_next[WINDOW];
+
+  always_comb begin
+    window_next[0] = '{tag: entry.tag, desc: entry.desc};
+    for (int b = 1; b < WINDOW; b++) window_next[b] = window_q[b-1];
+    for (int i = 0; i < N_PROC; i++) begin
+      window_next[3*i+3].desc = after_proc(window_q[3*i+2].desc, sat_in[i], i);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst || loss) begin
       for (int b = 0; b < WINDOW; b++) window_q[b] <= '0;
     end else if (slot_end) begin
-      window_q[0] <= '{tag: entry.tag, desc: entry.desc};
-      for (int b = 1; b < WINDOW; b++) window_q[b] <= window_q[b-1];
+      for (int b = 0; b < WINDOW; b++) window_q[b] <= window_next[b];
     end
   end
 

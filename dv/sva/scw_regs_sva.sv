@@ -27,7 +27,10 @@ module scw_regs_sva
     input logic        arm,
     input logic [ 3:0] arm_lead,
     input logic        pending,
-    input logic        take
+    input logic        take,
+    input logic [31:0] dec,
+    input logic        dec_refused,
+    input logic        dec_load
 );
 
   // ==========================================================================
@@ -158,6 +161,23 @@ module scw_regs_sva
   as_take_in_access :
   assert property (p_take_in_access);
 
+  // ==========================================================================
+  // Decoder settings
+  // ==========================================================================
+  // DEC, EARLY_STOP with it, moves only on an accepted write
+  property p_dec_write_only;
+    @(posedge clk) disable iff (rst) !dec_load |=> $stable(dec);
+  endproperty
+
+  property p_dec_refused_kept;
+    @(posedge clk) disable iff (rst) dec_refused |=> !dec_load;
+  endproperty
+
+  as_dec_write_only :
+  assert property (p_dec_write_only);
+  as_dec_refused_kept :
+  assert property (p_dec_refused_kept);
+
 endmodule
 
 bind scw_regs scw_regs_sva u_scw_regs_sva (
@@ -182,5 +202,8 @@ bind scw_regs scw_regs_sva u_scw_regs_sva (
     .arm         (txctl.arm),
     .arm_lead    (txctl.arm_lead),
     .pending     (txctl.pending),
-    .take        (snap.take)
+    .take        (snap.take),
+    .dec         (dec_q),
+    .dec_refused (dec_refused),
+    .dec_load    (dec_write_q)
 );

@@ -26,6 +26,12 @@ module scw_stat_sva #(
   never_wraps :
   assert property (@(posedge clk) disable iff (rst) !(take && clear) |=> count >= $past(count));
 
+  // A multi-bit increment is added whole or limited at full scale
+  adds_increment :
+  assert property (@(posedge clk) disable iff (rst) !(take && clear)
+                   |=> count == (($past(count) > FULL - WIDTH'($past(inc)))
+                                 ? FULL : $past(count) + WIDTH'($past(inc))));
+
   // --------------------------------------------------------------------------
   // Snapshot
   // --------------------------------------------------------------------------

@@ -138,9 +138,19 @@ module scw_window_sva
   assert property (ready |-> exit_phase == phase);
   a_exit_valid :
   assert property (ready |-> exit_valid == leaving.tag.valid);
+  // The processors set the two record flags on the way, so only the fields
+  // made at entry are compared.
+  rb_desc_t exit_entry_fields;
+
+  always_comb begin
+    exit_entry_fields          = exit_desc;
+    exit_entry_fields.prev_sat = leaving.desc.prev_sat;
+    exit_entry_fields.stop     = leaving.desc.stop;
+  end
+
   a_exit_record :
   assert property (ready && leaving.tag.valid
-                   |-> exit_tag == leaving.tag && exit_desc == leaving.desc);
+                   |-> exit_tag == leaving.tag && exit_entry_fields == leaving.desc);
 
   // ==========================================================================
   // Entry

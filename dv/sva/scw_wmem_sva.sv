@@ -23,6 +23,7 @@ module scw_wmem_seg_sva
     /* verilator lint_on UNUSEDSIGNAL */
     input pos_tag_t                 tag_q    [STAGES],
     input rb_desc_t                 desc_q   [STAGES],
+    input logic     [   UPD_W-1:0]  updates_q[STAGES],
     /* verilator lint_off UNUSEDSIGNAL */
     input rb_desc_t                 in_desc,
     input logic                     sat
@@ -91,6 +92,40 @@ module scw_wmem_seg_sva
   rb_desc_t rd_desc;
 
   assign rd_desc = desc_q[0];
+
+  // ==========================================================================
+  // Record flags
+  // ==========================================================================
+  // A stop holds from the processor that sets it to the exit, through the
+  // stages of this segment and into the next.
+  for (genvar m = 1; m < STAGES; m++) begin : g_stop_stage
+    a_stop_held :
+    assert property (rec_move && !flush && desc_q[m-1].stop |=> desc_q[m].stop);
+  end
+
+  if (SEG == 0) begin : g_entry_flags
+    a_entry_flags_clear :
+    assert property (rec_move && !flush |=> !desc_q[0].prev_sat && !desc_q[0].stop
+                     && updates_q[0] == '0);
+  end else begin : g_proc_flags
+    logic read;
+
+    assign read = in_desc.valid && !in_desc.skip && !in_desc.stop && (SEG - 1 < int'(in_desc.iters));
+
+    a_stop_enters :
+    assert property (rec_move && !flush && in_desc.stop |=> desc_q[0].stop);
+    a_prev_sat_read :
+    assert property (rec_move && !flush && !read |=> !desc_q[0].prev_sat);
+    a_stop_needs_pair :
+    assert property (rec_move && !flush && !in_desc.stop && !(in_desc.early_stop && in_desc.prev_sat)
+                     |=> !desc_q[0].stop);
+  end
+
+  // A row block is updated at most once per processor it has passed
+  for (genvar m = 0; m < STAGES; m++) begin : g_updates
+    a_updates_bound :
+    assert property (int'(updates_q[m]) <= SEG);
+  end
 
   a_desc_stable :
   assert property (phase != '0 && !$past(flush) && $past(rd_desc.valid) |-> $stable(rd_desc))
@@ -171,6 +206,7 @@ bind scw_wmem_seg scw_wmem_seg_sva #(
     .b3_phase (b3_phase),
     .tag_q    (tag_q),
     .desc_q   (desc_q),
+    .updates_q(updates_q),
     .in_desc  (in_desc),
     .sat      (sat)
 );

@@ -335,6 +335,12 @@ module tb_regs #(
     return 32'(N_PROC) | (32'd1 << 8);
   endfunction
 
+  // Writable fields of CTRL and DEC
+  localparam logic [31:0] CTRL_FIELDS = 32'h0000_0037;
+  localparam logic [31:0] DEC_FIELDS = 32'h0000_130F;
+  localparam logic [31:0] GATE_OPEN = 32'h0000_0100;
+  localparam logic [31:0] EARLY_STOP = 32'h0000_1000;
+
   function automatic logic [31:0] merge(input logic [31:0] old_value, input logic [31:0] data,
                                         input logic [3:0] strb, input logic [31:0] bits);
     logic [31:0] mask;
@@ -631,7 +637,8 @@ module tb_regs #(
       rd_check(entry_addr(s, 3, 0, 0), 32'h0, "first B3 entry");
       rd_check(entry_addr(s, 3, 3, 23), 32'h0, "last entry");
     end
-    check(cfg.iters == ITER_W'(N_PROC) && cfg.offset == 2'd1, "cfg decoder settings after reset");
+    check(cfg.iters == ITER_W'(N_PROC) && cfg.offset == 2'd1 && !cfg.early_stop,
+          "cfg decoder settings after reset");
     check(cfg.slot_valid == 2'b00 && !cfg.tx_en && !cfg.rx_en && !cfg.tx_rst && !cfg.rx_rst,
           "cfg control after reset");
     check(!irq, "irq after reset");
@@ -709,7 +716,7 @@ module tb_regs #(
       data = $urandom();
       strb = 4'($urandom());
       wr(REG_CTRL, data, 0, strb);
-      model_ctrl = merge(model_ctrl, data, strb, 32'h37);
+      model_ctrl = merge(model_ctrl, data, strb, CTRL_FIELDS);
       rd_check(REG_CTRL, model_ctrl, "CTRL");
       check(
           cfg.tx_en == model_ctrl[0] && cfg.rx_en == model_ctrl[1]
@@ -721,9 +728,10 @@ module tb_regs #(
       strb = 4'($urandom());
       data[3:0] = 4'(1 + ($urandom() % N_PROC));
       wr(REG_DEC, data, 0, strb);
-      model_dec = merge(model_dec, data, strb, 32'h30F);
+      model_dec = merge(model_dec, data, strb, DEC_FIELDS);
       rd_check(REG_DEC, model_dec, "DEC");
-      check(cfg.iters == model_dec[3:0] && cfg.offset == model_dec[9:8], "cfg decoder fields");
+      check(cfg.iters == model_dec[3:0] && cfg.offset == model_dec[9:8]
+              && cfg.early_stop == model_dec[12], "cfg decoder fields");
 
       data = $urandom();
       strb = 4'($urandom());
@@ -774,7 +782,7 @@ module tb_regs #(
     logic [15:0] unlisted [$];
     logic [31:0] data;
     begin_test("read_only_and_unlisted");
-    read_only = '{REG_ID, REG_BUILD, REG_STATUS, REG_PROF_STATUS, 16'h0044, 16'h0078};
+    read_only = '{REG_ID, REG_BUILD, REG_STATUS, REG_PROF_STATUS, 16'h0044, 16'h0078, 16'h007C};
     if (HISTOGRAM) begin
       read_only.push_back(16'h0100);
       read_only.push_back(16'(32'h100 + 4 * N_PROC));
@@ -785,7 +793,6 @@ module tb_regs #(
         16'h002C,
         16'h0034,
         16'h003C,
-        16'h007C,
         16'h0080,
         16'h00FC,
         16'(32'h100 + 4 * (N_PROC + 1)),
@@ -980,6 +987,30 @@ module tb_regs #(
     wr(REG_DEC, 32'h0000_0200, 0, 4'b0010);
     rd_check(REG_DEC, 32'h200 | 32'(N_PROC), "DEC written without byte 0");
     err_expect(10'h000, "ERR after legal DEC writes");
+
+    // A refused write leaves EARLY_STOP as it was, set or clear
+    wr(REG_DEC, EARLY_STOP | 32'h0000_0102);
+    rd_check(REG_DEC, EARLY_STOP | 32'h0000_0102, "DEC with EARLY_STOP");
+    check(cfg.early_stop, "cfg early stop after a DEC write");
+    wr(REG_DEC, 32'h0000_0300, 1);
+    rd_check(REG_DEC, EARLY_STOP | 32'h0000_0102, "DEC after a refused write clearing EARLY_STOP");
+    check(cfg.early_stop && cfg.iters == 4'd2, "cfg early stop after a refused write");
+    err_expect(10'h008, "ERR after a refused write clearing EARLY_STOP");
+    clear_err();
+    wr(REG_DEC, dec_reset());
+    check(!cfg.early_stop, "cfg early stop cleared");
+    wr(REG_DEC, EARLY_STOP | 32'(N_PROC + 1), 1);
+    rd_check(REG_DEC, dec_reset(), "DEC after a refused write setting EARLY_STOP");
+    check(!cfg.early_stop, "cfg early stop after a refused write setting it");
+    err_expect(10'h008, "ERR after a refused write setting EARLY_STOP");
+    clear_err();
+
+    // Byte 1 alone sets EARLY_STOP and keeps ITERS
+    wr(REG_DEC, EARLY_STOP, 0, 4'b0010);
+    rd_check(REG_DEC, EARLY_STOP | 32'(N_PROC), "DEC with EARLY_STOP from byte 1");
+    wr(REG_DEC, EARLY_STOP | 32'(N_PROC), 0, 4'b0001);
+    rd_check(REG_DEC, EARLY_STOP | 32'(N_PROC), "EARLY_STOP kept by a byte-0 write");
+    err_expect(10'h000, "ERR after legal EARLY_STOP writes");
     wr(REG_DEC, dec_reset());
     end_test();
   endtask
@@ -1520,6 +1551,13 @@ module tb_regs #(
     apb_read(16'h0078, data, err);
     check(data == 32'hCAFE_0013 && !err, $sformatf("CNT[13] read right after a take: 0x%08h", data
           ));
+
+    // UPDATES is the last counter word
+    cnt_live[14] = 32'hCAFE_0014;
+    apb_write(REG_SNAP, 32'h1, err);
+    apb_read(16'h007C, data, err);
+    check(data == 32'hCAFE_0014 && !err, $sformatf("CNT[14] read right after a take: 0x%08h", data
+          ));
     end_test();
   endtask
 
@@ -1540,6 +1578,10 @@ module tb_regs #(
         32'(REG_SNAP),
         32'(REG_CNT_BASE),
         32'(REG_CNT_BASE) + 4 * 13,
+        32'h0000_007C,
+        32'd15,
+        EARLY_STOP,
+        GATE_OPEN,
         32'(REG_HIST_BASE),
         32'(REG_SLOT_BASE),
         32'(REG_SLOT_BASE) + 32'(REG_SLOT_STRIDE),
@@ -1716,6 +1758,7 @@ module tb_regs #(
     test_memory_profiles();
     test_turn++;
   end
+
 
   // ==========================================================================
   // Sequence

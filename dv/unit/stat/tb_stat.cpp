@@ -19,7 +19,8 @@ namespace {
 constexpr int kWordBits = 4 * TB_Z;
 constexpr int kEvents = 10;
 constexpr int kBins = TB_N_PROC + 1;
-constexpr int kWords = 14;
+constexpr int kWords = 15;
+constexpr int kUpdatesWord = 14;
 constexpr int kCycles = 12000;
 constexpr int kPreloadCycle = 3000;
 constexpr uint64_t kMax32 = 0xFFFFFFFFull;
@@ -40,9 +41,10 @@ struct Counter {
 
 struct State {
   std::mt19937 rng{97531};
-  Counter corr, dec, events[kEvents], bins[kBins];
+  Counter corr, dec, events[kEvents], bins[kBins], updates;
   int checks = 0, mismatches = 0;
   int saturated_seen = 0;
+  int updates_saturated_seen = 0;
   int wide_saturated_seen = 0;
   bool in_reset = true;
   // Pending inputs of the current drive
@@ -68,11 +70,14 @@ extern "C" void tb_observe(int word, int value) {
     expected = word == 0 ? (s.corr.snapshot & kMax32) : (s.corr.snapshot >> 32);
   } else if (word < 4) {
     expected = word == 2 ? (s.dec.snapshot & kMax32) : (s.dec.snapshot >> 32);
+  } else if (word == kUpdatesWord) {
+    expected = s.updates.snapshot;
   } else {
     expected = s.events[word - 4].snapshot;
   }
   Compare("counter word " + std::to_string(word), v, expected);
   if (word >= 4 && v == kMax32) s.saturated_seen++;
+  if (word == kUpdatesWord && v == kMax32) s.updates_saturated_seen++;
   if ((word == 1 || word == 3) && v == (kMax48 >> 32)) s.wide_saturated_seen++;
 }
 
@@ -90,13 +95,14 @@ extern "C" void tb_cycle_done() {}
 extern "C" void tb_preload(long long value, long long wide_value) {
   for (auto &c : s.events) c.live = static_cast<uint64_t>(value);
   for (auto &c : s.bins) c.live = static_cast<uint64_t>(value);
+  s.updates.live = static_cast<uint64_t>(value);
   s.corr.live = static_cast<uint64_t>(wide_value);
   s.dec.live = static_cast<uint64_t>(wide_value);
 }
 
 extern "C" int tb_drive(int cycle, unsigned char *rst, int *events, unsigned char *exit_valid, int *corr_bits,
-                        int *dec_bits, unsigned char *hist_valid, int *hist_bin, unsigned char *take,
-                        unsigned char *clear) {
+                        int *dec_bits, unsigned char *hist_valid, int *hist_bin, int *updates,
+                        unsigned char *take, unsigned char *clear) {
   if (cycle >= kCycles) return 0;
   s.corr.max = s.dec.max = kMax48;
 
@@ -116,6 +122,7 @@ extern "C" int tb_drive(int cycle, unsigned char *rst, int *events, unsigned cha
   *dec_bits = s.rng() % 8 == 0 ? static_cast<int>(s.rng() % (kWordBits + 1)) : kWordBits;
   *hist_valid = s.rng() % 2;
   *hist_bin = static_cast<int>(s.rng() % kBins);
+  *updates = static_cast<int>(s.rng() % (TB_N_PROC + 1));
   const bool burst = cycle % 1000 < 6;
   *take = burst || s.rng() % 40 == 0;
   *clear = s.rng() % 2;
@@ -141,6 +148,7 @@ extern "C" int tb_drive(int cycle, unsigned char *rst, int *events, unsigned cha
     s.corr.max = s.dec.max = kMax48;
     for (auto &c : s.events) c = Counter{};
     for (auto &c : s.bins) c = Counter{};
+    s.updates = Counter{};
     return 1;
   }
   const uint64_t ev_corr = *exit_valid ? static_cast<uint64_t>(*corr_bits) : 0;
@@ -149,11 +157,14 @@ extern "C" int tb_drive(int cycle, unsigned char *rst, int *events, unsigned cha
   s.dec.Step(ev_dec, *take, *clear);
   for (int k = 0; k < kEvents; k++) s.events[k].Step((e >> k) & 1, *take, *clear);
   for (int b = 0; b < kBins; b++) s.bins[b].Step(*hist_valid && *hist_bin == b, *take, *clear);
+  // Update counts move with the histogram event only, with or without the bins
+  s.updates.Step(*hist_valid ? static_cast<uint64_t>(*updates) : 0, *take, *clear);
   return 1;
 }
 
 extern "C" int tb_finish() {
-  const bool saturation_seen = s.saturated_seen > 0 && s.wide_saturated_seen > 0;
+  const bool saturation_seen =
+      s.saturated_seen > 0 && s.wide_saturated_seen > 0 && s.updates_saturated_seen > 0;
   std::printf("statistics: %d checks, %d mismatches, saturated snapshots seen: %s\n", s.checks, s.mismatches,
               saturation_seen ? "yes" : "no");
   const int failed = (s.mismatches != 0) + !saturation_seen;

@@ -25,6 +25,7 @@ module tb_stat;
     output int dec_bits,
     output bit hist_valid,
     output int hist_bin,
+    output int updates,
     output bit take,
     output bit clear
   );
@@ -92,9 +93,11 @@ module tb_stat;
     if (preload) begin
       force u_dut.u_corr.count = WIDE_NEAR_FULL;
       force u_dut.u_dec.count = WIDE_NEAR_FULL;
+      force u_dut.u_updates.count = NEAR_FULL;
     end else begin
       release u_dut.u_corr.count;
       release u_dut.u_dec.count;
+      release u_dut.u_updates.count;
     end
   end
 
@@ -110,6 +113,7 @@ module tb_stat;
     int dec_bits;
     bit hist_valid;
     int hist_bin;
+    int updates;
     bit take;
     bit clear;
     rst     = 1'b1;
@@ -122,6 +126,11 @@ module tb_stat;
       tb_cycle_done();
       preload = cycle == PRELOAD_CYCLE;
       if (preload) tb_preload(longint'(NEAR_FULL), longint'(WIDE_NEAR_FULL));
+
+      // A forced count is no increment, so the step check rests over the
+      // two edges that see the force.
+      if (preload) $assertoff(0, u_dut);
+      if (cycle == PRELOAD_CYCLE + 2) $asserton(0, u_dut);
       if (tb_drive(
               cycle,
               next_rst,
@@ -131,6 +140,7 @@ module tb_stat;
               dec_bits,
               hist_valid,
               hist_bin,
+              updates,
               take,
               clear
           ) == 0) begin
@@ -152,6 +162,7 @@ module tb_stat;
       ev.dec_bits    = BITCNT_W'(dec_bits);
       ev.hist_valid  = hist_valid;
       ev.hist_bin    = HIST_W'(hist_bin);
+      ev.updates     = UPD_W'(updates);
       snap.take      = take;
       snap.clear     = clear;
       cycle++;

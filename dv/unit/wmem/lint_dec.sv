@@ -11,6 +11,7 @@ module lint_dec
     input  logic      [            1:0] slot_valid,
     input  logic      [     ITER_W-1:0] iters,
     input  logic      [   OFFSET_W-1:0] offset,
+    input  logic                        early_stop,
     input  logic                        rx_valid,
     input  llr_word_t                   rx_llr,
     input  logic      [ WORD_IDX_W-1:0] rx_word_idx,
@@ -26,6 +27,7 @@ module lint_dec
     output pos_tag_t                    exit_tag,
     output rb_desc_t                    exit_desc,
     output logic      [     HIST_W-1:0] exit_hist_bin,
+    output logic      [      UPD_W-1:0] exit_updates,
     output logic      [  WORD_BITS-1:0] exit_hard,
     output logic      [  WORD_BITS-1:0] exit_zero,
     output logic      [  WORD_BITS-1:0] exit_chan_sign,
@@ -41,6 +43,7 @@ module lint_dec
     output logic      [   BITCNT_W-1:0] ev_dec_bits,
     output logic                        ev_hist_valid,
     output logic      [     HIST_W-1:0] ev_hist_bin,
+    output logic      [      UPD_W-1:0] ev_updates,
     output logic                        ev_rx_switch,
     output logic                        ev_unannounced
 );
@@ -56,6 +59,7 @@ module lint_dec
   assign cfg.slot_valid      = slot_valid;
   assign cfg.iters           = iters;
   assign cfg.offset          = offset;
+  assign cfg.early_stop      = early_stop;
   assign cfg.tx_en           = 1'b0;
   assign cfg.rx_en           = 1'b1;
   assign cfg.tx_start_slot   = 1'b0;
@@ -76,6 +80,7 @@ module lint_dec
   assign exit_tag            = exitp.tag;
   assign exit_desc           = exitp.desc;
   assign exit_hist_bin       = exitp.hist_bin;
+  assign exit_updates        = exitp.updates;
   assign exit_hard           = exitp.hard;
   assign exit_zero           = exitp.zero;
   assign exit_chan_sign      = exitp.chan_sign;
@@ -91,6 +96,7 @@ module lint_dec
   assign ev_dec_bits         = ev.dec_bits;
   assign ev_hist_valid       = ev.hist_valid;
   assign ev_hist_bin         = ev.hist_bin;
+  assign ev_updates          = ev.updates;
   assign ev_rx_switch        = ev.rx_switch;
   assign ev_unannounced      = ev.unannounced;
 

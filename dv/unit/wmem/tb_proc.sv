@@ -47,9 +47,11 @@ module tb_proc
   logic                  update_now;
   int                    key_now;
 
-  // Update rule of the specification
-  assign update_now = rd_valid && rd_desc.valid && !rd_desc.skip &&
-                      (ITER_W'(PROC_INDEX) < rd_desc.iters);
+  // Update rule of the specification, with the stop taken from the row
+  // block's own satisfied flag
+  assign update_now = rd_valid && rd_desc.valid && !rd_desc.skip && !rd_desc.stop &&
+                      (ITER_W'(PROC_INDEX) < rd_desc.iters) &&
+                      !(rd_desc.early_stop && rd_desc.prev_sat && sat_value(PROC_INDEX, key_now));
   assign key_now = (rd_phase == '0) ? row_block : key_q;
   assign slot_now = (rd_phase == '0) ? local_slot + 1 : local_slot;
 
@@ -94,7 +96,8 @@ module tb_proc
     end
   end
 
-  // Satisfied flag of the update two slots back
+  // Satisfied flag of the row block two slots back. It is driven also
+  // where the processor did not read, which the window must mask.
   always_comb begin
     result_t held;
     held = result[2'(slot_now+2)];

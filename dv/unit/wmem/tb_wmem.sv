@@ -126,6 +126,7 @@ module tb_wmem;
   bit [1:0] s_slot_valid[MAX_CYCLES];
   int       s_iters     [MAX_CYCLES];
   int       s_offset    [MAX_CYCLES];
+  bit       s_early_stop[MAX_CYCLES];
   llr_src_t s_llr_src   [MAX_CYCLES];
   int       last_cycle;
   int       build_cycle;
@@ -206,24 +207,31 @@ module tb_wmem;
       s_llr_src[c]    = LLR_HASH;
     end
 
-    // Iteration count and offset change every 23 to 70 cycles
+    // Iteration count, offset and early stop change every 23 to 70 cycles.
+    // Every third run has the full count, so that row blocks can stop at
+    // the last processor.
     begin
       int c;
       int iters;
       int offset;
+      bit early_stop;
       c = 0;
       iters = N_PROC;
       offset = 1;
+      early_stop = 1'b0;
       while (c < MAX_CYCLES) begin
         int run;
         run = 23 + int'(mix(c, 1, 2, 3) % 48);
         for (int d = 0; d < run && c < MAX_CYCLES; d++) begin
-          s_iters[c]  = iters;
-          s_offset[c] = offset;
+          s_iters[c]      = iters;
+          s_offset[c]     = offset;
+          s_early_stop[c] = early_stop;
           c++;
         end
-        iters  = 1 + int'(mix(c, 4, 5, 6) % N_PROC);
-        offset = int'(mix(c, 7, 8, 9) % 4);
+        iters      = 1 + int'(mix(c, 4, 5, 6) % N_PROC);
+        if (mix(c, 10, 11, 12) % 3 == 0) iters = N_PROC;
+        offset     = int'(mix(c, 7, 8, 9) % 4);
+        early_stop = mix(c, 13, 14, 15) % 3 != 0;
       end
     end
 
@@ -410,9 +418,16 @@ module tb_wmem;
   int             cnt_pair_low;
   int             cnt_pair_order;
 
+  int             cnt_stop_at        [N_PROC];
+  int             cnt_pairs_no_stop;
+  int             cnt_unread_sat;
+  int             cnt_masked_bin;
+  int             cnt_update_total;
+
   int             pos_corr;
   int             exp_corr           [      $];
   int             exp_hist           [      $];
+  int             exp_updates        [      $];
   bit       [1:0] busy_hist          [      4];
 
   function automatic void fail(string what);
@@ -446,17 +461,84 @@ module tb_wmem;
     return !pos_dead[p];
   endfunction
 
+  // Record of row block r as processor procs sees it, from the stop rule
+  typedef struct {
+    rb_desc_t desc;
+    int       bin;
+    int       updates;
+  } tb_record_t;
+
+  function automatic bit reads(rb_desc_t desc, int i);
+    return desc.valid && !desc.skip && !desc.stop && (i < int'(desc.iters));
+  endfunction
+
+  function automatic bit stops(rb_desc_t desc, int i, int r);
+    return reads(desc, i) && sat_value(i, r) && desc.early_stop && desc.prev_sat;
+  endfunction
+
+  function automatic tb_record_t record_at(int r, int procs);
+    tb_record_t rec;
+    rec.desc    = exp_desc[r];
+    rec.bin     = N_PROC;
+    rec.updates = 0;
+    for (int i = 0; i < procs; i++) begin
+      bit read;
+      bit found;
+      bit stop;
+      read  = reads(rec.desc, i);
+      found = read && sat_value(i, r);
+      stop  = stops(rec.desc, i, r);
+      if (read && !stop) rec.updates++;
+      if (found && rec.bin == N_PROC) rec.bin = i;
+      rec.desc.prev_sat = found;
+      rec.desc.stop     = rec.desc.stop || stop;
+    end
+    return rec;
+  endfunction
+
   function automatic bit update_expected(int i, int r);
+    tb_record_t rec;
     if (!tracked(r)) return 1'b0;
-    return exp_desc[r].valid && !exp_desc[r].skip && (i < int'(exp_desc[r].iters));
+    rec = record_at(r, i);
+    return reads(rec.desc, i) && !stops(rec.desc, i, r);
   endfunction
 
   function automatic int bin_expected(int r);
-    if (!tracked(r) || !exp_desc[r].valid || exp_desc[r].skip) return N_PROC;
-    for (int j = 0; j < N_PROC; j++) begin
-      if (sat_value(j, r)) return j;
+    if (!tracked(r)) return N_PROC;
+    return record_at(r, N_PROC).bin;
+  endfunction
+
+  // Cases that the record rule must have met, counted once per row block
+  function automatic void count_record_cases(int r);
+    tb_record_t rec;
+    bit         pair_seen;
+    bit         old_rule_bin;
+    rec = record_at(r, N_PROC);
+    for (int i = 1; i < N_PROC; i++) begin
+      tb_record_t seen;
+      seen = record_at(r, i);
+      if (stops(seen.desc, i, r)) cnt_stop_at[i]++;
     end
-    return N_PROC;
+    pair_seen = 1'b0;
+    for (int i = 1; i < N_PROC && i < int'(exp_desc[r].iters); i++) begin
+      if (sat_value(i - 1, r) && sat_value(i, r)) pair_seen = 1'b1;
+    end
+    if (pair_seen && !exp_desc[r].early_stop) begin
+      cnt_pairs_no_stop++;
+      check(!rec.desc.stop, "reference stopped a row block with early stopping off");
+    end
+    for (int i = int'(exp_desc[r].iters); i < N_PROC; i++) begin
+      if (sat_value(i, r)) cnt_unread_sat++;
+    end
+    old_rule_bin = 1'b0;
+    for (int i = 0; i < N_PROC; i++) begin
+      if (sat_value(i, r)) begin
+        old_rule_bin = i != rec.bin;
+        break;
+      end
+    end
+    if (old_rule_bin) cnt_masked_bin++;
+    cnt_update_total += rec.updates;
   endfunction
 
   function automatic bit info_column(bit slot, int word, int a);
@@ -479,7 +561,10 @@ module tb_wmem;
         check(int'(rd_phase[i]) == phase_now, $sformatf("proc %0d rd_phase %0d", i, rd_phase[i]));
       end
       if (tracked(r)) begin
-        check(rd_desc[i] == exp_desc[r], $sformatf("proc %0d rd_desc of row block %0d", i, r));
+        rb_desc_t expected;
+        expected = record_at(r, i).desc;
+        check(rd_desc[i] == expected, $sformatf(
+              "proc %0d rd_desc of row block %0d: %h, expected %h", i, r, rd_desc[i], expected));
         for (int m = 0; m < NUM_MATS; m++) begin
           int q;
           q = r - m;
@@ -583,9 +668,16 @@ module tb_wmem;
     check(int'(exitp.phase) == phase_now, "exit phase");
     check(exitp.tag == exp_tag[p], $sformatf(
           "exit tag of position %0d: %h, expected %h", p, exitp.tag, exp_tag[p]));
-    check(exitp.desc == exp_desc[p], $sformatf("exit descriptor of position %0d", p));
-    check(int'(exitp.hist_bin) == bin_expected(p), $sformatf(
-          "exit bin of row block %0d: %0d, expected %0d", p, exitp.hist_bin, bin_expected(p)));
+    begin
+      tb_record_t rec;
+      rec = record_at(p, N_PROC);
+      check(exitp.desc == rec.desc, $sformatf(
+            "exit descriptor of position %0d: %h, expected %h", p, exitp.desc, rec.desc));
+      check(int'(exitp.hist_bin) == rec.bin, $sformatf(
+            "exit bin of row block %0d: %0d, expected %0d", p, exitp.hist_bin, rec.bin));
+      check(int'(exitp.updates) == rec.updates, $sformatf(
+            "exit update count of row block %0d: %0d, expected %0d", p, exitp.updates, rec.updates));
+    end
     begin
       bit ok_hard;
       bit ok_zero;
@@ -624,8 +716,11 @@ module tb_wmem;
       pos_corr += corr;
       if (phase_now == NUM_PHASES - 1) exp_corr.push_back(pos_corr);
     end
-    if (phase_now == NUM_PHASES - 1 && exp_desc[p].valid && !exp_desc[p].skip)
+    if (phase_now == NUM_PHASES - 1 && exp_desc[p].valid && !exp_desc[p].skip) begin
       exp_hist.push_back(bin_expected(p));
+      exp_updates.push_back(record_at(p, N_PROC).updates);
+      count_record_cases(p);
+    end
   endfunction
 
   function automatic void check_events();
@@ -645,9 +740,13 @@ module tb_wmem;
         fail("histogram event without a row block");
       end else begin
         int bin;
-        bin = exp_hist.pop_front();
+        int updates;
+        bin     = exp_hist.pop_front();
+        updates = exp_updates.pop_front();
         check(int'(ev.hist_bin) == bin, $sformatf(
               "histogram bin %0d, expected %0d", ev.hist_bin, bin));
+        check(int'(ev.updates) == updates, $sformatf(
+              "update count %0d, expected %0d", ev.updates, updates));
       end
     end
     // The event follows the last word by three cycles
@@ -802,7 +901,10 @@ module tb_wmem;
             mask_b2: fr_chain && pos < 2,
             mask_b3: fr_chain && pos < 3,
             iters: ITER_W'(s_iters[tag_cycle]),
-            offset: OFFSET_W'(s_offset[tag_cycle])
+            offset: OFFSET_W'(s_offset[tag_cycle]),
+            early_stop: s_early_stop[tag_cycle],
+            prev_sat: 1'b0,
+            stop: 1'b0
         };
       end
 
@@ -913,6 +1015,7 @@ module tb_wmem;
     cfg.slot_valid <= s_slot_valid[c];
     cfg.iters      <= ITER_W'(s_iters[c]);
     cfg.offset     <= OFFSET_W'(s_offset[c]);
+    cfg.early_stop <= s_early_stop[c];
     for (int i = 0; i < N_PROC; i++) begin
       int s;
       s = (in_epoch && c >= epoch_base) ? (c - epoch_base) / NUM_PHASES : -1000;
@@ -938,6 +1041,11 @@ module tb_wmem;
     cnt_pair_high = 0;
     cnt_pair_low = 0;
     cnt_pair_order = 0;
+    for (int i = 0; i < N_PROC; i++) cnt_stop_at[i] = 0;
+    cnt_pairs_no_stop = 0;
+    cnt_unread_sat = 0;
+    cnt_masked_bin = 0;
+    cnt_update_total = 0;
     fr_mem        = MIN_MEMORY;
     for (int k = 0; k < NUM_PHASES; k++) cnt_flush_phase[k] = 0;
     in_epoch      = 1'b0;
@@ -972,7 +1080,8 @@ module tb_wmem;
     check(dut_unannounced == cnt_unannounced, $sformatf(
           "unannounced events %0d, expected %0d", dut_unannounced, cnt_unannounced));
     check(dut_rx_unannounced == cnt_unannounced, "unannounced flags");
-    check(exp_corr.size() <= 1 && exp_hist.size() <= 1, "exit events left over");
+    check(exp_corr.size() <= 1 && exp_hist.size() <= 1 && exp_updates.size() <= 1,
+          "exit events left over");
 
     // The sequence must have reached every rule
     check(cnt_invalid >= 2, "coverage: invalid frames");
@@ -997,6 +1106,11 @@ module tb_wmem;
           "coverage: two-delta taps limited at 127 and at -127");
     check(N_PROC < 2 || cnt_pair_order > 0,
           "coverage: two-delta taps that one limit per delta would change");
+    check(cnt_stop_at[1] >= 1, "coverage: row blocks stopped at processor 1");
+    check(cnt_stop_at[N_PROC-1] >= 1, "coverage: row blocks stopped at the last processor");
+    check(cnt_pairs_no_stop >= 1, "coverage: satisfied pairs with early stopping off");
+    check(cnt_unread_sat >= 1, "coverage: satisfied flags of processors that did not read");
+    check(cnt_masked_bin >= 1, "coverage: bins that the read rule moves");
 
     $display(
         "frames valid %0d, priming %0d, invalid %0d, chain starts %0d, unannounced %0d, terminated %0d",
@@ -1007,6 +1121,10 @@ module tb_wmem;
              cnt_term_mem[MIN_MEMORY], cnt_term_mem[MAX_MEMORY], cnt_mem_switch, cnt_shared_reads);
     $display("two-delta taps limited high %0d, low %0d, order-sensitive %0d", cnt_pair_high,
              cnt_pair_low, cnt_pair_order);
+    $display("stops at processor 1 %0d, at the last %0d, pairs unstopped %0d, unread sat %0d",
+             cnt_stop_at[1], cnt_stop_at[N_PROC-1], cnt_pairs_no_stop, cnt_unread_sat);
+    $display("bins moved by the read rule %0d, row-block updates %0d", cnt_masked_bin,
+             cnt_update_total);
     $display("flushes by phase %0d %0d %0d %0d %0d %0d, negative termination words %0d",
              cnt_flush_phase[0], cnt_flush_phase[1], cnt_flush_phase[2], cnt_flush_phase[3],
              cnt_flush_phase[4], cnt_flush_phase[5], cnt_term_negative);
