@@ -336,7 +336,7 @@ module tb_regs #(
   endfunction
 
   // Writable fields of CTRL and DEC
-  localparam logic [31:0] CTRL_FIELDS = 32'h0000_0037;
+  localparam logic [31:0] CTRL_FIELDS = 32'h0000_0137;
   localparam logic [31:0] DEC_FIELDS = 32'h0000_130F;
   localparam logic [31:0] GATE_OPEN = 32'h0000_0100;
   localparam logic [31:0] EARLY_STOP = 32'h0000_1000;
@@ -1627,6 +1627,28 @@ module tb_regs #(
     end_test();
   endtask
 
+  task automatic test_early_stop_gate_open();
+    begin_test("early_stop_and_gate_open");
+    rd_check(REG_CTRL, 32'h0, "CTRL before GATE_OPEN");
+    wr(REG_CTRL, GATE_OPEN);
+    rd_check(REG_CTRL, GATE_OPEN, "CTRL.GATE_OPEN set");
+    wr(REG_CTRL, 32'h0000_0003, 0, 4'b0001);
+    rd_check(REG_CTRL, GATE_OPEN | 32'h3, "CTRL.GATE_OPEN kept by a byte-0 write");
+    wr(REG_CTRL, 32'h0, 0, 4'b0010);
+    rd_check(REG_CTRL, 32'h3, "CTRL.GATE_OPEN cleared by a byte-1 write");
+    wr(REG_CTRL, GATE_OPEN | 32'hFFFF_FE00);
+    rd_check(REG_CTRL, GATE_OPEN, "CTRL bits around GATE_OPEN");
+
+    // Both fields return to zero with the block reset
+    wr(REG_DEC, EARLY_STOP | 32'h0000_0001);
+    check(cfg.early_stop, "cfg early stop before the reset");
+    reset_block();
+    rd_check(REG_CTRL, 32'h0, "CTRL after reset");
+    rd_check(REG_DEC, dec_reset(), "DEC after reset");
+    check(!cfg.early_stop, "cfg early stop after reset");
+    end_test();
+  endtask
+
   task automatic test_reset_mid_load();
     begin_test("reset_during_load");
     prof_reference(2);
@@ -1648,7 +1670,7 @@ module tb_regs #(
   // ==========================================================================
   // Each test runs in a process of its own, which keeps every generated
   // function small enough to compile quickly.
-  localparam int NUM_TESTS = 18;
+  localparam int NUM_TESTS = 19;
   int test_turn = 0;
 
   initial begin
@@ -1759,6 +1781,11 @@ module tb_regs #(
     test_turn++;
   end
 
+  initial begin
+    wait (test_turn == 19);
+    test_early_stop_gate_open();
+    test_turn++;
+  end
 
   // ==========================================================================
   // Sequence
