@@ -41,6 +41,7 @@ TB_DEFS          := $(TB_DEFS_$(TB_NAME))
 TB_SV := $(TB_DIR)/tb_pkg.sv $(TB_DIR)/tb_apb_bfm.sv $(TB_DIR)/tb_client_src.sv \
          $(TB_DIR)/tb_client_sink.sv $(TB_DIR)/tb_line.sv $(TB_DIR)/tb_cover.sv \
          $(TB_DIR)/tb_top.sv
+TB_SV += $(TB_DIR)/tb_activity.sv
 TB_MODEL_C := scw_chan.c scw_dpi.c scw_frame.c scw_ref.c scw_rx.c scw_tx.c scw_win.c
 TB_C       := $(TB_DIR)/tb_glue.c $(addprefix dv/model/,$(TB_MODEL_C))
 
