@@ -771,6 +771,7 @@ task automatic test_perf();
   if (worst > 360) fail("perf: latency above 360 cycles");
   check_tx_figures();
   check_rx_figures(arg_frames * slots_of(arg_prof) / 2);
+  check_counters();
   check_scoreboard(arg_prof);
   check_all_delivered();
 endtask
