@@ -33,6 +33,7 @@ module wmem_top
     output pos_tag_t                          exit_tag,
     output rb_desc_t                          exit_desc,
     output logic        [       HIST_W-1:0]   exit_hist_bin,
+    output logic        [        UPD_W-1:0]   exit_updates,
     output logic        [    WORD_BITS-1:0]   exit_hard,
     output logic        [    WORD_BITS-1:0]   exit_zero,
     output logic        [    WORD_BITS-1:0]   exit_chan_sign,
@@ -42,7 +43,8 @@ module wmem_top
     output logic        [     BITCNT_W-1:0]   ev_corr_bits,
     output logic        [     BITCNT_W-1:0]   ev_dec_bits,
     output logic                              ev_hist_valid,
-    output logic        [       HIST_W-1:0]   ev_hist_bin
+    output logic        [       HIST_W-1:0]   ev_hist_bin,
+    output logic        [        UPD_W-1:0]   ev_updates
 );
 
   scw_entry_if entry ();
@@ -64,6 +66,7 @@ module wmem_top
   assign exit_tag       = exitp.tag;
   assign exit_desc      = exitp.desc;
   assign exit_hist_bin  = exitp.hist_bin;
+  assign exit_updates   = exitp.updates;
   assign exit_hard      = exitp.hard;
   assign exit_zero      = exitp.zero;
   assign exit_chan_sign = exitp.chan_sign;
@@ -73,6 +76,7 @@ module wmem_top
   assign ev_dec_bits   = ev.dec_bits;
   assign ev_hist_valid = ev.hist_valid;
   assign ev_hist_bin   = ev.hist_bin;
+  assign ev_updates    = ev.updates;
 
   scw_wmem u_wmem (
       .clk     (clk),

@@ -1282,8 +1282,9 @@ extern "C" int tb_drive(svBit *reload, svBit *rst, svBit *clear, svBit *valid, i
   *rst = p.reset_before && k == 0;
   *tag = (p.tag_valid << 15) | (p.slot << 14) | (p.deliver << 13) | (p.term << 12) | (p.last << 11) |
          (p.chain_start << 10) | (p.memory << 8) | (p.frame_idx << 4) | p.pos;
-  *desc = (p.desc_valid << 11) | (p.slot << 10) | (p.skip << 9) | (p.mask_b1 << 8) | (p.mask_b2 << 7) |
-          (p.mask_b3 << 6) | (12 << 2) | 1;
+  // Early stop, previous satisfied and stop flags in bits 2 to 0 stay clear
+  *desc = (p.desc_valid << 14) | (p.slot << 13) | (p.skip << 12) | (p.mask_b1 << 11) |
+          (p.mask_b2 << 10) | (p.mask_b3 << 9) | (12 << 5) | (1 << 3);
   for (int i = 0; i < kWordBits; i++) {
     const int index = (4 * k + i / kZ) * kZ + i % kZ;
     hard[i / 32] |= static_cast<uint32_t>(p.hard[index]) << (i % 32);

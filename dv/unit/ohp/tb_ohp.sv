@@ -71,6 +71,7 @@ module tb_ohp;
 
   assign m_axis.tready   = 1'b1;
   assign exitp.hist_bin  = '0;
+  assign exitp.updates   = '0;
   assign exitp.chan_sign = '0;
 
   initial begin

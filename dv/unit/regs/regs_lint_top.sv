@@ -32,7 +32,7 @@ module regs_lint_top
 
   // Outputs folded into one port
   assign sink = ^{apb.prdata, apb.pready, apb.pslverr, cfg.prof, cfg.slot_valid, cfg.iters,
-                  cfg.offset, cfg.early_stop, cfg.tx_en, cfg.rx_en, cfg.tx_start_slot, cfg.tx_rst,
+                  cfg.offset, cfg.early_stop, cfg.gate_open, cfg.tx_en, cfg.rx_en, cfg.tx_start_slot, cfg.tx_rst,
                   cfg.rx_rst, txctl.arm, txctl.arm_slot, txctl.arm_lead, snap.take, snap.clear};
 
   scw_regs #(

@@ -721,7 +721,7 @@ module tb_regs #(
       check(
           cfg.tx_en == model_ctrl[0] && cfg.rx_en == model_ctrl[1]
             && cfg.tx_start_slot == model_ctrl[2] && cfg.tx_rst == model_ctrl[4]
-            && cfg.rx_rst == model_ctrl[5],
+            && cfg.rx_rst == model_ctrl[5] && cfg.gate_open == model_ctrl[8],
           "cfg control fields");
 
       data = $urandom();
@@ -1632,6 +1632,7 @@ module tb_regs #(
     rd_check(REG_CTRL, 32'h0, "CTRL before GATE_OPEN");
     wr(REG_CTRL, GATE_OPEN);
     rd_check(REG_CTRL, GATE_OPEN, "CTRL.GATE_OPEN set");
+    check(cfg.gate_open, "cfg gate open after a CTRL write");
     wr(REG_CTRL, 32'h0000_0003, 0, 4'b0001);
     rd_check(REG_CTRL, GATE_OPEN | 32'h3, "CTRL.GATE_OPEN kept by a byte-0 write");
     wr(REG_CTRL, 32'h0, 0, 4'b0010);
@@ -1645,7 +1646,7 @@ module tb_regs #(
     reset_block();
     rd_check(REG_CTRL, 32'h0, "CTRL after reset");
     rd_check(REG_DEC, dec_reset(), "DEC after reset");
-    check(!cfg.early_stop, "cfg early stop after reset");
+    check(!cfg.early_stop && !cfg.gate_open, "cfg early stop and gate open after reset");
     end_test();
   endtask
 

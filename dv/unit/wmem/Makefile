@@ -81,7 +81,8 @@ lint:
 	@for d in "40 12" "40 3" "160 12"; do \
 	  set -- $$d; \
 	  $(VERILATOR) --lint-only -Wall +define+SCW_Z=$$1 +define+SCW_N_PROC=$$2 $(PKG) $(MACROS) $(DUT) \
-	    $(RTL)/scw_dec.sv $(RTL)/scw_proc.sv $(RTL)/scw_delay.sv $(RTL)/scw_perm.sv \
+	    $(RTL)/macros/ICGx1_ASAP7_75t_R.sv $(RTL)/scw_clkgate.sv \
+	    $(RTL)/scw_dec.sv $(RTL)/scw_proc_ctl.sv $(RTL)/scw_proc.sv $(RTL)/scw_delay.sv $(RTL)/scw_perm.sv \
 	    $(RTL)/scw_cnp_msg.sv \
 	    $(RTL)/scw_cnp.sv lint_dec.sv \
 	    --top-module lint_dec > $(WMEM_BUILD)/lint.log 2>&1; \

@@ -12,6 +12,8 @@ module lint_dec
     input  logic      [     ITER_W-1:0] iters,
     input  logic      [   OFFSET_W-1:0] offset,
     input  logic                        early_stop,
+    input  logic                        gate_open,
+    input  logic                        scan_en,
     input  logic                        rx_valid,
     input  llr_word_t                   rx_llr,
     input  logic      [ WORD_IDX_W-1:0] rx_word_idx,
@@ -60,6 +62,7 @@ module lint_dec
   assign cfg.iters           = iters;
   assign cfg.offset          = offset;
   assign cfg.early_stop      = early_stop;
+  assign cfg.gate_open       = gate_open;
   assign cfg.tx_en           = 1'b0;
   assign cfg.rx_en           = 1'b1;
   assign cfg.tx_start_slot   = 1'b0;
@@ -116,6 +119,7 @@ module lint_dec
   scw_dec u_dec (
       .clk    (clk),
       .rst    (rst),
+      .scan_en(scan_en),
       .cfg    (cfg),
       .rx     (rx),
       .arm    (arm),
