@@ -26,6 +26,7 @@ RTL := $(ROOT)/rtl/macros/fakeregfile_32x46.sv \
        $(ROOT)/rtl/scw_proc_ctl.sv \
        $(ROOT)/rtl/scw_proc.sv
 
+SVA   := $(ROOT)/dv/sva/scw_proc_sva.sv
 HERE  := .
 
 # Slots per run and the second processor at each circulant size
@@ -71,12 +72,12 @@ run: $(BUILD)/z$(Z)/Vtb_proc
 run-built:
 	$(BUILD)/z$(Z)/Vtb_proc +verilator+rand+reset+2 +verilator+seed+$(SEED) +seed=$(SEED) +mode=$(MODE)
 
-$(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(HERE)/lint.vlt
+$(BUILD)/z$(Z)/Vtb_proc: $(RTL) $(SVA) $(HERE)/tb_proc.sv $(HERE)/proc_glue.c $(HERE)/lint.vlt
 	mkdir -p $(BUILD)/z$(Z)
 	verilator $(VERILATOR_FLAGS) -Mdir $(BUILD)/z$(Z) -j 2 \
 	  +define+SCW_Z=$(Z) +define+SCW_N_PROC=12 +define+TB_SLOTS=$(SLOTS) \
 	  +define+TB_SECOND_PROC=$(SECOND_$(Z)) \
-	  $(HERE)/lint.vlt $(RTL) $(HERE)/tb_proc.sv $(abspath proc_glue.c)
+	  $(HERE)/lint.vlt $(RTL) $(SVA) $(HERE)/tb_proc.sv $(abspath proc_glue.c)
 
 # Lint the processor alone through its flat-port shell
 lint:
