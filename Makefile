@@ -110,13 +110,16 @@ elab-%: tool-check-$(SYNTH_TOOL)
 # ----------------------------------------------------------------------------
 # Proofs run at Z = 1 and N_PROC = 1, the smallest build that elaborates. The
 # conveyor proof runs at N_PROC = 2, the smallest build with a shared read cell
-# and a tap that takes two write-backs. The deframer proof runs at Z = 40,
-# because its valid map must lie in the first exit word. The window, slot and
-# order properties, as bound assertions, also run in top-level tests of the
-# reduced build.
+# and a tap that takes two write-backs. The gate proof runs on processor 1 of
+# 2, the first one that can stop a row block. The deframer proof runs at
+# Z = 40, because its valid map must lie in the first exit word. The window,
+# slot, order and processor properties, as bound assertions, also run in
+# top-level tests of the reduced build.
 FORMAL_TASKS     := window:prove window:cover slots:prove slots:profile slots:cover order:prove order:bmc \
-                    order:cover conveyor:prove conveyor:rule5 conveyor:cover conveyor:rule5_cover
-FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv dv/sva/scw_order_sva.sv
+                    order:cover conveyor:prove conveyor:rule5 conveyor:cover conveyor:rule5_cover \
+                    gate:prove gate:cover
+FORMAL_SVA       := dv/sva/scw_window_sva.sv dv/sva/scw_slots_sva.sv dv/sva/scw_order_sva.sv \
+                    dv/sva/scw_proc_sva.sv
 FORMAL_SIM_FILES := rtl/scw_reduced.f
 FORMAL_SIM_RUNS  := switch regs_basic relock unannounced
 FORMAL_SIM_switch     := 61 +test=switch +prof=0 +ebn0=6.0 +lead=8 +switches=1 +watchdog=40000
