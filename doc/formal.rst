@@ -2,10 +2,10 @@
 Formal Proofs
 =============
 
-The window control, the register block and the deframer are proved by
-SymbiYosys on small builds, against properties taken from the Functional
-Specification (sections 5.2 to 5.6 and 6.2) and the Interface
-Specification (sections 2.5, 3 and 4).
+The window control, the register block, the deframer and the check
+processor control are proved by SymbiYosys on small builds, against
+properties taken from the Functional Specification (sections 5.2 to 5.6,
+5.9, 6.1 and 6.2) and the Interface Specification (sections 2.5, 3 and 4).
 Each proof reads the RTL through the SystemVerilog front end of Yosys, with
 its properties written as immediate assertions in a harness under
 ``dv/formal``. The properties of the window, slot and order proofs are also
@@ -36,6 +36,7 @@ conveyor   ``scw_wctl``, ``scw_wmem``            1      2           ``conveyor.s
 slots      ``scw_regs``, ``scw_regs_load``       1      1           ``slots.sby``
 order      ``scw_ohp`` and its four submodules   40     1           ``order.sby``
 order      the same, tasks ``full*``             160    1           ``order.sby``
+gate       ``scw_proc_ctl`` of processor 1       1      2           ``gate.sby``
 =========  ====================================  =====  ==========  ===============
 
 The window proof connects to the two units only through their ports, the
@@ -663,3 +664,193 @@ The proofs leave out the following, which are listed as known issues:
   Specification (section 5.2) as given. Without that rule, a delivered first
   frame after a reset is checked by the bmc task to 88 cycles from reset
   only, which reaches the first block of that frame.
+
+8 Check processor gating
+========================
+
+The gate proof connects to the control of one check processor,
+``scw_proc_ctl``, through its ports. The control holds the stage tags, the
+stop, the load enables of the copy registers, the delay-line enables, the
+gate enables and the write-back strobe, and contains no datapath, so Z
+does not change it. It runs as processor 1 of 2, the first processor that
+can stop a row block and the first for which an iteration count can leave
+it idle. The read port and the satisfied result are free, under the rules
+below, which the checker ``scw_proc_sva`` asserts in simulation.
+
+* A reset is asserted in the first cycle and is free after it.
+* Phases run 0 to 5 and a slot starts at phase 0. A flush can end a slot in
+  any phase.
+* The next slot starts no sooner than six cycles after the phase 0 of the
+  one before, because slots follow the slot timer.
+* The descriptor is held from phase 0 to the end of its slot.
+
+The harness restates the read rule of section 5.3 and the stop rule of
+section 5.9 of the Functional Specification. Every word carries its own
+read flag, phase, descriptor flags and satisfied result down a history of
+stages. The satisfied result of a row block is taken as its phase-0 word
+passes the new-rows stage, and the stop and the update flag are formed at
+the stage after it. The cycles in which each stage group takes a word, and
+in which each delay-line port is used, follow the tables of gated groups
+and delay-line enables in section 6.1.
+
+8.1 Properties
+--------------
+
+The properties of the gate proof are listed below. The first two are stated
+for each of the eleven stage groups and the third for each of the five
+delay-line ports.
+
+=====================  ===================================================================
+Property               Statement
+=====================  ===================================================================
+``stage_clocked``      A group that takes a word of a row block that is read or updated
+                       has its gate enable asserted in that cycle.
+``stage_idle``         A gate enable is asserted only in such a cycle, so a stopped row
+                       block and one at or above the iteration count open no gate.
+``line_enable_exact``  A delay-line port is enabled exactly for the words of the row blocks
+                       that use it.
+``*_load_exact``       The hold, new, outgoing and link registers load exactly once per
+                       row block that they carry.
+``wb_schedule``        The write-back strobe is asserted exactly for the words of an
+                       updated row block, 16 cycles after their read.
+``wb_stopped``         No write-back strobe is asserted for a row block that this
+                       processor stopped or whose descriptor had the stop set.
+``wb_phase_tag``       The write-back phase is the phase of the word read 16 cycles
+                       earlier.
+``sat_value``          The satisfied flag is the result of the read, and 0 for a row block
+                       that was not read.
+=====================  ===================================================================
+
+The cover task reaches a write-back of phase 5 (step 17), a row block
+stopped by this processor at its last write-back stage (step 22), a
+row block that arrived stopped (step 17), a link load of a satisfied row
+block (step 14), and a hold load while an earlier row block is still read
+(step 18).
+
+8.2 Checker
+-----------
+
+The checker ``scw_proc_sva`` is bound to every processor, in the
+processor testbench and in every top-level build, and ``make formal`` also
+runs it in the four simulation runs of section 6. It holds the properties
+of section 8.1 as concurrent assertions, with the test enable taken into
+account, and the further assertions listed below.
+
+=========================  ===============================================================
+Assertion                  Statement
+=========================  ===============================================================
+``a_stage_clocked``        A group that takes a word of a read or updated row block has
+                           its gate enable or the test enable asserted.
+``a_stage_idle``           A gate enable is asserted only for such a word.
+``a_line_enable``          Each delay-line port is enabled exactly for its words.
+``a_*_load``               Each copy register loads exactly for the row blocks it
+                           carries.
+``a_stopped_unread``       A descriptor with the stop set opens neither the read, the
+                           check nor the accumulator gate.
+``a_iters_idle``           A processor at or above the iteration count of a row block
+                           opens neither the read nor the check gate for it.
+``a_wb_schedule``          The write-back strobe follows the update flag, which includes
+                           the stop.
+``a_wb_stopped``           No write-back leaves for a stopped row block.
+``a_wb_gated``             A write-back leaves only after the message, delta,
+                           inverse-shift and sum gates of its word were enabled.
+``a_sat_unread``           The satisfied flag is 0 for a row block that was not read.
+``a_link_rows_stable``     The link rows change only at the link load of an updated row
+                           block.
+``a_link_signs_stable``    The link signs change only after a link-line read.
+``a_last_quiet``           The last processor drives zero rows and signs on its link.
+``a_slot_spacing``         A slot starts no sooner than six cycles after the one before.
+=========================  ===============================================================
+
+The satisfied flag at the port stands for the row block whose words pass
+the lookup stage, so the checker judges the stop there, one stage later
+than the control does. The read schedule, write-back phase, mask and
+satisfied-hold assertions of release 1.1 are kept. Three are dropped. The
+deltas are no longer zero while the strobe is low, because the sum register
+is gated and holds its last word, and the window memory adds a write-back
+only under its strobe. The two pass-through assertions are replaced by
+the two link assertions above, because a processor that does not update a
+row block now passes nothing on.
+
+8.3 Results
+-----------
+
+The gate tasks were run through ``dv/formal/run.sh`` on this tree, beside
+other work on the machine. The unit testbench, ``make -C dv/unit/proc
+test``, passed its two lint runs and its four runs (Z = 40 and 160, modes 0
+and 1) with the checker bound, in 114 s of processor time. The four
+simulation runs of ``make formal`` passed with the checker, with the block
+counts of section 6. The results of the gate tasks are listed below.
+
+========  =========  ======================  =====  =============  ======  ======  =====
+Proof     Task       Kind                    Depth  Engine         Result  Wall s  CPU s
+========  =========  ======================  =====  =============  ======  ======  =====
+gate      ``prove``  unbounded, PDR          none   abc pdr        pass    8       7
+gate      ``cover``  cover                   40     smtbmc yices   pass    1       1
+========  =========  ======================  =====  =============  ======  ======  =====
+
+8.4 Deliberate test bugs
+------------------------
+
+Each assertion and property was shown to fail on a deliberate test bug.
+The bugs were planted in a throwaway copy of the RTL or of the testbench
+outside the repository. The simulation ran the processor testbench at
+Z = 40, seed 1, mode 0, except where Z = 160 is given, because only that
+build has a later processor that sees stopped descriptors and a last
+processor. The proof ran the prove task. The bugs are listed below with the
+assertions that fired and the property that failed first, with its step.
+
+===  ========================================  ====================================  ==========================
+#    Deliberate test bug                       Assertions fired                      Property failed, step
+===  ========================================  ====================================  ==========================
+1    Check gate closed when early stop is on   ``a_stage_clocked``                   ``stage_clocked``, 2
+2    Read gate opened for every valid          ``a_stage_idle``, ``a_iters_idle``    ``stage_idle``, 1
+     descriptor
+3    Link line read one cycle early            ``a_line_enable``,                    ``line_enable_exact``, 17
+                                               ``a_link_signs_stable``
+4    Hold register loaded for every valid      ``a_hold_load``, ``a_stage_idle``     ``hold_load_exact``, 7
+     row block
+5    New register loaded at phase 1            ``a_new_load``, ``a_stage_clocked``   ``new_load_exact``, 9
+6    Outgoing register loaded at every phase   ``a_out_load``, ``a_stage_idle``      ``out_load_exact``, 13
+7    Link register loaded at phase 0           ``a_link_load``,                      ``link_load_exact``, 14
+                                               ``a_link_rows_stable``
+8    Stop of the descriptor ignored at the     ``a_stopped_unread``,                 ``stage_idle``, 1
+     read (Z = 160)                            ``a_stage_idle``, ``a_line_enable``
+9    Read at an iteration count equal to       ``a_iters_idle``, ``a_stage_idle``,   ``stage_clocked``, 1, and
+     the processor index                       ``a_line_enable``                     ``wb_schedule``, 17
+10   Sum gate also opened one stage early      ``a_stage_idle``                      ``stage_idle``, 15
+11   Stop left out of the update tag           ``a_wb_stopped``, ``a_wb_schedule``   ``stage_idle``, 13, and
+                                                                                     ``wb_stopped``, 17
+12   Message gate closed when early stop is    ``a_wb_gated``, ``a_stage_clocked``   ``stage_clocked``, 13
+     on
+13   Satisfied flag not qualified by the       ``a_sat_unread``                      ``sat_value``, 13
+     read
+14   Link register without its load enable     ``a_link_rows_stable``                none, not in the control
+15   Last processor passes its received        ``a_last_quiet``                      none, not in the control
+     signs on (Z = 160)
+16   Testbench restarts a slot at phase 0      ``a_slot_spacing``                    none, an assumption
+     after a flush of three phases
+17   Write-back phase taken one stage early    none                                  ``wb_phase_tag``, 17
+===  ========================================  ====================================  ==========================
+
+The testbench's own checks passed under bugs 4 and 10, which cost power
+only, so only the checker and the proof find them. Bug 9 adds one to the
+iteration count in the compare, which wraps at 15, so the proof first
+fails on a row block with 15 iterations that the faulty processor leaves
+unread. The later properties of bugs 9 and 11 come from a run with the
+stage, line and load properties removed. Bug 14 is the failure of the
+design review finding R14, with the gates held open. Bug 6 was also run in
+the ``relock`` simulation run of section 6 on the reduced build, where
+``a_out_load`` and ``a_stage_idle`` fired in processor 0 and the test
+failed.
+
+8.5 Limits
+----------
+
+The gate proof covers the control only. That the registers of each group
+are clocked by the gate of that group, and that the write-back deltas and
+link state hold the right values, is checked in simulation by the
+processor testbench against its own row-block update. The gate cell is
+taken as given, so the proof states nothing about the latch inside it. The
+record update of the stop flag between processors belongs to the window
+memory and is not covered by the proof or the checker.
