@@ -15,7 +15,9 @@ read the same way, by a reader who had no part in it and had only the
 requirements and the specification, and that reading added cases 15 to 19,
 whose fixes the specification now carries. The plan for profiles of coupling
 memory 3 was read by one reader who had no part in it, with the requirements
-and the specifications as built, and that reading added cases 20 to 22. Every finding below comes
+and the specifications as built, and that reading added cases 20 to 22. The
+plan for early stopping and clock-gated processors was read in the same way,
+and that reading added cases 23 to 25. Every finding below comes
 with the case that shows it, its severity, the fix now in the specification
 or the reason for none, and the test or run that covers it. Where the
 covering test does not exist yet or does not pass yet, the table says so, and
@@ -289,3 +291,48 @@ top-level test list (``dv/tests/cases/testlist.txt``).
        4.5).
      - ``tx_reset_mid_m3``, ``rx_reset_mid_m3``, ``tx_reset_last_frame_m2``,
        ``tx_reset_last_frame_m3``
+   * - 23
+     - Offset 1. Processor i reads row block r with edge e (L = +2,
+       R_old = +5), edge f (L = +4, R_old = +1) and four edges g (L = +40).
+       Every sign is 0, so r is satisfied, and processor i-1 found it
+       satisfied too. In the plan the stop took effect above processor i, so
+       processor i still updated r. Its write-back sends +2 to e and -2 to f,
+       L_e becomes -1 and the check fails, and no processor reads r again.
+       The positions of r then leave marked where release 1.1 corrected
+       them.
+     - missed target (accuracy, error-free switch)
+     - The stop acts at processor i, which drops its own write-back and
+       passes no state for r, so the frozen messages are those that it read
+       and checked. The histogram counts only the processors that read r
+       (specification 5.3 and 5.9).
+     - model accuracy run with stopping on for the four reference profiles
+       (``make -C dv/model test``), the model's directed case of this
+       example, ``stop_e2e_*`` at 12, 6 and 2 iterations bit-exact with the
+       model, the processor bench's stop cases
+   * - 24
+     - With the debug bit holding every gate open, the new-rows register of
+       processor i reloads in cycles 9 to 12 from the accumulator, which
+       already holds the partial minima of r+1, and processor i writes back
+       wrong deltas for r. The link, held and old registers fail in the same
+       way.
+     - data corruption
+     - Every copy register keeps its own load enable, and the gate enable is
+       that load enable qualified by the stage tag, one cycle ahead from a
+       flip-flop, so an open gate changes no value (specification 6.1). The
+       pipeline registers that reload every cycle feed only consumers that
+       are qualified by an ungated tag.
+     - ``stop_gate_open``, ``stop_scan_en``, ``stop_gate_toggle``, the
+       processor bench with gates held open, the checker's load assertions
+       and the gate-enable proof (``make formal``)
+   * - 25
+     - The New, Link and Old sign delay lines are RAM macros written and read
+       in every cycle, about 1,900 macros at Z = 160. The plan gated only
+       registers, so at 4 iterations the eight idle processors kept every
+       macro access.
+     - power overstated
+     - The delay lines' read and write enables follow the stage tags, and
+       their address counters stay on the free-running clock, so every delay
+       keeps its length (specification 6.1).
+     - the checker's delay-line enable assertion, the gate-enable proof, and
+       the activity figures of the bound monitor at full size
+       (``make tb-test BUILD_NAME=z160p12``)
