@@ -24,6 +24,8 @@ module scw_proc_sva
     // Gate enables in group order, the test enable and the copy loads
     input logic         [  GROUPS-1:0] gate,
     input logic                        test_enable,
+    input logic                        scan_en,
+    input logic                        gate_open,
     input logic                        hold_load,
     input logic                        new_load,
     input logic                        out_load,
@@ -352,6 +354,15 @@ module scw_proc_sva
   // --------------------------------------------------------------------------
   // Coverage
   // --------------------------------------------------------------------------
+  // Either test input holds every gate open, GATE_OPEN from the cycle after
+  // it is written
+  a_forced_open :
+  assert property (@(posedge clk) disable iff (rst)
+      ##1 (scan_en || $past(gate_open)) |-> test_enable);
+  a_forced_only :
+  assert property (@(posedge clk) disable iff (rst)
+      ##1 test_enable |-> scan_en || $past(gate_open));
+
   c_update :
   cover property (@(posedge clk) disable iff (rst) wb_valid && wb_phase == '0);
   c_idle :
@@ -404,6 +415,8 @@ bind scw_proc scw_proc_sva #(
       gate_read
     }),
     .test_enable(test_enable),
+    .scan_en    (scan_en),
+    .gate_open  (cfg.gate_open),
     .hold_load  (hold_load),
     .new_load   (new_load),
     .out_load   (out_load),
