@@ -362,6 +362,8 @@ module scw_proc_sva
   a_forced_only :
   assert property (@(posedge clk) disable iff (rst)
       ##1 test_enable |-> scan_en || $past(gate_open));
+  a_reset_closed :
+  assert property (@(posedge clk) $fell(rst) |-> test_enable == scan_en);
 
   c_update :
   cover property (@(posedge clk) disable iff (rst) wb_valid && wb_phase == '0);
