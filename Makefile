@@ -235,7 +235,12 @@ ci: formal-tools tool-check-$(SYNTH_TOOL)
 # ----------------------------------------------------------------------------
 # Murphi models of the profile switch protocol, outside CI
 # ----------------------------------------------------------------------------
+# The Murphi tool comes from the Debian package rumur, installed here when it
+# is missing. A failed install fails the target.
 model:
+	@command -v rumur >/dev/null || { apt-get update -q && \
+	  DEBIAN_FRONTEND=noninteractive apt-get install -y -q rumur; }
+	@command -v rumur >/dev/null || { echo "missing tool: rumur" >&2; exit 1; }
 	$(MAKE) -C dv/murphi check counterexamples
 
 clean:

@@ -61,7 +61,7 @@ the run ends with the ten costliest.
 | `make formal` | proofs of the window schedule, the conveyor, slot ownership and client block order, and simulator runs of the same properties as bound assertions |
 | `make formal-full` | the block order proof at Z = 160, bounded at 84 cycles |
 | `make mutants` | every row of the mutant table |
-| `make model` | Murphi models of the profile switch protocol (Debian package rumur) |
+| `make model` | Murphi models of the profile switch protocol (installs the Debian package rumur when it is missing) |
 | `make tb-test BUILD_NAME=z160p12` | top-level smoke, throughput, latency and switch runs at full size |
 | `make tb-test BUILD_NAME=z40p3` | top-level tests of the reduced build |
 | `make synth` | every unit of the full build and their sum |
