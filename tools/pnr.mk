@@ -137,7 +137,12 @@ pnr-flow-%: tool-check-$(PNR_TOOL)
 # Equivalence of the routed netlist with the RTL
 # ----------------------------------------------------------------------------
 # eqcheck refuses inputs in its working folder and paths through links, so
-# it runs in the real folder with the inputs in in/ below it.
+# it runs in the real folder with the inputs in in/ below it. The reference
+# keeps the clock gate as a library cell, which eqcheck pairs with the gate of
+# the netlist (clock_gates: as_cells, its default). A latch of the RTL has a
+# latch cell of its own in the netlist, which the check might pair with it,
+# so a latch among the findings of the reference fails the check before it
+# runs.
 pnr-eq-%: tool-check-$(EQUIV_TOOL)
 	@test -f $(call pnr-result,$*)/6_final.v || { echo "no routed netlist for $*" >&2; exit 1; }
 	rm -rf $(call pnr-unit,$*)/eq && mkdir -p $(call pnr-unit,$*)/eq/in
@@ -147,6 +152,10 @@ pnr-eq-%: tool-check-$(EQUIV_TOOL)
 	  -o $(call pnr-unit,$*)/eq/in/ref.v --findings $(call pnr-unit,$*)/eq/in/ref.found \
 	  -f $(call pnr-unit,$*)/synth/sources.f > $(call pnr-unit,$*)/eq/ref.log 2>&1 \
 	  || { tail -n 20 $(call pnr-unit,$*)/eq/ref.log; exit 1; }
+	@if grep -q '^latch' $(call pnr-unit,$*)/eq/in/ref.found; then \
+	  grep '^latch' $(call pnr-unit,$*)/eq/in/ref.found | head -n 5; \
+	  echo "$*: equivalence FAIL (latch in the RTL)" | tee -a $(PNR_DIR)/summary.txt; exit 1; \
+	fi
 	printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -181,6 +190,8 @@ pnr-eq-%: tool-check-$(EQUIV_TOOL)
 # The whole reduced top is synthesized flat, renamed scw_top_gates and run
 # inside syn/pnr/netlist/scw_top_shell.sv, which gives the testbench the
 # parameters that it sets. The cell models run without their specify blocks.
+# The platform's models hold the clock gate cell too, so the project's model
+# of it is left out of the netlist's file list.
 # Each test comes from the top-level test list and must be one of the
 # reduced build's, which is the build that the netlist holds.
 PNR_NETLIST_DIR   := $(PNR_DIR)/netlist
@@ -212,7 +223,8 @@ pnr-netlist-files:
 	@test "$$(grep -c '^module scw_top_gates[ (]' $(PNR_NETLIST_DIR)/scw_top_gates.v)" = 1 \
 	  || { echo "netlist top not renamed" >&2; exit 1; }
 	{ grep '^+define' $(PNR_LIST); echo rtl/scw_pkg.sv rtl/scw_regmap_pkg.sv; \
-	  cat $(SYNTH_SKIP_LIST); echo $(PNR_NETLIST_DIR)/scw_top_gates.v syn/pnr/netlist/scw_top_shell.sv; } \
+	  grep -v '/$(ASAP7_CLOCK_GATE)\.sv$$' $(SYNTH_SKIP_LIST); \
+	  echo $(PNR_NETLIST_DIR)/scw_top_gates.v syn/pnr/netlist/scw_top_shell.sv; } \
 	  > $(PNR_NETLIST_DIR)/netlist.f
 
 # Every test runs even after one fails; the target fails if any did

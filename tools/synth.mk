@@ -27,15 +27,21 @@ ASAP7_MACRO_LIBS := fakeregfile_64x64.lib \
                     fakeregfile_32x46.lib
 ASAP7_DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# The macros' simulation models are left out, so that each macro stays a
-# library cell and is never built from its model.
+# Clock gate cell that scw_clkgate instantiates. ICG* stays in the don't-use
+# list, so gatesyn adds no gate of its own. An instance in the RTL is kept,
+# with the warning OUT-012 for each module that holds one.
+ASAP7_CLOCK_GATE := ICGx1_ASAP7_75t_R
+
+# The simulation models of the macros and of the clock gate cell are left
+# out, so that each stays a library cell and is never built from its model.
 SYNTH_SKIP_LIST  := rtl/scw_macros.f
 
 SYNTH_ARGS = -sdc $(SYNTH_SDC) \
              -threads $(SYNTH_THREADS) \
              -skip $(SYNTH_SKIP_LIST) \
              $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),-lib $(ASAP7_LIB_DIR)/$(lib)) \
-             $(foreach cell,$(ASAP7_DONT_USE),-dont_use '$(cell)')
+             $(foreach cell,$(ASAP7_DONT_USE),-dont_use '$(cell)') \
+             -gate $(ASAP7_CLOCK_GATE)
 
 # ----------------------------------------------------------------------------
 # Builds and layout partition

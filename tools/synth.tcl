@@ -16,6 +16,7 @@ set libs     {}
 set dont_use {}
 set boxes    {}
 set effort   medium
+set gate     ""
 
 foreach {option value} $argv {
   switch -- $option {
@@ -30,6 +31,7 @@ foreach {option value} $argv {
     -dont_use { lappend dont_use $value }
     -blackbox { lappend boxes $value }
     -effort   { set effort $value }
+    -gate     { set gate $value }
     default   { error "synth.tcl: unknown option $option" }
   }
 }
@@ -134,6 +136,23 @@ report_cell_usage                         > $out_dir/cells.rpt
 report_memories                           > $out_dir/memories.rpt
 
 # ----------------------------------------------------------------------------
+# Latches
+# ----------------------------------------------------------------------------
+# The timer does not count the clock gate cell as a register, so every
+# level-sensitive register is a latch of the RTL, and the run fails on it.
+set latches [all_registers -level_sensitive -cells]
+set channel [open $out_dir/latches.rpt w]
+foreach cell $latches {
+  puts $channel "[get_full_name $cell] [get_property $cell ref_name]"
+}
+close $channel
+
+set gate_count 0
+if {$gate ne ""} {
+  set gate_count [llength [get_cells -quiet -filter "ref_name == $gate" *]]
+}
+
+# ----------------------------------------------------------------------------
 # Summary
 # ----------------------------------------------------------------------------
 proc read_text {path} {
@@ -194,6 +213,8 @@ puts $channel [format "%-22s %s" period_ps $period]
 puts $channel [format "%-22s %s" cells $cell_count]
 puts $channel [format "%-22s %s" registers $register_count]
 puts $channel [format "%-22s %s" macros $macro_count]
+puts $channel [format "%-22s %s" clock_gates $gate_count]
+puts $channel [format "%-22s %s" latches [llength $latches]]
 puts $channel [format "%-22s %s" area_um2 $area]
 puts $channel [format "%-22s %s" setup_slack_ps [slack_text $estimate_slack]]
 if {$estimate_slack < 0} {
@@ -206,3 +227,7 @@ if {$ideal_slack < 0} {
   puts $channel [format "%-22s %s" ideal_worst_end $ideal_end]
 }
 close $channel
+
+if {[llength $latches] > 0} {
+  error "synth.tcl: [llength $latches] latches, listed in $out_dir/latches.rpt"
+}

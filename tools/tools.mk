@@ -5,6 +5,7 @@
 # Synthesis front end as design-rule check
 SYNTH_LINT        ?= gatesyn lint --rules chip --no-latches
 SYNTH_LINT_OURS   ?= --ours
+SYNTH_LINT_BOX    ?= --blackbox
 SYNTH_VERSION     ?= gatesyn --version
 
 # Synthesis
