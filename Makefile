@@ -100,10 +100,13 @@ ELAB_BUILDS := full reduced
 
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 
+# The clock gate cell is read as a black box, because its model holds the
+# one latch that the design may have. Any other latch still fails the read.
 elab-%: tool-check-$(SYNTH_TOOL)
 	@echo "== elab $*"
 	grep -v scw_macros.f $(LIST_$*) > $(BUILD)/elab-$*.f
-	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(addprefix $(SYNTH_LINT_OURS) ,$(shell cat rtl/scw_macros.f)) -f $(BUILD)/elab-$*.f
+	$(SYNTH_LINT) --top scw_top $(PARAM_$*) $(SYNTH_LINT_BOX) $(ASAP7_CLOCK_GATE) \
+	  $(addprefix $(SYNTH_LINT_OURS) ,$(shell cat rtl/scw_macros.f)) -f $(BUILD)/elab-$*.f
 
 # ----------------------------------------------------------------------------
 # Formal proofs and the simulation run of their assertions

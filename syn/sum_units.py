@@ -6,7 +6,7 @@ import os
 import re
 import sys
 
-FIELDS = ("cells", "registers", "macros", "area_um2", "setup_slack_ps")
+FIELDS = ("cells", "registers", "macros", "clock_gates", "latches", "area_um2", "setup_slack_ps")
 NO_PATH = "none (no timed path)"
 
 
@@ -66,7 +66,7 @@ def main():
         print(f"sum_units: {error}", file=sys.stderr)
         return 1
 
-    totals = dict.fromkeys(("cells", "registers", "macros", "area_um2"), 0.0)
+    totals = dict.fromkeys(("cells", "registers", "macros", "clock_gates", "area_um2"), 0.0)
     worst = None
     worst_unit = ""
     failures = []
@@ -79,24 +79,27 @@ def main():
         if slack is not None and (worst is None or slack < worst):
             worst = slack
             worst_unit = name
+        if unit["latches"]:
+            failures.append(f"{name}: {unit['latches']:.0f} latches")
         if args.max_unit is not None and unit["cells"] > args.max_unit:
             failures.append(f"{name}: {unit['cells']:,.0f} cells, budget {args.max_unit:,}")
         slack_text = "none" if slack is None else f"{slack:.1f}"
         rows.append(f"{name:<28} {count:>5} {unit['cells']:>12,.0f} {unit['registers']:>10,.0f} "
-                    f"{unit['macros']:>6,.0f} {unit['area_um2']:>12,.0f} {slack_text:>10}")
+                    f"{unit['macros']:>6,.0f} {unit['clock_gates']:>6,.0f} {unit['area_um2']:>12,.0f} "
+                    f"{slack_text:>10}")
 
     if args.min_slack is not None and (worst is None or worst < args.min_slack):
         failures.append(f"worst setup slack {worst} ps in {worst_unit}, "
                         f"required at least {args.min_slack}")
 
     lines = [f"{'unit':<28} {'count':>5} {'cells':>12} {'registers':>10} {'macros':>6} "
-             f"{'area_um2':>12} {'slack_ps':>10}"]
+             f"{'gates':>6} {'area_um2':>12} {'slack_ps':>10}"]
     lines += rows
     lines.append(f"{'total':<28} {'':>5} {totals['cells']:>12,.0f} {totals['registers']:>10,.0f} "
-                 f"{totals['macros']:>6,.0f} {totals['area_um2']:>12,.0f} "
+                 f"{totals['macros']:>6,.0f} {totals['clock_gates']:>6,.0f} {totals['area_um2']:>12,.0f} "
                  f"{'none' if worst is None else f'{worst:.1f}':>10}")
     lines.append(f"worst slack in {worst_unit or 'no unit'}")
-    lines += [f"over budget: {failure}" for failure in failures]
+    lines += [f"failed: {failure}" for failure in failures]
 
     os.makedirs(os.path.dirname(args.out) or ".", exist_ok=True)
     with open(args.out, "w") as out:

@@ -11,6 +11,7 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
 UNROUTED = re.compile(r"^unrouted (\d+)$")
+COUNT = re.compile(r"^(\w+) (\d+)$")
 DRC_ENTRY = re.compile(r"^\s*violation type", re.IGNORECASE)
 LIMIT_KINDS = {"max slew": "slew", "max capacitance": "cap", "max fanout": "fanout"}
 LIMIT_HEADER = re.compile(r"^Pin\s+Limit\s+(Slew|Cap|Fanout)\s+Slack$")
@@ -87,6 +88,38 @@ def main():
             figures[title] = min(slacks)
             if figures[title] < 0:
                 faults.append(f"negative {check} slack at {corner}: {figures[title]:.2f} ps")
+
+    # Clock gates and latches. A gate cell is the one latch that the design
+    # may hold, and every other one fails the unit.
+    counts = {}
+    for title in ("clock gates", "latches"):
+        for line in found.get(title, []):
+            match = COUNT.match(line)
+            if match:
+                counts[match.group(1)] = int(match.group(2))
+            elif line.strip() and not line.startswith("  "):
+                faults.append(f"unparsed line in section '{title}'")
+    if any(key not in counts for key in ("gates", "enables", "clock_faults", "latches")):
+        faults.append("missing or unparsed sections 'clock gates' and 'latches'")
+    else:
+        figures["gates"] = counts["gates"]
+        figures["latches"] = counts["latches"]
+        if counts["latches"]:
+            faults.append(f"{counts['latches']} latches other than clock gates")
+        if counts["clock_faults"]:
+            faults.append(f"{counts['clock_faults']} clock gates whose output is not on their input clock")
+        if counts["gates"] and not counts["enables"]:
+            faults.append("clock gates without a timed enable")
+        for corner in CORNERS if counts["enables"] else ():
+            for check in ("setup", "hold"):
+                title = f"gate {check} {corner}"
+                slacks = [float(m.group(1)) for m in map(SLACK.match, found.get(title, [])) if m]
+                if not slacks:
+                    faults.append(f"no slack in section '{title}'")
+                    continue
+                figures[title] = min(slacks)
+                if figures[title] < 0:
+                    faults.append(f"negative clock gating {check} slack at {corner}: {figures[title]:.2f} ps")
 
     # Unrouted nets
     lines = found.get("unrouted nets")
