@@ -115,6 +115,15 @@ ifeq ($(DESIGN_NICKNAME),scw_proc.1)
 export SETUP_SLACK_MARGIN = 120
 endif
 
+# The processors missed BC hold after extraction on the outputs of their
+# passed-on rows (next.rows), by 6.97 ps in scw_proc.0 and 24.92 ps in
+# scw_proc.1, where repair on global routes had left 10 ps. Their hold
+# repairs see 60 ps of hold uncertainty on output paths, the 20 ps of the
+# constraints and 40 ps for extraction (port_hold.tcl). Sign-off keeps 20 ps.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_proc.0 scw_proc.1),)
+export PORT_HOLD_UNCERTAINTY = 60
+endif
+
 # The posterior conveyor of scw_wmem passes from one segment to the next
 # through an inverter alone, and detailed routing took at least 12 ps of hold
 # slack at BC from such a path after repair had left it 10 ps. Its hold

@@ -100,10 +100,13 @@ log_cmd repair_design \
 # them back as the last cell before the macro pins whose drivers had just
 # been resized, and 46 of them missed the slew limit after extraction.
 set_dont_use {HB*xp67_ASAP7*}
+source [file join [file dirname [info script]] port_hold.tcl]
+port_hold_widen
 log_cmd repair_timing -hold \
   -hold_margin $::env(HOLD_SLACK_MARGIN) \
   -setup_margin $::env(SETUP_SLACK_MARGIN) \
   -verbose
+port_hold_restore
 
 # Legal rows and routes for the changed nets
 log_cmd global_route -start_incremental
