@@ -16,6 +16,7 @@ rtl/scw_event_if.sv
 rtl/scw_statrd_if.sv
 rtl/scw_entry_if.sv
 rtl/scw_ram_1r1w.sv
+rtl/scw_clkgate.sv
 rtl/scw_delay.sv
 rtl/scw_regs_load.sv
 rtl/scw_regs.sv
@@ -25,6 +26,7 @@ rtl/scw_rxalign.sv
 rtl/scw_perm.sv
 rtl/scw_cnp_msg.sv
 rtl/scw_cnp.sv
+rtl/scw_proc_ctl.sv
 rtl/scw_proc.sv
 rtl/scw_wmem_seg.sv
 rtl/scw_wmem.sv
