@@ -13,7 +13,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 
 # Data ports, with separate late and early arrival
 set data_inputs  [get_ports {rst_n paddr* psel penable pwrite pwdata* pstrb* pprot*
-                             s_axis_tdata* s_axis_tvalid rx_llr* rx_valid}]
+                             s_axis_tdata* s_axis_tvalid rx_llr* rx_valid scan_en}]
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
