@@ -12,6 +12,14 @@ extraction, and its routed netlist is proved equal to its RTL by the
 equivalence checker. The whole reduced top is also synthesized flat and run
 in the simulator. The tools that run each step are named in ``tools/``.
 
+The check processors of release 1.2 clock their register banks through
+clock gates (``scw_clkgate``, an ``ICGx1_ASAP7_75t_R`` cell each). Both were
+laid out on commit ``8dcc7c4``, one after the other, by ``make
+pnr-unit-scw_proc.0 PNR_CORES=3`` and ``make pnr-unit-scw_proc.1
+PNR_CORES=3``, at a load average of 5 to 7. Their rows give those runs. The
+other units were not laid out again for release 1.2, and their rows are those
+of release 1.1 described below.
+
 The figures come from runs under three forms of the port constraints
 (section 3). The present form times the ports from a boundary clock of
 400 ps and keeps 20 ps of hold uncertainty. Under it ``scw_wmem`` and
@@ -52,13 +60,17 @@ Equivalence            The routed netlist (without fill, tap and decap cells)
                        is proved against the RTL of the unit, with the macros
                        compared at their pins. Registers may be merged or
                        recoded, and the RTL may power up in any state. The
-                       proof starts with two cycles of reset.
+                       proof starts with two cycles of reset. Clock gates are
+                       paired as cells, and a latch of the RTL fails the step.
 =====================  ==========================================================
 
 The report check reads the sign-off report that ``signoff_report.tcl`` writes
 after extraction. For each corner it holds the worst setup and hold path, and
 the worst pin and every violating pin of the maximum slew, capacitance and
-fanout limits. The check fails on any of the following:
+fanout limits. It also counts the clock gate cells (those that the library
+marks as integrated clock gates) and the latches, and where there are gates it
+holds the worst clock gating setup and hold check on their enable pins at each
+corner. The check fails on any of the following:
 
 - a missing report or section, or a line of a limit section that it cannot
   parse;
@@ -66,7 +78,12 @@ fanout limits. The check fails on any of the following:
 - a slew, capacitance or fanout violation at either corner, or a corner
   where no slew or capacitance limit was checked;
 - a net with two or more pins and no wire;
-- any entry of the router's DRC report.
+- any entry of the router's DRC report;
+- a latch, that is any level-sensitive register (the clock gate cells are
+  gates to the timer, not registers);
+- a clock gate whose output carries another clock than its input, or none;
+- clock gates without a timed enable, or a negative clock gating setup or
+  hold slack at either corner.
 
 The files of the layout are listed below.
 
@@ -80,6 +97,7 @@ File                              Contents
 ``syn/pnr/macro_fence.tcl``       Macro fence inside the core
 ``syn/pnr/hold_repair.tcl``       Hold repair after the clock tree
 ``syn/pnr/limit_repair.tcl``      Edge nets, slew and load after global routing
+``syn/pnr/port_hold.tcl``         Wider hold uncertainty on output paths in repair
 ``syn/pnr/signoff_report.tcl``    Worst paths, unrouted nets and limits by corner
 ``syn/pnr/check_reports.py``      Pass or fail of one unit's reports
 ``syn/pnr/netlist/``              Shell and reset bench of the top netlist
@@ -157,6 +175,12 @@ Variable                   Value                   Reason
                                                    on every wire (``LIMIT_WIRE_LENGTH``,
                                                    set in no unit) cost setup
                                                    (section 5)
+``PORT_HOLD_UNCERTAINTY``  60 ps in the             Hold uncertainty from ``clk`` to
+                           processors              ``clk_boundary`` in the two hold
+                                                   repairs of the hooks, taken back after
+                                                   each. Extraction took up to 35 ps of
+                                                   hold slack from the processors' output
+                                                   paths (section 5)
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS view
 =========================  ======================  ======================================
 
@@ -214,13 +238,16 @@ Unit             WC               BC               Layout
 ``scw_wctl``     194.6 to 216.8   107.9 to 126.6   40 ps latency, ``22dcef9``
 ``scw_txfrm``    178.6 to 401.6   102.5 to 228.3   40 ps latency, ``22dcef9``
 ``scw_proc.1``   420.0 to 477.4   240.7 to 282.2   400 ps latency, ``677f826``
+``scw_proc.0``   368.8 to 428.8   206.6 to 247.6   gated, ``8dcc7c4``
+``scw_proc.1``   438.1 to 516.0   240.2 to 299.4   gated, ``8dcc7c4``
 ``scw_wmem``     332.1 to 575.8   198.5 to 345.2   400 ps latency, ``677f826``
 ===============  ===============  ===============  ==============================
 
 The figures are in picoseconds, for the rising clock edge, and include the
 clock pins of the macros. They were read from the routed layouts by the
 latency report of the timer at each corner. At BC the value lies 118 ps
-above the latest register of ``scw_proc.1``, whose outputs make that up
+above the latest register of ``scw_proc.1`` of commit ``677f826``, and
+100.6 ps above that of the gated ``scw_proc.1``, whose outputs make that up
 with hold cells (section 5).
 
 A first form of these constraints took 40 ps, the smallest register latency
@@ -270,7 +297,8 @@ alike, so ``scw_proc.1`` stands for both. The units, with the size of their
 netlists before layout and after routing, are listed below. Routed cells are
 standard cells other than fill, including the tap, clock tree and repair
 cells. Every row is under the present constraints, and that of ``scw_wmem``
-gives its third attempt.
+gives its third attempt. The processor rows are those of commit ``8dcc7c4``,
+with 10 clock gates in ``scw_proc.0`` and 11 in ``scw_proc.1``.
 
 ===============  ===============================  ===========  =======  ======  =========
 Unit             Function                         Synthesized  Routed   Macros  Die (um2)
@@ -279,8 +307,8 @@ Unit             Function                         Synthesized  Routed   Macros  
 ``scw_rxalign``  Alignment hunt, descrambling     45,374       63,277   0       17,841
 ``scw_wctl``     Chain and window control         38,110       66,575   0       16,970
 ``scw_wmem``     Window memory                    249,187      424,425  6       172,925
-``scw_proc.0``   Check processor 0                266,098      338,962  28      92,428
-``scw_proc.1``   Check processors 1 and 2         365,904      472,885  42      128,913
+``scw_proc.0``   Check processor 0                261,069      348,042  28      92,066
+``scw_proc.1``   Check processors 1 and 2         359,994      484,472  42      127,947
 ``scw_ohp``      Syndromes, vote, client blocks   46,581       60,468   23      23,306
 ``scw_stat``     Counters and histogram           4,313        8,308    0       1,782
 ``scw_txfrm``    Client FIFO, framer, line stage  24,126       36,675   36      29,396
@@ -307,8 +335,8 @@ Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalenc
 ``scw_rxalign``  1,070.08  59.06    1,122.85  9.28     0    0         proved
 ``scw_wctl``     30.00     38.06    264.60    4.08     0    0         proved
 ``scw_wmem``     204.88    20.32    707.80    6.36     0    0         proved
-``scw_proc.0``   515.39    40.63    847.21    -6.97    0    0         proved
-``scw_proc.1``   312.62    41.51    758.05    -24.92   0    0         proved
+``scw_proc.0``   411.10    33.33    788.84    7.86     0    0         proved
+``scw_proc.1``   300.80    11.07    727.05    2.62     0    0         proved
 ``scw_ohp``      330.15    55.05    407.63    5.28     0    0         proved
 ``scw_stat``     210.48    70.52    680.80    11.42    0    0         proved
 ``scw_txfrm``    147.75    66.80    315.94    17.60    0    0         proved
@@ -333,25 +361,53 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ``scw_enc``      0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
 
-``scw_proc.1`` misses BC hold by 24.92 ps and ``scw_proc.0`` by 6.97 ps,
-so neither closes under the present constraints. The worst end of
-``scw_proc.0`` is the ``next.rows[2185]`` output, and that of
-``scw_proc.1`` the ``next.rows[1492]`` output, driven by
-``g_link.link_rows[1492]`` through an inverter and the output buffer. That
-register is clocked 263.21 ps after the clock port at BC, and the output
-hold check asks for 370 ps (400 ps of latency and 20 ps of uncertainty,
-less 50 ps of minimum output delay). Hold repair on global routes had left
-every end at least 10 ps past its target (``HOLD_SLACK_MARGIN``). The likely
-cause is that a change of the tree's delay after extraction reaches both
-ends of a path between two registers, but only the launch of a path to a
-port, whose boundary clock does not move, so that the 10 ps margin does not
-cover such paths. That was not checked against the register's latency on
-global routes. A wider hold margin for the port paths, or a boundary
-latency nearer the BC latency of the processors' trees, was not tried,
-because ``scw_proc.1`` had had both of its attempts.
+Both processors of commit ``8dcc7c4`` meet every target. Under release 1.1
+``scw_proc.1`` missed BC hold by 24.92 ps and ``scw_proc.0`` by 6.97 ps, on
+outputs of their passed-on rows (``next.rows[1492]`` and ``next.rows[2185]``).
+The output hold check asks for 370 ps (400 ps of latency and 20 ps of
+uncertainty, less 50 ps of minimum output delay). Hold repair on global
+routes had left every end at least 10 ps past its target
+(``HOLD_SLACK_MARGIN``), and extraction took up to 35 ps from those outputs.
+A change of the tree's delay after extraction reaches both ends of a path
+between two registers, but only the launch of a path to a port, whose
+boundary clock does not move. The hold repairs of the processors' hooks
+therefore see 60 ps of hold uncertainty from ``clk`` to ``clk_boundary``
+(``PORT_HOLD_UNCERTAINTY``), which is taken back after each repair, so
+sign-off times the 20 ps of the constraints. The worst ``next.rows`` outputs
+at BC now keep 12.62 ps in ``scw_proc.0`` (``next.rows[2028]``) and 10.37 ps
+in ``scw_proc.1`` (``next.rows[2513]``), read from the routed layouts by the
+timer. This was the first attempt of release 1.2 for each processor.
+
+The worst BC hold ends of the gated processors lie between registers. In
+``scw_proc.0`` it runs from ``u_ctl.tag_desc[48]`` to ``u_ctl.tag_desc[63]``
+(7.86 ps), and in ``scw_proc.1`` from ``msg_lanes[56]`` to
+``delta_lanes[56]`` (2.62 ps), two banks behind different gates.
+
+Clock tree synthesis traces ``clk`` through every gate and builds a tree of
+its own below each gate output. Every gated register is clocked by ``clk``,
+no gate output carries another clock, and the enable and test enable pins of
+every gate are clock gating check ends at both corners. Each gate kept its
+cell (``ICGx1``) from synthesis to the routed netlist, and the equivalence
+check paired the gates of the netlist with those of the RTL. Neither
+processor holds a latch. The clock gating checks are listed below, in
+picoseconds.
+
+===============  =====  ========  =======  ========  =======  =======
+Unit             Gates  WC setup  WC hold  BC setup  BC hold  Latches
+===============  =====  ========  =======  ========  =======  =======
+``scw_proc.0``   10     620.41    484.89   902.88    239.09   0
+``scw_proc.1``   11     448.61    539.41   833.97    261.27   0
+===============  =====  ========  =======  ========  =======  =======
+
+The worst gating setup check of ``scw_proc.1`` runs from the ``scan_en``
+input to ``u_gate_back``, and its worst gating hold check from the stage tag
+``u_ctl.update_tag[15]`` to ``u_gate_sum``. The enables start at flip-flops of
+the ungated control and their paths are short, so the gating checks are far
+from their limits.
 
 The attempts of ``scw_wmem`` and ``scw_proc.1`` since the earlier
-constraints are listed below. The third attempt of ``scw_wmem`` is beyond
+constraints are listed below, with the one attempt of each processor of
+release 1.2 (attempt 1.2) on the gated RTL. The third attempt of ``scw_wmem`` is beyond
 the two that were planned, because the boundary latency was changed after
 its second. Slacks are in picoseconds.
 
@@ -363,6 +419,8 @@ Unit            Attempt  Commit       Settings                      WC setup  WC
 ``scw_wmem``    3        ``677f826``  400 ps, edge nets             204.88    20.32    707.80    6.36     0     proved
 ``scw_proc.1``  1        ``793ef50``  40 ps, edge nets              113.94    37.28    875.18    7.39     0     proved
 ``scw_proc.1``  2        ``677f826``  400 ps, edge nets             312.62    41.51    758.05    -24.92   0     proved
+``scw_proc.0``  1.2      ``8dcc7c4``  400 ps, port hold 60 ps        411.10    33.33    788.84    7.86     0     proved
+``scw_proc.1``  1.2      ``8dcc7c4``  400 ps, edge nets, port hold   300.80    11.07    727.05    2.62     0     proved
 ==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
 
 Every attempt had no capacitance violation, no DRC entry and no unrouted
@@ -479,6 +537,8 @@ listed below. The layout time is the sum of the flow's steps, and the unit's
 time runs from the start of its synthesis to the end of its equivalence
 check. The rows give the runs under the present constraints, at most two
 units side by side with two threads each, at a load average of 12 to 16.
+The processor rows give the runs of commit ``8dcc7c4``, one unit at a time
+with three threads, at a load average of 5 to 7.
 
 ===============  =========  ============  ============  ============  ============  ================
 Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
@@ -487,8 +547,8 @@ Unit             Synthesis  Layout        Equivalence   Unit          Layout pea
 ``scw_rxalign``  8 s        1.1 min       70 s          2.8 min       0.9 GB        1.5 GB
 ``scw_wctl``     2 s        0.7 min       9 s           1.3 min       0.7 GB        0.8 GB
 ``scw_wmem``     32 s       8.6 min       91 s          11.5 min      4.2 GB        3.7 GB
-``scw_proc.0``   41 s       8.1 min       82 s          10.7 min      4.8 GB        3.4 GB
-``scw_proc.1``   96 s       15.2 min      150 s         20.1 min      6.8 GB        4.6 GB
+``scw_proc.0``   26 s       6.7 min       79 s          9.0 min       5.0 GB        3.8 GB
+``scw_proc.1``   51 s       9.3 min       158 s         13.6 min      7.0 GB        5.0 GB
 ``scw_ohp``      5 s        1.3 min       21 s          2.1 min       1.0 GB        1.0 GB
 ``scw_stat``     0.4 s      0.2 min       1 s           0.5 min       0.4 GB        0.2 GB
 ``scw_txfrm``    2 s        0.8 min       7 s           1.3 min       0.8 GB        0.7 GB
@@ -620,13 +680,14 @@ afterwards are in the last column of the table above.
 
 The following were not run or are not covered:
 
-- A closed layout of ``scw_proc.0`` and ``scw_proc.1`` under the present
-  constraints. They miss BC hold by 6.97 ps and 24.92 ps on outputs
-  (section 5). ``scw_proc.1`` closed under the first form of these
-  constraints (40 ps), and a wider hold margin for port paths was not
-  tried.
-- The top netlist under the present constraints. Its figures are those of
-  the earlier constraints.
+- A layout of the units other than the processors on the RTL of release
+  1.2. The register block, the window control and the top level changed
+  for it, and their rows are those of release 1.1.
+- The top netlist under the present constraints, and with the clock gates.
+  Its figures are those of the earlier constraints.
+- The gated processors with the gates forced open (``scan_en`` or the debug
+  bit) in any netlist run. The timing of ``scan_en`` to the gates is in the
+  clock gating checks of section 5.
 - One ``make pnr`` of every unit on one commit. The units of section 5 ran
   one by one on the commits that the opening paragraphs name.
 - The layout of the top level with the units as blocks. The units are laid

@@ -16,12 +16,14 @@ unit, with each unit counted as many times as it is instantiated.
 =======
 
 The design is read from the file list of its build, less the simulation models
-of the macros. Every ``fakeregfile`` macro that the RAM wrapper instantiates
-stays a library cell and is timed from the ASAP7 platform's Liberty view of
-it. The platform's don't-use cells are barred (the ``x1p`` and ``xp`` sizes,
-scan flip-flops and clock gates). The constraints are those of
-``syn/scw.sdc``. The synthesis commands and their options are kept in
-``tools/``.
+of the macros and of the clock gate cell. Every ``fakeregfile`` macro that the
+RAM wrapper instantiates stays a library cell and is timed from the ASAP7
+platform's Liberty view of it, and so does every ``ICGx1_ASAP7_75t_R`` clock
+gate that ``scw_clkgate`` instantiates. The platform's don't-use cells are
+barred (the ``x1p`` and ``xp`` sizes, scan flip-flops and clock gates). That
+list keeps synthesis from adding clock gates of its own, and the gates of the
+RTL are kept in spite of it. The constraints are those of ``syn/scw.sdc``. The
+synthesis commands and their options are kept in ``tools/``.
 
 The make targets are listed below. Each run writes its netlist, reports and a
 ``summary.txt`` into its own folder below ``build/synth``.
@@ -38,9 +40,11 @@ Target                             Runs                                         
 =================================  =================================================  ============================
 
 ``make synth`` runs the units one after another and fails when a summary is
-missing or cannot be read. ``make synth-units`` fails when a unit is over its
-limit or has a negative slack, and ``make synth-reduced`` when the build has a
-negative slack. The limits are listed below.
+missing or cannot be read. Every run fails when its netlist holds a latch,
+which the clock gate cell does not count as (section 7). ``make synth-units``
+fails when a unit is over its limit or has a negative slack, and ``make
+synth-reduced`` when the build has a negative slack. The limits are listed
+below.
 
 ====================================  ==============================
 Limit                                 Value
@@ -57,6 +61,8 @@ Field                       Meaning
 ``cells``                   Standard cells and macros
 ``registers``               Flip-flops
 ``macros``                  Register file macros
+``clock_gates``             Clock gate cells, each an instance of ``scw_clkgate``
+``latches``                 Latches, which fail the run where there are any
 ``area_um2``                Cell area in square micrometres
 ``setup_slack_ps``          Worst setup slack by the layout estimate
 ``worst_start/end``         Start and end of that path, given where the slack is negative
@@ -136,64 +142,76 @@ Flip-flop share of the segment area         68%
 ===============
 
 The units of the reduced build are listed below. Each was synthesized alone
-from ``rtl/scw_reduced.f`` by ``make synth-units`` on commit ``6a28d78``, which
+from ``rtl/scw_reduced.f`` by ``make synth-units`` on commit ``8dcc7c4``, which
 runs ``make synth-part-reduced-UNIT`` for every unit of the partition and adds
-them up with each unit counted as often as it is instantiated.
+them up with each unit counted as often as it is instantiated. The gates are
+the clock gate cells of the unit. The run took 86 s of wall time with three
+threads.
 
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
-Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
-``scw_top``          1      17          0          0       2           8.5         384.3
-``scw_regs``         1      41,675      9,793      0       5,914       243.8       183.0
-``scw_rxalign``      1      45,707      10,289     0       6,731       553.3       557.1
-``scw_wctl``         1      38,095      18,688     0       6,376       216.7       455.1
-``scw_wmem``         1      249,198     98,092     6       40,678      423.3       1,162.0
-``scw_proc.0``       1      266,126     30,038     28      35,443      103.7       123.7
-``scw_proc.1``       2      365,178     37,707     42      49,558      86.9        88.0
-``scw_ohp``          1      46,735      7,224      23      8,392       543.8       -561.2
-``scw_stat``         1      4,261       1,088      0       580         143.6       34.1
-``scw_txfrm``        1      20,918      5,024      36      10,843      294.8       547.0
-``scw_enc``          1      58,841      5,595      0       7,776       813.8       701.0
-Sum                         1,501,929   261,245    177     221,851     8.5
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
+===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
+Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
+===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
+``scw_top``          1      21          0          0       0      2           3.5         343.4
+``scw_regs``         1      41,966      9,796      0       0      5,969       46.7        81.1
+``scw_rxalign``      1      45,688      10,289     0       0      6,729       339.5       200.1
+``scw_wctl``         1      38,116      18,695     0       0      6,379       250.0       352.6
+``scw_wmem``         1      249,328     98,131     6       0      40,697      459.4       1,162.0
+``scw_proc.0``       1      261,207     29,973     28      10     35,280      89.7        -13.3
+``scw_proc.1``       2      359,773     37,658     42      11     49,160      29.1        -0.9
+``scw_ohp``          1      46,702      7,224      23      0      8,391       823.9       -600.9
+``scw_stat``         1      4,261       1,088      0       0      580         143.6       34.1
+``scw_txfrm``        1      20,933      5,024      36      0      10,844      359.5       498.8
+``scw_enc``          1      58,888      5,595      0       0      7,777       775.1       730.8
+Sum                         1,486,656   261,131    177     32     220,967     3.5
+===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
 ``make synth-units`` passes on this commit. Every unit is within the limit of
-400,000 cells, the largest being a check processor (``scw_proc.1``, 365,178
-cells), and no unit has a negative slack by the layout estimate. The worst
-slack, 8.5 ps, is that of ``scw_top``, whose 17 cells gate the resets and the
-valid outputs between units. Its worst path runs from the ``cfg.tx_rst``
-output of the register unit, a black box in this run, through the TX reset
-gate to the ``tx_valid`` port. At the synthesis script's default effort the
-same RTL gave -42.4 ps on this path, because the estimate draws the net across
-the whole reduced die and the inverter that drives it reached a slew of
-325 ps. ``scw_top`` of the reduced build is therefore synthesized at high
-effort, which sizes that driver (``SYNTH_EFFORT_reduced_scw_top`` in the
-make rules). No constraint was changed. The other units keep the default
-effort, and without ``scw_top`` the worst slack of the build is 86.9 ps
-(``scw_proc.1``).
+400,000 cells, the largest being a check processor (``scw_proc.1``, 359,773
+cells), and no unit has a negative slack by the layout estimate. No unit holds
+a latch. Processor 0 holds 10 clock gates and each later processor 11, one
+for each stage group of its pipeline, and every gate of the RTL is in the
+netlist.
+
+The worst slack, 3.5 ps, is that of ``scw_top``, whose 21 cells gate the
+resets and the valid outputs between units. Its worst path runs from the
+``cfg.tx_rst`` output of the register unit, a black box in this run, through
+the TX reset gate to the ``tx_valid`` port. At the synthesis script's default
+effort the RTL of release 1.1 gave -42.4 ps on this path, because the
+estimate draws the net across the whole reduced die and the inverter that
+drives it reached a slew of 325 ps. ``scw_top`` of the reduced build is
+therefore synthesized at high effort, which sizes that driver
+(``SYNTH_EFFORT_reduced_scw_top`` in the make rules). No constraint was
+changed for it. The other units keep the default effort, and without
+``scw_top`` the worst slack of the build is 29.1 ps (``scw_proc.1``).
+
+The ideal slack of the processors is negative by 13.3 ps and 0.9 ps, from the
+row lanes of the check-node stage (``u_cnp.row_lanes_q2``) to its
+accumulators (``u_cnp.acc``). The layout estimate meets these paths, and the
+routed processors meet them at both corners (Layout Results, section 5).
 
 The reduced sum counts processor 2, the last, as a copy of processor 1. A run
-of it alone (``make synth-part-reduced-scw_proc.2
-SYNTH_PARTITION_reduced=scw_proc.2``) gives 360,298 cells, 35,158 registers and
-28 macros with 80.4 ps of slack, so the sum above is high by 4,880 cells.
-The same count was used for release 1.0.
+of it alone for release 1.1 (``make synth-part-reduced-scw_proc.2
+SYNTH_PARTITION_reduced=scw_proc.2``) gave 360,298 cells, 35,158 registers and
+28 macros with 80.4 ps of slack, 4,880 cells fewer than processor 1 then.
+That run was not repeated with the clock gates.
 
-The reduced build is compared with release 1.0 below.
+The reduced build is compared with release 1.1 below. The figures of release
+1.1 come from ``make synth-units`` on commit ``6a28d78``.
 
 ==============================  ==============  ==============
-Figure                          Release 1.0     This commit
+Figure                          Release 1.1     This commit
 ==============================  ==============  ==============
-Sum of the units (cells)        1,420,086       1,501,929
-Largest unit (cells)            356,243         365,178
+Sum of the units (cells)        1,501,929       1,486,656
+Largest unit (cells)            365,178         359,773
 Largest unit                    ``scw_proc.1``  ``scw_proc.1``
-Worst slack (ps)                4.5             8.5
-Unit with the worst slack       ``scw_proc.1``  ``scw_top``
+Clock gates                     0               32
+Worst slack (ps)                8.5             3.5
+Unit with the worst slack       ``scw_top``     ``scw_top``
 ==============================  ==============  ==============
 
-The build has grown by 5.8%. The units that grew most are the window memory
-(``scw_wmem``, 17,837 cells), the processors (10,733 cells for ``scw_proc.0``
-and 8,935 for each copy of ``scw_proc.1``) and the window control
-(``scw_wctl``, 11,666).
+The build is 15,273 cells smaller. The processors, which now carry the early
+stop and the clock gates, are 4,919 cells smaller in ``scw_proc.0`` and 5,405
+in each copy of ``scw_proc.1``.
 
 The whole reduced build was also synthesized as one run by
 ``make synth-reduced`` on commit ``30ab443``, and the target passed. Its
@@ -287,7 +305,51 @@ repair after placement will do, and meets them. The layout of the reduced
 units (Layout Results document) confirms this for the commit that it names.
 That layout is not repeated for the figures of this document.
 
-7 Not Run
+7 Clock Gates and Latches
+=========================
+
+The check processors clock their register banks through ``scw_clkgate``,
+whose synthesis view is the ASAP7 integrated clock gate ``ICGx1_ASAP7_75t_R``
+and whose simulation view is the project's model of that cell in
+``rtl/macros/``. The latch inside that cell is the only latch that the design
+may hold. Lint reads the model. ``make elab`` reads the cell as a black box,
+so its latch is never built. Synthesis, layout and the equivalence check take
+it as a library cell and count it as a clock gate, not as a latch. Each of
+these steps still fails on any other latch, and so does lint where the latch
+is inferred from ``always_comb``.
+
+That was shown once by a deliberate test bug, planted in a copy of the tree
+of commit ``8dcc7c4`` and never in the project. In ``scw_stat`` the counter
+clear was written in ``always_comb`` under ``if (snap.take)``, and in
+``scw_proc_ctl`` the gate enable ``gate_link`` under ``if (rd_valid)``, each of
+which infers a latch. The steps were run on that copy, with the results
+listed below. Every step failed, and none named a clock gate.
+
+=======================================  ==============================================
+Target on the copy                       Result
+=======================================  ==============================================
+``make lint-reduced``                    Fails. Verilator reports LATCH on ``clear``
+                                         and on ``gate_link`` of each of the three
+                                         processors, and slang reports
+                                         ``-Winferred-latch`` on both lines.
+``make elab-reduced``                    Fails on the four latches (``u_stat.clear``
+                                         and ``u_ctl.gate_link`` of each processor).
+``make synth-part-reduced-scw_proc.0``   Fails on one latch (``u_ctl.gate_link``,
+                                         a ``DHLx1`` cell). The 10 clock gates are
+                                         in the netlist and are not counted.
+``make synth-part-reduced-scw_stat``     Fails on one latch (``clear``).
+``make pnr-unit-scw_stat``               The report check fails on one latch after
+                                         routing, with every other check met. The
+                                         equivalence check fails, because the
+                                         reference names the latch ``clear``.
+=======================================  ==============================================
+
+The equivalence check of the copy was also run by hand without the guard on
+the reference, and it ended with no answer (exit 2), which fails as well. A
+latch written as ``always_latch`` passes both lint tools, as the model of the
+gate cell does, and is caught from ``make elab`` on.
+
+8 Not Run
 =========
 
 The following were not run or not completed:
