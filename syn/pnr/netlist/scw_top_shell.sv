@@ -31,7 +31,8 @@ module scw_top
     input  logic                       rx_valid,
     output logic [CLIENT_W-1:0]        m_axis_tdata,
     output logic                       m_axis_tvalid,
-    output logic                       m_axis_tuser
+    output logic                       m_axis_tuser,
+    input  logic                       scan_en
 );
 
   // The netlist holds one set of options, and a testbench that asks for

@@ -53,7 +53,8 @@ module tb_reset_x;
       .rx_valid     (1'b0),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tuser (m_axis_tuser)
+      .m_axis_tuser (m_axis_tuser),
+      .scan_en      (1'b0)
   );
 
   // ==========================================================================
