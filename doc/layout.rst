@@ -175,7 +175,7 @@ Variable                   Value                   Reason
                                                    on every wire (``LIMIT_WIRE_LENGTH``,
                                                    set in no unit) cost setup
                                                    (section 5)
-``PORT_HOLD_UNCERTAINTY``  60 ps in the             Hold uncertainty from ``clk`` to
+``PORT_HOLD_UNCERTAINTY``  60 ps in the            Hold uncertainty from ``clk`` to
                            processors              ``clk_boundary`` in the two hold
                                                    repairs of the hooks, taken back after
                                                    each. Extraction took up to 35 ps of

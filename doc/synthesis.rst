@@ -240,50 +240,55 @@ The full build is given as the sum of its units, each synthesized alone from
 ``rtl/scw_full.f``, because the whole build cannot be flattened within the
 memory of one run. ``make synth`` runs them one after another and adds them up
 with each unit counted as often as it is instantiated, and it fails when a
-summary is missing. Every unit below was run by ``make synth`` on commit
-``ba522c8``, and the target passed.
+summary is missing or a unit holds a latch. Every unit below was run by
+``make synth SYNTH_THREADS=3`` on commit ``789607b``, whose RTL and synthesis
+files are those of ``8dcc7c4``, and the target passed. The run took 9.7 min of
+wall time.
 
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
-Unit                 Count  Cells       Registers  Macros  Area (um2)  Slack (ps)  Ideal (ps)
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
-``scw_top``          1      7,939       1,484      40      10,281      106.5       223.5
-``scw_regs``         1      41,746      9,794      0       5,928       271.3       204.7
-``scw_rxalign``      1      194,814     40,162     0       28,174      78.6        590.9
-``scw_wctl``         1      149,955     73,888     0       25,121      157.3       415.2
-``scw_wmem_seg.0``   1      179,520     87,142     0       29,608      1,047.9     1,347.5
-``scw_wmem_seg.1``   1      241,806     92,262     0       37,610      1,014.6     1,346.5
-``scw_wmem_seg.2``   10     255,314     92,262     0       39,306      1,016.0     1,346.3
-``scw_wmem_seg.12``  1      318,932     117,894    0       49,637      1,019.5     1,345.7
-``scw_proc.0``       1      1,111,823   117,974    112     147,284     75.6        -4,729.7
-``scw_proc.1``       10     1,518,614   148,683    168     204,489     16.6        -5,361.6
-``scw_proc.11``      1      1,491,737   138,422    112     195,834     12.6        -5,361.6
-``scw_ohp``          1      153,774     17,756     23      22,519      393.7       -612.8
-``scw_stat``         1      6,480       1,664      0       884         135.2       -6.1
-``scw_txfrm``        1      31,835      6,950      46      13,298      40.1        260.1
-``scw_enc``          1      201,805     10,875     14      26,951      398.6       398.3
-Sum                         21,871,446  3,125,717  2,027   3,031,087   12.6
-===================  =====  ==========  =========  ======  ==========  ==========  ==========
+===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
+Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
+===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
+``scw_top``          1      7,938       1,484      40      0      10,281      112.9       233.6
+``scw_regs``         1      42,071      9,795      0       0      5,982       74.1        33.5
+``scw_rxalign``      1      194,831     40,162     0       0      28,179      20.6        407.3
+``scw_wctl``         1      149,973     73,895     0       0      25,125      135.6       525.4
+``scw_wmem_seg.0``   1      179,547     87,151     0       0      29,612      1,047.1     1,347.1
+``scw_wmem_seg.1``   1      241,833     92,271     0       0      37,615      1,015.1     1,346.5
+``scw_wmem_seg.2``   10     255,336     92,271     0       0      39,309      1,017.0     1,346.3
+``scw_wmem_seg.12``  1      318,987     117,906    0       0      49,643      1,016.2     1,345.7
+``scw_proc.0``       1      1,087,024   117,909    112     10     146,599     38.5        -4,781.8
+``scw_proc.1``       10     1,492,679   148,634    168     11     202,848     6.0         -5,361.6
+``scw_proc.11``      1      1,468,503   138,388    112     10     194,379     2.8         -5,361.6
+``scw_ohp``          1      153,633     17,756     23      0      22,501      504.2       -514.8
+``scw_stat``         1      6,480       1,664      0       0      884         135.2       -6.1
+``scw_txfrm``        1      31,799      6,950      46      0      13,297      74.8        172.4
+``scw_enc``          1      201,612     10,875     14      0      26,916      491.8       398.4
+Sum                         21,564,381  3,125,256  2,027   130    3,012,589   2.8
+===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
-The lane is 21.9 million cells by this sum, with 12.6 ps of worst slack by the
-layout estimate (``scw_proc.11``). The figure is a sum of unit runs, not a run
-of the whole build. The processors make 17.8 million cells of it, and the
-window storage (``scw_wctl`` and the 13 segments) 3.4 million.
+The lane is 21.6 million cells by this sum, with 130 clock gates and no
+latch, and 2.8 ps of worst slack by the layout estimate (``scw_proc.11``).
+The figure is a sum of unit runs, not a run of the whole build. The worst
+path of ``scw_proc.11`` runs from ``lane_valid_q[14]`` to
+``u_cnp.mag_q2[79][14][3]``, and that of ``scw_proc.1`` (6.0 ps) from
+``u_cnp.row_lanes_q2[3][49]`` to ``u_cnp.acc[1593]``. The estimate launches
+both from registers behind clock gates, about 241 ps after the clock edge.
 
-The full build is compared with release 1.0 below.
+The full build is compared with release 1.1 below. The figures of release 1.1
+come from ``make synth`` on commit ``ba522c8``.
 
-==============================  ==============  ==============
-Figure                          Release 1.0     This commit
-==============================  ==============  ==============
-Sum of the units (cells)        21,369,389      21,871,446
-Registers                       2,955,715       3,125,717
-Worst slack (ps)                4.9             12.6
-Unit with the worst slack       ``scw_proc.0``  ``scw_proc.11``
-==============================  ==============  ==============
+==============================  ================  ================
+Figure                          Release 1.1       This commit
+==============================  ================  ================
+Sum of the units (cells)        21,871,446        21,564,381
+Registers                       3,125,717         3,125,256
+Clock gates                     0                 130
+Worst slack (ps)                12.6              2.8
+Unit with the worst slack       ``scw_proc.11``   ``scw_proc.11``
+==============================  ================  ================
 
-The release 1.0 sum counted segment 1 for segments 1 to 11 and processor 1
-for processors 1 to 11. Counted that way, this commit would sum to 21,763,243
-cells, because the B3 tap makes segments 2 to 11 13,508 cells larger than
-segment 1, while the last processor is 26,877 cells smaller than the others.
+The processors make 17.5 million cells of the sum, 307,383 fewer than in
+release 1.1. The worst slack fell from 12.6 ps to 2.8 ps and stays positive.
 
 6 Timing Notes
 ==============
@@ -357,3 +362,5 @@ The following were not run or not completed:
 - Hold timing, which synthesis does not do.
 - An equivalence check of any netlist of this document against the RTL.
 - Layout of any unit, so no figure here includes a routed wire.
+- ``make synth-reduced`` and the run of ``scw_proc.2`` alone on the RTL of
+  release 1.2. Their figures in section 4 are those of release 1.1.
