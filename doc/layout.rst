@@ -606,7 +606,7 @@ registers that feed each other directly and need hold cells too. The hold
 cells that each repair inserted are listed below. Besides the ends that miss
 hold, each repair pads ends that meet it narrowly. Units without the hook
 after the clock tree show no figure in its column. Every row is under the
-present constraints.
+present constraints, and the processor rows are those of commit ``8dcc7c4``.
 
 ===============  ==========  ==========  ==============  ============
 Unit             Clock tree  Hook after  Global routing  Limit repair
@@ -615,8 +615,8 @@ Unit             Clock tree  Hook after  Global routing  Limit repair
 ``scw_rxalign``  10,226                  708             556
 ``scw_wctl``     8,709       13,224      1,019           76
 ``scw_wmem``     60,430      51,689      6,397           3,747
-``scw_proc.0``   14,919      0           3,392           2,714
-``scw_proc.1``   16,155      0           5,580           3,956
+``scw_proc.0``   17,943      9,832       4,922           2,816
+``scw_proc.1``   21,186      9,663       7,505           4,263
 ``scw_ohp``      1,372                   814             757
 ``scw_stat``     1,080       1,640       108             74
 ``scw_txfrm``    1,696                   235             57
@@ -627,7 +627,13 @@ The hold cells of ``scw_wmem`` came to 122,263, against 266,782 at the
 boundary latency of 40 ps and some 280,000 that the fourth attempt under
 the earlier constraints needed. Those of ``scw_proc.1`` came to 25,691,
 against 70,921 at 40 ps and 98,157 in its second attempt under the earlier
-constraints. ``scw_regs``, ``scw_stat`` and ``scw_wctl`` hold more than at
+constraints. The gated ``scw_proc.1`` of release 1.2 holds 42,617 and
+``scw_proc.0`` 35,513, of which the hook after the clock tree put in some
+9,700 each. The hook found about 7,650 ends of each processor short of hold,
+most of them ``next.rows`` outputs under the wider hold uncertainty of the
+output paths (``PORT_HOLD_UNCERTAINTY``), which the clock tree step's own
+repair does not see. ``scw_regs``,
+``scw_stat`` and ``scw_wctl`` hold more than at
 40 ps, because their outputs now need chains. The clock tree step's own
 repair of ``scw_wmem`` stopped at its cell limit, and the hook
 (``hold_repair.tcl``) met the hold margin after it.
