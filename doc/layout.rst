@@ -33,11 +33,11 @@ whose layout files are those of ``300d26b``. Each unit ran by ``make
 pnr-unit-UNIT PNR_CORES=2``, at most two at a time, while other jobs kept
 the machine at a load average of 12 to 16. A first form of 40 ps ran on
 commits ``793ef50`` and ``22dcef9``, and its figures appear only where they
-explain the change. The top netlist comes from one run of ``make pnr
-PNR_JOBS=3`` on commit ``484eb4f``, under the earlier constraints (port
-delays from the ideal clock edge, 50 ps of hold uncertainty), and so do the
-figures of earlier attempts, which appear only as the reason for a setting
-(sections 2, 5 and 7).
+explain the change. The top netlist of section 6 ran on commit ``1c81685``.
+A run of ``make pnr PNR_JOBS=3`` on commit ``484eb4f``, under the earlier
+constraints (port delays from the ideal clock edge, 50 ps of hold
+uncertainty), gave the figures of earlier attempts, which appear only as the
+reason for a setting (sections 2, 5 and 7).
 
 1 Flow
 ======
@@ -560,7 +560,10 @@ Unit             Synthesis  Layout        Equivalence   Unit          Layout pea
 
 The whole reduced top is synthesized flat (``make pnr-netlist-synth``), with
 the same libraries and constraints as the units. Its figures come from the
-run on commit ``484eb4f``, under the earlier constraints. The testbench runs it in
+runs of ``make pnr-netlist-synth``, ``make pnr-netlist-reset`` and ``make
+pnr-netlist-test`` on commit ``1c81685``, with the clock gates of release 1.2.
+The project's model of the gate cell is left out there, and the platform's
+cell model runs in its place. The testbench runs it in
 place of the RTL inside a shell of the same name and parameters, which
 refuses any parameters other than those that the netlist was built with. The
 cell models of the platform run without their specify blocks, and the register
@@ -569,11 +572,13 @@ file macros run from the project's own models. The results are listed below.
 =========================  ==========================  ====================  ==========================
 Check                      Target                      Result                Measured by
 =========================  ==========================  ====================  ==========================
-Top netlist                one netlist of the top      1,462,348 cells       ``make pnr-netlist-synth``
-                                                       (255,138 registers,
-                                                       163 macros)
-Test ``regs_basic_z40p3``  passes                      passes at cycle 8440  ``make pnr-netlist-test``
-Test ``e2e_awgn_z40p3``    passes                      passes at cycle 3827  ``make pnr-netlist-test``
+Top netlist                one netlist of the top      1,443,976 cells       ``make pnr-netlist-synth``
+                                                       (254,904 registers,
+                                                       163 macros, 31 clock
+                                                       gates, no latch)
+Test ``regs_basic_z40p3``  passes                      passes at cycle 8604  ``make pnr-netlist-test``
+Test ``e2e_awgn_z40p3``    passes                      fails, 13 errors at   ``make pnr-netlist-test``
+                                                       cycle 2607
 Reset from X               every control output known  known for 256 cycles  ``make pnr-netlist-reset``
 =========================  ==========================  ====================  ==========================
 
@@ -584,13 +589,23 @@ and carries no client traffic. ``e2e_awgn_z40p3`` sends rate 5/6 client
 traffic through the transmitter, the model's AWGN channel at 6.0 dB and the
 receiver, with the decoder at 3 iterations.
 
+The top-level testbench leaves the new ``scan_en`` input of ``scw_top`` open.
+An open input reads Z, which makes the test enable of every gate unknown, and
+the gated clocks of the processors go unknown with it. ``m_axis_tvalid`` is unknown from cycle
+794 of ``e2e_awgn_z40p3`` on, and the test fails. The testbench must drive
+``scan_en`` low. A copy of the shell that tied ``scan_en`` low, run once by
+hand as a diagnosis, passed the same test at cycle 2607 with no error. That
+run is not a pass of the target. ``regs_basic_z40p3`` carries no client
+traffic and passes.
+
 The reset check starts every register of the netlist at X, holds ``rst_n`` low
 for 16 cycles with the APB, client and line controls idle and every data input
 at X, and then watches the control outputs (``pready``, ``pslverr``, ``irq``,
 ``s_axis_tready``, ``tx_valid``, ``m_axis_tvalid``, ``m_axis_tuser``) for 256
 cycles. Any X or Z on any of them at any sample fails it.
 
-The synthesis of the top took 508 s with a peak of 3.3 GB.
+The synthesis of the top took 113 s with three threads, the reset check 7 s
+and the two tests 113 s together.
 
 7 Hold Chains and Limits
 ========================
@@ -689,8 +704,8 @@ The following were not run or are not covered:
 - A layout of the units other than the processors on the RTL of release
   1.2. The register block, the window control and the top level changed
   for it, and their rows are those of release 1.1.
-- The top netlist under the present constraints, and with the clock gates.
-  Its figures are those of the earlier constraints.
+- A pass of ``e2e_awgn_z40p3`` on the top netlist, which waits for the
+  testbench to drive ``scan_en`` (section 6).
 - The gated processors with the gates forced open (``scan_en`` or the debug
   bit) in any netlist run. The timing of ``scan_en`` to the gates is in the
   clock gating checks of section 5.
