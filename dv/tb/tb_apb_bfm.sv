@@ -27,6 +27,9 @@ interface tb_apb_bfm (
   int unsigned        accesses;
   int unsigned        wait_limit = 16;
 
+  // CTRL bits that every firmware CTRL write keeps set
+  logic        [31:0] ctrl_keep = '0;
+
   initial begin
     psel    = 1'b0;
     penable = 1'b0;
@@ -210,7 +213,7 @@ interface tb_apb_bfm (
     write_ok(REG_CTRL,
              32'((32'(tx_en) << CTRL_TX_EN) | (32'(rx_en) << CTRL_RX_EN) |
                            (32'(tx_slot) << CTRL_TX_SLOT) | (32'(tx_srst) << CTRL_TX_SRST) |
-                           (32'(rx_srst) << CTRL_RX_SRST)));
+                           (32'(rx_srst) << CTRL_RX_SRST)) | ctrl_keep);
   endtask
 
 endinterface

@@ -21,6 +21,7 @@ module tb_cover
     input logic                        s_axis_tready,
     input logic         [WORD_BITS-1:0] tx_data,
     input logic                        tx_valid,
+    input logic                        scan_en,
     input int unsigned                 line_offset,
     input int unsigned                 line_bursts,
     input int                          line_burst_kind,
@@ -41,6 +42,9 @@ module tb_cover
 
   localparam int FIFO_EMPTY = 0;
   localparam int FIFO_FULL = 1;
+
+  localparam int GATE_BY_CTRL = 0;
+  localparam int GATE_BY_SCAN = 1;
 
   // Status reads older than this many cycles do not name a reset's state
   localparam int STATUS_AGE_MAX = 16;
@@ -132,6 +136,22 @@ module tb_cover
     slot_cp: coverpoint slot_arg {bins into_slot0 = {0}; bins into_slot1 = {1};}
   endgroup
 
+  // Processor 0 never stops a row block, so it has no bin
+  covergroup cg_stop with function sample (int proc_arg);
+    proc_cp: coverpoint proc_arg {bins stop[] = {[1 : N_PROC - 1]};}
+  endgroup
+
+  covergroup cg_stop_change with function sample (int enable_arg);
+    enable_cp: coverpoint enable_arg {bins turned_off = {0}; bins turned_on = {1};}
+  endgroup
+
+  covergroup cg_gate_forced with function sample (int source_arg);
+    source_cp: coverpoint source_arg {
+      bins gate_open = {GATE_BY_CTRL};
+      bins scan_en = {GATE_BY_SCAN};
+    }
+  endgroup
+
   cg_lead       lead_cover = new();
   cg_tx_reset   tx_reset_cover = new();
   cg_rx_reset   rx_reset_cover = new();
@@ -146,6 +166,15 @@ module tb_cover
   cg_memory     memory_cover = new();
   cg_switch_memory tx_switch_cover = new();
   cg_switch_memory rx_switch_cover = new();
+  cg_stop       stop_cover = new();
+  cg_stop_change stop_change_cover = new();
+  cg_gate_forced gate_forced_cover = new();
+
+  // Called by the testbench for every processor at which the receive model
+  // stopped a row block
+  function automatic void sample_stop(int proc);
+    stop_cover.sample(proc);
+  endfunction
 
   // Clock edges of the run, written with the bins into the same coverage
   // file. The coverage report holds every bin count of the file to it.
@@ -155,6 +184,8 @@ module tb_cover
   // Register view from the APB port
   // ==========================================================================
   logic            [DATA_W-1:0] ctrl = '0;
+  logic            [DATA_W-1:0] dec = 32'((DEC_OFFSET_RESET << DEC_OFFSET_LSB) | N_PROC);
+  bit                           gate_forced_q[2] = '{1'b0, 1'b0};
   int                           rows                                             [2] = '{0, 0};
   int                           memory                                           [2] = '{2, 2};
   int                           last_tx_slot = -1;
@@ -213,6 +244,7 @@ module tb_cover
         if (ctrl[CTRL_RX_EN]) rx_reset_cover.sample(RESET_RST_N, rx_state_of(status));
       end
       ctrl         = '0;
+      dec          = 32'((DEC_OFFSET_RESET << DEC_OFFSET_LSB) | N_PROC);
       rows         = '{0, 0};
       memory       = '{MIN_MEMORY, MIN_MEMORY};
       last_tx_slot = -1;
@@ -234,8 +266,15 @@ module tb_cover
           ctrl = next;
         end
         REG_DEC: begin
+          logic [DATA_W-1:0] next;
+          next = dec;
+          for (int b = 0; b < 4; b++) if (pstrb[b]) next[8*b+:8] = pwdata[8*b+:8];
           if (pstrb[0] && ctrl[CTRL_RX_EN] && !ctrl[CTRL_RX_SRST])
             iters_cover.sample(int'(pwdata[DEC_ITERS_LSB+:ITER_W]));
+          if (next[DEC_EARLY_STOP] != dec[DEC_EARLY_STOP] && recent && status[ST_RX_LOCK] &&
+              status[ST_RX_RUN] && ctrl[CTRL_RX_EN] && !ctrl[CTRL_RX_SRST])
+            stop_change_cover.sample(int'(next[DEC_EARLY_STOP]));
+          dec = next;
         end
         REG_ARM: begin
           if (pstrb[1:0] == 2'b11) lead_cover.sample(int'(pwdata[ARM_LEAD_LSB+:4]));
@@ -269,6 +308,19 @@ module tb_cover
       end
       if (paddr == REG_ERR) begin
         for (int b = 0; b < NUM_ERR; b++) if (prdata[b]) error_cover.sample(b);
+      end
+    end
+
+    // Gates forced open while the receive path runs
+    begin
+      bit rx_on;
+      bit forced[2];
+      rx_on = rst_n && ctrl[CTRL_RX_EN] && !ctrl[CTRL_RX_SRST];
+      forced[GATE_BY_CTRL] = rx_on && ctrl[CTRL_GATE_OPEN];
+      forced[GATE_BY_SCAN] = rx_on && scan_en === 1'b1;
+      for (int source = 0; source < 2; source++) begin
+        if (forced[source] && !gate_forced_q[source]) gate_forced_cover.sample(source);
+        gate_forced_q[source] = forced[source];
       end
     end
 
@@ -326,7 +378,8 @@ module tb_cover
         error_cover == null || align_cover == null || iters_cover == null ||
         profile_cover == null || fifo_cover == null || burst_cover == null ||
         zero_burst_cover == null || chain_end_cover == null || memory_cover == null ||
-        tx_switch_cover == null || rx_switch_cover == null)
+        tx_switch_cover == null || rx_switch_cover == null || stop_cover == null ||
+        stop_change_cover == null || gate_forced_cover == null)
       $error("cover: a cover group was never made");
   end
 

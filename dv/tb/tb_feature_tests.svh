@@ -1189,6 +1189,10 @@ task automatic rx_reset_pulse(int rx_state, string what);
     fail($sformatf("%s: block offered in the first cycle after the RX reset not taken", what));
   if (delivered_between(release_at - 60, release_at + 1))
     fail($sformatf("%s: block delivered in or just after the RX reset", what));
+  if (arg_early_stop) begin
+    apb.read_ok(REG_DEC, data);
+    if (data !== dec_q) fail($sformatf("%s: DEC 0x%08h after the RX reset", what, data));
+  end
   $display("reset: RX reset %s, released at cycle %0d", what, release_at);
 endtask
 
@@ -1209,18 +1213,22 @@ task automatic rst_n_pulse(int tx_state, int rx_state, string what);
     fail($sformatf("%s: block taken just after rst_n with the TX path off", what));
   apb.read_ok(REG_PROF_STATUS, data);
   if (data[PST_VALID+:2] != 2'b00) fail($sformatf("%s: slots still valid after rst_n", what));
+  if (arg_early_stop) begin
+    apb.read_ok(REG_DEC, data);
+    if (data !== dec_q) fail($sformatf("%s: DEC 0x%08h after rst_n", what, data));
+  end
   $display("reset: rst_n %s at cycle %0d", what, cycle);
 
   // Fresh models for the block after reset
   tx_running = 0;
   tx_model   = TX_PATH ? scw_dpi_tx_new(Z) : -1;
-  rx_model   = scw_dpi_rx_new(Z, N_PROC);
+  renew_rx_model();
   model_q.delete();
   dut_q.delete();
   tb_synd_init(Z);
   load_slot(0, arg_prof);
   load_slot(1, partner_prof(arg_prof));
-  if (arg_iters != N_PROC) apb.scw_set_iters(arg_iters, err);
+  set_dec_args(arg_iters);
 endtask
 
 task automatic settle_traffic();

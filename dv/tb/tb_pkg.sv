@@ -143,7 +143,8 @@ package tb_pkg;
     input int h,
     input longint in_word,
     input int iters,
-    input int offset
+    input int offset,
+    input int early_stop
   );
   import "DPI-C" function void scw_dpi_rx_push(
     input int h,
@@ -199,6 +200,12 @@ package tb_pkg;
     input int h,
     input int bin
   );
+  import "DPI-C" function int scw_dpi_rx_stop_count(
+    input int h,
+    input int proc
+  );
+  import "DPI-C" function longint scw_dpi_rx_reads(input int h);
+  import "DPI-C" function longint scw_dpi_rx_updates(input int h);
   import "DPI-C" function int scw_dpi_rx_status(input int h);
   import "DPI-C" function int scw_dpi_rx_errors(input int h);
   import "DPI-C" function int scw_dpi_rx_errors_between(

@@ -45,15 +45,17 @@ function automatic longint probe_tag_cycle(int frame, int position);
       longint'(NUM_PHASES * position + TAG_DELAY);
 endfunction
 
+// EARLY_STOP stays as the test last wrote it
 function automatic logic [31:0] dec_value(int iters, int offset);
-  return 32'(iters << DEC_ITERS_LSB) | 32'(offset << DEC_OFFSET_LSB);
+  return 32'(iters << DEC_ITERS_LSB) | 32'(offset << DEC_OFFSET_LSB) |
+      (dec_q & 32'(1 << DEC_EARLY_STOP));
 endfunction
 
 function automatic logic [31:0] ctrl_value(bit tx_en, bit rx_en, int tx_slot, bit tx_srst,
                                            bit rx_srst);
   return 32'((32'(tx_en) << CTRL_TX_EN) | (32'(rx_en) << CTRL_RX_EN) |
              (32'(tx_slot) << CTRL_TX_SLOT) | (32'(tx_srst) << CTRL_TX_SRST) |
-             (32'(rx_srst) << CTRL_RX_SRST));
+             (32'(rx_srst) << CTRL_RX_SRST)) | apb.ctrl_keep;
 endfunction
 
 // Block slots of TX frame f of a run whose first chain ends with frame
@@ -666,13 +668,13 @@ task automatic test_probe_reset();
     // Fresh models for the block after reset
     tx_running = 0;
     tx_model   = TX_PATH ? scw_dpi_tx_new(Z) : -1;
-    rx_model   = scw_dpi_rx_new(Z, N_PROC);
+    renew_rx_model();
     model_q.delete();
     dut_q.delete();
     tb_synd_init(Z);
     load_slot(0, arg_prof);
     load_slot(1, partner_prof(arg_prof));
-    if (arg_iters != N_PROC) apb.scw_set_iters(arg_iters, err);
+    set_dec_args(arg_iters);
     apb.ctrl_write(1, 1, 0, 0, 0);
     settle_traffic();
     if (after != 0) begin

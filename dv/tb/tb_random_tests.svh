@@ -98,6 +98,7 @@ int              slot_prof          [2];
 int              restart_latency = -1;
 real             random_ebn0_low = 6.0;
 int              iters_low = 2;
+int              random_stop = 0;
 status_read_t    random_status_reads[$];
 int unsigned     arms_tried = 0;
 int unsigned     tx_resets_aligned = 0;
@@ -179,11 +180,14 @@ task automatic random_switch();
   end
 endtask
 
-// One DEC write with both fields, now and then out of range
+// One DEC write with every field, now and then out of range. EARLY_STOP
+// is drawn only with +stop_draw=1, so the draws of older entries keep their
+// order.
 task automatic random_dec();
   logic [31:0] data;
   int          iters;
   int          offset;
+  bit          early_stop;
   bit          err;
 
   if (random_chance(10)) begin
@@ -194,8 +198,11 @@ task automatic random_dec();
   end
   iters  = random_chance(30) ? random_range(iters_low, N_PROC) : random_range(N_PROC / 2, N_PROC);
   offset = random_chance(60) ? 1 : random_range(0, 3);
-  data   = 32'(iters << DEC_ITERS_LSB) | 32'(offset << DEC_OFFSET_LSB);
-  $display("random: cycle %0d DEC ITERS %0d OFFSET %0d", cycle, iters, offset);
+  early_stop = random_stop != 0 ? random_chance(50) : dec_q[DEC_EARLY_STOP];
+  data = 32'(iters << DEC_ITERS_LSB) | 32'(offset << DEC_OFFSET_LSB) |
+      32'(32'(early_stop) << DEC_EARLY_STOP);
+  $display("random: cycle %0d DEC ITERS %0d OFFSET %0d EARLY_STOP %0d", cycle, iters, offset,
+           early_stop);
   apb.apb_write(REG_DEC, data, err);
   if (err) fail($sformatf("DEC write of ITERS %0d OFFSET %0d refused", iters, offset));
 endtask
@@ -322,7 +329,7 @@ task automatic random_tx_reset();
   if (aligned) begin
     release_at = cycle + longint'(random_range(4, 60));
     while ((release_at + longint'(restart_latency) - grid) % WORDS_PER_FRAME != 0) release_at++;
-    value = 32'((1 << CTRL_TX_EN) | (1 << CTRL_RX_EN) | (slot << CTRL_TX_SLOT));
+    value = 32'((1 << CTRL_TX_EN) | (1 << CTRL_RX_EN) | (slot << CTRL_TX_SLOT)) | apb.ctrl_keep;
     write_at(release_at, REG_CTRL, value, err);
     if (err) fail("CTRL write ending a TX reset refused");
     tx_resets_aligned++;
@@ -400,6 +407,7 @@ task automatic test_random_ops();
   void'($value$plusargs("ebn0_low=%f", random_ebn0_low));
   void'($value$plusargs("iters_low=%d", iters_low));
   void'($value$plusargs("m3=%d", random_m3));
+  void'($value$plusargs("stop_draw=%d", random_stop));
   random_state ^= 64'(seed) * 64'h9E37_79B9_7F4A_7C15;
   void'(random_below(1));
   read_weights();

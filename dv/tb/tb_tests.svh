@@ -16,6 +16,7 @@ int arg_load = 950_000;
 int arg_frames = 12;
 real arg_ebn0 = -1.0;
 string arg_mode = "";
+bit arg_early_stop = 0;
 
 task automatic read_args();
   void'($value$plusargs("prof=%d", arg_prof));
@@ -26,6 +27,7 @@ task automatic read_args();
   void'($value$plusargs("ebn0=%f", arg_ebn0));
   void'($value$plusargs("mode=%s", arg_mode));
   void'($value$plusargs("line_delay=%d", line.delay));
+  arg_early_stop = $test$plusargs("early_stop=1");
 endtask
 
 // The other rate of the same memory
@@ -47,15 +49,23 @@ endfunction
 
 // Reset, models and both reference profiles, slot 0 holding prof
 task automatic bring_up(int prof, real ebn0, int iters);
-  bit err;
   setup_models(ebn0, prof);
   reset_block();
   load_slot(0, prof);
   load_slot(1, partner_prof(prof));
-  if (iters != N_PROC) begin
-    apb.scw_set_iters(iters, err);
-    if (err) fail($sformatf("iters %0d refused", iters));
-  end
+  set_dec_args(iters);
+endtask
+
+// ITERS and EARLY_STOP of the test list, written after each block reset
+task automatic set_dec_args(int iters);
+  logic [31:0] data;
+  bit          err;
+  if (iters == N_PROC && !arg_early_stop) return;
+  apb.read_ok(REG_DEC, data);
+  data[DEC_ITERS_LSB+:ITER_W] = ITER_W'(iters);
+  data[DEC_EARLY_STOP] = arg_early_stop;
+  apb.apb_write(REG_DEC, data, err);
+  if (err) fail($sformatf("DEC 0x%08h refused", data));
 endtask
 
 // Loopback with traffic, TX starting under slot 0
@@ -544,13 +554,13 @@ task automatic test_resets();
     // Fresh models for the block after reset
     tx_running = 0;
     tx_model   = TX_PATH ? scw_dpi_tx_new(Z) : -1;
-    rx_model   = scw_dpi_rx_new(Z, N_PROC);
+    renew_rx_model();
     model_q.delete();
     dut_q.delete();
     tb_synd_init(Z);
     load_slot(0, arg_prof);
     load_slot(1, partner_prof(arg_prof));
-    if (arg_iters != N_PROC) apb.scw_set_iters(arg_iters, err);
+    set_dec_args(arg_iters);
     source.enable = 1;
     apb.ctrl_write(1, 1, 0, 0, 0);
   end else if (arg_mode == "tx") begin

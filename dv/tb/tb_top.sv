@@ -64,6 +64,7 @@ module tb_top;
   logic [ CLIENT_W-1:0] m_axis_tdata;
   logic                 m_axis_tvalid;
   logic                 m_axis_tuser;
+  logic                 scan_en = 1'b0;
 
   tb_apb_bfm apb (.clk(clk));
 
@@ -93,7 +94,8 @@ module tb_top;
       .rx_valid     (rx_valid),
       .m_axis_tdata (m_axis_tdata),
       .m_axis_tvalid(m_axis_tvalid),
-      .m_axis_tuser (m_axis_tuser)
+      .m_axis_tuser (m_axis_tuser),
+      .scan_en      (scan_en)
   );
 
   tb_client_src source (
@@ -137,6 +139,7 @@ module tb_top;
       .s_axis_tready   (s_axis_tready),
       .tx_data         (tx_data),
       .tx_valid        (tx_valid),
+      .scan_en         (scan_en),
       .line_offset     (line.bit_offset),
       .line_bursts     (line.bursts),
       .line_burst_kind (line.burst_kind),
@@ -168,6 +171,9 @@ module tb_top;
   logic [31:0] ctrl_q = '0;
   logic [31:0] dec_q;
   bit          rst_q = 1'b1;
+
+  // Set once a DEC write has passed EARLY_STOP to the current receive model
+  bit          stop_enabled = 0;
 
   task automatic fail(string message);
     errors++;
@@ -435,9 +441,11 @@ module tb_top;
           next = dec_q;
           for (int b = 0; b < 4; b++) if (apb.pstrb[b]) next[8*b+:8] = apb.pwdata[8*b+:8];
           dec_q = next;
-          if (rx_model >= 0)
+          if (rx_model >= 0) begin
             scw_dpi_rx_set_dec(rx_model, longint'(rx_words) - TAG_DELAY, int'(dec_q[3:0]),
-                               int'(dec_q[9:8]));
+                               int'(dec_q[9:8]), int'(dec_q[DEC_EARLY_STOP]));
+            if (dec_q[DEC_EARLY_STOP]) stop_enabled = 1;
+          end
         end
         // Writes act at the end of the access cycle, the cycle of apb_done
         REG_SNAP: begin
@@ -633,7 +641,7 @@ module tb_top;
     void'(scw_dpi_prof_reference(PROF_5_6_M3, RATE_5_6_M3, Z));
     void'(scw_dpi_prof_reference(PROF_7_8_M3, RATE_7_8_M3, Z));
     tx_model = TX_PATH ? scw_dpi_tx_new(Z) : -1;
-    rx_model = scw_dpi_rx_new(Z, N_PROC);
+    renew_rx_model();
     slot_id = '{-1, -1};
     // A negative Eb/N0 asks for a clean line, which the channel gives at
     // 30 dB because every LLR then saturates.
@@ -932,15 +940,74 @@ module tb_top;
 
   task automatic check_counters();
     logic [31:0] data;
+    longint unsigned hist_now[] = new[N_PROC + 1];
     apb.scw_status();
     if (HISTOGRAM != 0)
-      for (int bin = 0; bin <= N_PROC; bin++) apb.read_ok(REG_HIST_BASE + 16'(4 * bin), data);
+      for (int bin = 0; bin <= N_PROC; bin++) begin
+        apb.read_ok(REG_HIST_BASE + 16'(4 * bin), data);
+        hist_now[bin] = longint'(data);
+      end
     match_blocks();
     $display("cnt: decoded bits %0d, corrected bits %0d, UNCORR_POS %0d, RX_BLOCKS %0d",
              apb.counter48(CNT_DEC_LO), apb.counter48(CNT_CORR_LO),
              apb.counters[CNT_UNCORR_POS], apb.counters[CNT_RX_BLOCKS]);
     check_snapshot_reads();
     $display("cnt: %0d snapshot words compared, %0d differ", snap_compared, snap_differ);
+    if (HISTOGRAM != 0) check_updates_bound(apb.counters[CNT_UPDATES], hist_now);
+  endtask
+
+  // Every row block that the histogram counts adds 1 to N_PROC updates, so
+  // UPDATES of one snapshot lies between the sum of its bins and N_PROC
+  // times that sum.
+  task automatic check_updates_bound(logic [31:0] updates, longint unsigned hist_bins[]);
+    longint unsigned sum = 0;
+    foreach (hist_bins[bin]) sum += hist_bins[bin];
+    if (longint'(updates) < sum || longint'(updates) > sum * N_PROC)
+      fail($sformatf("cnt: UPDATES %0d outside %0d to %0d for %0d histogram row blocks", updates,
+                     sum, sum * N_PROC, sum));
+    else $display("cnt: UPDATES %0d for %0d histogram row blocks", updates, sum);
+  endtask
+
+  // ==========================================================================
+  // Early stopping
+  // ==========================================================================
+  // Stop points of the receive model, for the cover module and the log
+  function automatic void note_stops();
+    longint reads, updates;
+    string  by_proc = "";
+    int     total = 0;
+    if (rx_model < 0) return;
+    for (int proc = 0; proc < N_PROC; proc++) begin
+      int count = scw_dpi_rx_stop_count(rx_model, proc);
+      if (count > 0) coverage.sample_stop(proc);
+      total += count;
+      by_proc = {by_proc, $sformatf(" %0d", count)};
+    end
+    reads   = scw_dpi_rx_reads(rx_model);
+    updates = scw_dpi_rx_updates(rx_model);
+    $display("stop: %0d row-block reads, %0d updates, %0d stopped, by processor%s", reads,
+             updates, total, by_proc);
+  endfunction
+
+  // The model of a fresh block or of a block after rst_n
+  function automatic void renew_rx_model();
+    note_stops();
+    rx_model     = scw_dpi_rx_new(Z, N_PROC);
+    stop_enabled = 0;
+  endfunction
+
+  // Processor 0 never stops a row block, a model that never saw EARLY_STOP
+  // stops none, and a test that turned stopping on must have stopped some,
+  // or it tested nothing of it.
+  task automatic check_stops();
+    int total = 0;
+    if (rx_model < 0) return;
+    if (scw_dpi_rx_stop_count(rx_model, 0) != 0) fail("stop: model stopped row blocks at processor 0");
+    for (int proc = 0; proc < N_PROC; proc++) total += scw_dpi_rx_stop_count(rx_model, proc);
+    if (!stop_enabled && total != 0)
+      fail($sformatf("stop: %0d row blocks stopped with EARLY_STOP never set", total));
+    if (stop_enabled && total == 0 && rx_words > longint'(4 * WORDS_PER_FRAME))
+      fail("stop: EARLY_STOP set and no row block stopped");
   endtask
 
   // ==========================================================================
@@ -954,6 +1021,7 @@ module tb_top;
   `include "tb_review_tests.svh"
   `include "tb_probe_tests.svh"
   `include "tb_arm_tests.svh"
+  `include "tb_stop_tests.svh"
 
   initial begin
     longint unsigned limit;
@@ -961,6 +1029,8 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "regs_basic";
     void'($value$plusargs("seed=%d", seed));
     if ($value$plusargs("watchdog=%d", limit)) watchdog = limit;
+    if ($test$plusargs("scan_en=1")) scan_en = 1'b1;
+    if ($test$plusargs("gate_open=1")) apb.ctrl_keep = 32'(1 << CTRL_GATE_OPEN);
     $display("test %s seed %0d Z %0d N_PROC %0d TX_PATH %0d HISTOGRAM %0d", test_name, seed, Z,
              N_PROC, TX_PATH, HISTOGRAM);
     @(posedge clk);
@@ -973,12 +1043,15 @@ module tb_top;
       if (!found) run_review_test(test_name, found);
       if (!found) run_probe_test(test_name, found);
       if (!found) run_arm_test(test_name, found);
+      if (!found) run_stop_test(test_name, found);
       if (!found) run_feature_test(test_name, found);
       if (!found) run_test(test_name);
     end
 
     // Snapshot, status and error reads of the whole test
     if (rx_compare) match_blocks();
+    note_stops();
+    check_stops();
     check_snapshot_reads();
     check_err_reads();
     check_status_reads();
