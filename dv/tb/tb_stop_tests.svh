@@ -96,7 +96,7 @@ task automatic test_stop_snapshots();
   bring_up(arg_prof, arg_ebn0, arg_iters);
   start_loopback(arg_prof, arg_load);
   wait_status(ST_RX_LOCK, 1, 8);
-  wait_delivering(4);
+  wait_delivering(8);
 
   for (int n = 0; n < snapshots; n++) begin
     longint unsigned hist_bins[] = new[N_PROC + 1];
@@ -143,6 +143,8 @@ task automatic block_reset_read_dec(string what);
   apb.apb_read(REG_DEC, data, err);
   if (err || data !== dec_reset_value())
     fail($sformatf("DEC in the first cycle after %s is 0x%08h err %0d", what, data, err));
+  tx_model = TX_PATH ? scw_dpi_tx_new(Z) : -1;
+  renew_rx_model();
   apb.read_ok(REG_CTRL, data);
   if (data !== 32'h0) fail($sformatf("CTRL after %s is 0x%08h", what, data));
 endtask

@@ -442,7 +442,10 @@ module tb_top;
           for (int b = 0; b < 4; b++) if (apb.pstrb[b]) next[8*b+:8] = apb.pwdata[8*b+:8];
           dec_q = next;
           if (rx_model >= 0) begin
-            scw_dpi_rx_set_dec(rx_model, longint'(rx_words) - TAG_DELAY, int'(dec_q[3:0]),
+            // The model numbers the words that it was given, from zero
+            // again after rst_n, when the testbench makes a new one.
+            scw_dpi_rx_set_dec(rx_model, scw_dpi_rx_words(rx_model) - TAG_DELAY,
+                               int'(dec_q[3:0]),
                                int'(dec_q[9:8]), int'(dec_q[DEC_EARLY_STOP]));
             if (dec_q[DEC_EARLY_STOP]) stop_enabled = 1;
           end
@@ -1006,7 +1009,7 @@ module tb_top;
     for (int proc = 0; proc < N_PROC; proc++) total += scw_dpi_rx_stop_count(rx_model, proc);
     if (!stop_enabled && total != 0)
       fail($sformatf("stop: %0d row blocks stopped with EARLY_STOP never set", total));
-    if (stop_enabled && total == 0 && rx_words > longint'(4 * WORDS_PER_FRAME))
+    if (stop_enabled && total == 0 && scw_dpi_rx_words(rx_model) > longint'(4 * WORDS_PER_FRAME))
       fail("stop: EARLY_STOP set and no row block stopped");
   endtask
 
