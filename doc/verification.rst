@@ -722,8 +722,147 @@ The following are not run or not checked:
 - ``tx_switch_cover`` and ``rx_switch_cover`` are two instances of one cover
   group, and the simulator names their bins alike, so the coverage report
   sums the two. A direction reached by one path alone shows as hit for both.
+- No early-stopping entry runs at full size. ``rxonly_e2e_stop`` and
+  ``stop_e2e_z40p3`` were not run for the results of section 7.4, and
+  ``make coverage`` was not run with the early-stopping cover groups. Their
+  bins were checked in the coverage file of ``stop_gate_toggle`` and, for
+  ``stop_cover``, in the stop counts that every test log prints.
+- The testbench does not measure the fraction of register clocks or of
+  delay-line accesses that early stopping saves. It sees the gates only
+  through values that must not change.
 - The block order at the deframer is proved without bound at Z = 40 only,
   where no two blocks end in one position, and to 84 cycles from reset at
   Z = 160 outside CI. The time a slot stays in receive use after its last
   exit word is proved the same way for the deframer's part, and is checked
   by an assertion in simulation, not proved, for the window memory's part.
+
+7 Early Stopping
+================
+
+Early stopping is checked at the top level against the model's stop rule
+(Functional Specification, section 5.9). Every accepted ``DEC`` write passes
+``EARLY_STOP`` to the model with ``ITERS`` and ``OFFSET``, tagged by the entry
+rule of the Interface Specification (section 2.2), and a refused write passes
+nothing. Every client block, marker, counter word and histogram bin read
+after a snapshot is compared with the model as in the other tests, ``UPDATES``
+(``CNT[14]``) included. Three test list arguments run any traffic test with
+the new controls:
+
+* ``+early_stop=1`` sets ``EARLY_STOP`` after every block reset, so the test
+  runs with stopping on from its first position.
+* ``+gate_open=1`` keeps ``CTRL.GATE_OPEN`` set in every ``CTRL`` write of the
+  test.
+* ``+scan_en=1`` holds ``scan_en`` high from the first cycle. Otherwise the
+  testbench drives it low.
+
+7.1 Checks
+----------
+
+Besides the model comparison, the testbench applies the rules below, which
+follow from the specifications alone.
+
+==============================  ============================================================
+Check                           Rule
+==============================  ============================================================
+``UPDATES`` bound               Every row block that the histogram counts adds 1 to N_PROC
+                                updates, so ``UPDATES`` of a snapshot lies between the sum
+                                of its bins and N_PROC times that sum
+Stop at processor 0             The model never stops a row block at processor 0
+Stopping off                    A model that never received ``EARLY_STOP`` set stops no
+                                row block
+Stopping tested                 A test that set ``EARLY_STOP`` and fed more than four
+                                frames must see the model stop at least one row block
+Reset values                    ``DEC`` reads its reset value after ``rst_n`` and keeps
+                                ``EARLY_STOP`` through an RX reset, in the reset tests run
+                                with ``+early_stop=1``
+==============================  ============================================================
+
+The model reports how many counted row blocks it stopped at each
+processor, and the totals of reads and updates. Every test prints them in
+its log (``stop:`` lines).
+
+7.2 Entries
+-----------
+
+The entries run at Z = 40 with 12 processors, except ``rxonly_e2e_stop``,
+which runs in the receive-only build, and ``stop_e2e_z40p3``. They are
+listed in the table below.
+
+=============================  ===================================================================
+Entry                          Case
+=============================  ===================================================================
+``stop_e2e_*``                 Traffic with stopping on under the four reference profiles with
+                               12 and 6 iterations at 4.0 or 4.4 dB, and with 2 iterations at
+                               8.0 dB, where processor 0 finds enough row blocks satisfied for
+                               processor 1 to stop them
+``stop_toggle``                ``EARLY_STOP`` turned on, off and on again with the window full,
+                               five frames apart, on an error-free run
+``stop_toggle_fast_m3_78``     Sixteen changes of ``EARLY_STOP`` 1 to 40 cycles apart, so that
+                               neighbouring positions enter with different values
+``stop_gate_toggle``           Ten changes of ``EARLY_STOP`` at 6 iterations, each with a change
+                               of ``GATE_OPEN`` or of ``scan_en`` at any phase of a slot
+``stop_iter_change``,          ``ITERS`` lowered to 4 with the window full and raised again, and
+``stop_iter_change_m3_78``,    the sweep from 1 to 12 and back, with stopping on
+``stop_iter_sweep_m3``
+``stop_switch_min``,           Three switches at the minimum spacing with a 200 Gb/s client,
+``stop_switch_m2_m3_min``,     between the rates of memory 2 and between the memories
+``stop_switch_m3_m2_min_78``
+``stop_zero_burst_pos0``,      Zero LLRs over the whole of position 0, and of position 3 under
+``stop_zero_burst_m3_pos3``    memory 3
+``stop_relock``,               A slip of one line bit, the loss of lock and the relock with its
+``stop_relock_m3_78``          priming frame
+``stop_switch_lost_lock``      Lock lost by a gap of five frames during a switch countdown
+``stop_reset_rst_n``,          ``rst_n``, TX reset and RX reset alone in mid-traffic, each with
+``stop_reset_tx``,             an access in the first cycle after the reset (sections 4.3 and 4.4
+``stop_reset_rx``              of the Interface Specification)
+``stop_gate_open``             Traffic at 6 iterations with ``GATE_OPEN`` set
+``stop_scan_en``               Traffic at 6 iterations with ``scan_en`` held high
+``stop_snapshots``,            Twelve snapshots at random spacing, half of them clearing, with
+``stop_snapshots_m3_78``       ``EARLY_STOP`` and ``ITERS`` moved between some of them
+``regs_stop``                  Reset values of ``DEC``, ``CTRL`` and ``CNT[14]``, a ``DEC`` read
+                               in the first cycle after each ``rst_n``, byte strobes on
+                               ``EARLY_STOP`` and ``GATE_OPEN``, refused ``DEC`` writes that
+                               keep ``EARLY_STOP``, both fields kept through path resets, and
+                               ``CNT[14]`` read-only with the next address unlisted
+``random_ops_stop``            The random test with ``EARLY_STOP`` drawn in every ``DEC`` write
+``rxonly_e2e_stop``            Receive-only build with stopping on and two switches of the far end
+``stop_e2e_z40p3``             Reduced build (3 processors) with stopping on, run only when named
+=============================  ===================================================================
+
+7.3 Cover points
+----------------
+
+The cover groups of early stopping are listed below. Processor 0 never
+stops a row block, so it has no bin.
+
+=======================  ===================================================================
+Cover group              Bins
+=======================  ===================================================================
+``stop_cover``           Processors 1 to N_PROC - 1, each hit when the model has stopped a
+                         counted row block there, read at the end of the test and before
+                         the model is renewed after ``rst_n``. The simulator names the
+                         bins by index, so ``stop[k]`` is processor k + 1
+``stop_change_cover``    ``EARLY_STOP`` turned on and turned off by an accepted ``DEC`` write
+                         within 16 cycles of a ``STATUS`` read in lock with ``RX_RUN``
+``gate_forced_cover``    The first cycle in which ``GATE_OPEN``, or ``scan_en``, holds the
+                         gates open while the receive path is enabled and out of reset
+=======================  ===================================================================
+
+7.4 Results
+-----------
+
+Every entry of section 7.2 that runs at Z = 40 with 12 processors passes
+(``make tb-test BUILD_NAME=z40p12``), 35 entries, and so do the 143 older
+entries of that build, run on the same tree with early stopping off. The model stopped row blocks at every
+processor from 1 to 11 over the list. At 4.0 and 4.4 dB with 12 iterations
+the stops spread over processors 4 to 11, and at 6.0 dB they fall mostly on
+processors 2 to 4. With 2 iterations at 6.0 dB the model stopped no row
+block, because processor 0 rarely finds a row block satisfied there, so the
+two-iteration entries run at 8.0 dB.
+
+The histogram alone does not show whether stopping is on, because a stopped
+row block keeps the bin of its lowest satisfying processor. ``UPDATES`` does.
+In one run the model received ``EARLY_STOP`` for a word far past the end of
+the test, after ``rst_n``, while the design stopped from the first position.
+Every block and every histogram bin still matched, and only ``UPDATES``
+differed (1,004 in the design against 3,426 in the model).

@@ -136,7 +136,8 @@ module tb_cover
     slot_cp: coverpoint slot_arg {bins into_slot0 = {0}; bins into_slot1 = {1};}
   endgroup
 
-  // Processor 0 never stops a row block, so it has no bin
+  // Processor 0 never stops a row block, so it has no bin. The simulator
+  // names array bins by index, so bin stop[k] stands for processor k + 1.
   covergroup cg_stop with function sample (int proc_arg);
     proc_cp: coverpoint proc_arg {bins stop[] = {[1 : N_PROC - 1]};}
   endgroup
