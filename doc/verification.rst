@@ -866,3 +866,117 @@ In one run the model received ``EARLY_STOP`` for a word far past the end of
 the test, after ``rst_n``, while the design stopped from the first position.
 Every block and every histogram bin still matched, and only ``UPDATES``
 differed (1,004 in the design against 3,426 in the model).
+
+8 Early Stopping at Full Size
+=============================
+
+The activity of the check processors is counted by a monitor that every
+top-level build compiles (``dv/tb/tb_activity.sv``). It is bound to every
+``scw_clkgate`` and every ``scw_ram_1r1w`` instance, and an instance counts
+for processor i when its hierarchy runs through the generate scope of that
+processor (``g_proc[i]``), so the RAMs of the window memory are left out. A
+gate passes the clock in a cycle when ``enable`` or ``test_enable`` is high at
+the rising edge. A delay line is read in a cycle when ``re`` is high and
+written when ``we`` is high. The full build holds 130 gates and 34 delay lines
+in its processors.
+
+The monitor counts nothing unless ``+activity_from`` is given. Its arguments
+are listed below.
+
+======================  ================================================================
+Argument                Meaning
+======================  ================================================================
+``+activity_from=N``    Counting starts N cycles after the first block leaves
+                        ``m_axis``, once the window is full
+``+activity_cycles=N``  Counting lasts N cycles. A run that ends sooner fails
+``+activity_list``      One line per gate and delay line with its counts
+======================  ================================================================
+
+At the end of a run the monitor prints the fraction of gate cycles in which a
+gate passed the clock and the fraction of port cycles in which a delay line
+was read or written, for each processor and for all twelve, as lines of the
+form ``activity: gate_clock_fraction=F delay_access_fraction=F``. It also
+prints the mean number of iterations per row block, which is UPDATES
+(``CNT[14]``) divided by the sum of the histogram bins, both read by the test
+after one snapshot. The ``perf`` test reads them after its last snapshot, so
+the mean covers every row block since reset. A run fails when counting never
+started, its window was cut short, no gate or delay line was found, or no
+snapshot was read whole.
+
+8.1 Entries
+-----------
+
+The full-size entries of early stopping are listed below. Every entry
+compares each client block and each counter word and histogram bin read
+after a snapshot with the model, and holds throughput to at least 0.98
+positions per slot and latency to 360 cycles, as the entries of release 1.1
+do.
+
+===============================  =============================================================
+Entry                            Case
+===============================  =============================================================
+``perf_es_full``,                Throughput and latency at 12 iterations with stopping on, on
+``perf_es_full_78``,             a clean line, profiles 0 to 3
+``perf_es_full_m3_*``
+``perf_switch_es_full``,         Switch at 6.0 dB with stopping on, memory 2 to 2, 2 to 3
+``perf_switch_es_full_m2_m3``,   and 3 to 2, error-free and with no block lost
+``perf_switch_es_full_m3_m2``
+``act_es_full_*``,               Activity at 6.0 dB with stopping on and off, profiles 0 to 3
+``act_full_*``
+``act_es_ber_full_*``,           Activity at the noise level of the accuracy measurement, with
+``act_ber_full_*``               stopping on and off, profiles 0 to 3
+===============================  =============================================================
+
+The activity entries count 1,152 cycles (16 frames) from one frame after the
+first delivery. The noise level of the accuracy measurement is the Eb/N0 at
+which the fixed-point decoder crosses post-FEC BER 1e-5 in the model's
+accuracy run (3.515, 3.884, 3.487 and 3.854 dB for profiles 0 to 3). Runs at
+that level are not error-free, so their marked blocks are compared with the
+model like the others, and no error-free check applies.
+
+8.2 Results
+-----------
+
+Every full-size entry passes on commit ``9d4de30``, the 23 entries of
+section 8.1 and the eight of release 1.1 (``make tb-test
+BUILD_NAME=z160p12``). Throughput and latency do not change with stopping
+on. The figures are listed below. In each activity row the four profiles are
+given in the order 0, 1, 2, 3.
+
+=====================================  ==============================  ===================================  =====================================  =========
+Figure                                 Condition                       Value                                Make target (``TESTS=``)               Commit
+=====================================  ==============================  ===================================  =====================================  =========
+Throughput at 12 iterations            Stopping on, clean line         0.9985, 1.0002, 0.9985, 1.0002       ``perf_es_full*``                      ``9d4de30``
+                                                                       positions per 6 cycles from
+                                                                       delivered blocks
+Latency, last LLR to last payload bit  Stopping on, clean line         297 cycles for each profile          ``perf_es_full*``                      ``9d4de30``
+Throughput across a switch             Stopping on, 6.0 dB             1.0000 positions per 6 cycles,       ``perf_switch_es_full*``               ``9d4de30``
+                                                                       memory 2 to 2, 2 to 3 and 3 to 2
+Latency across a switch                Stopping on, 6.0 dB             297 cycles in each run               ``perf_switch_es_full*``               ``9d4de30``
+Switch                                 Stopping on, 6.0 dB             No block marked or lost, every       ``perf_switch_es_full*``               ``9d4de30``
+                                                                       block equal to the model
+Gate clock fraction                    Stopping on, 6.0 dB             0.2294, 0.2380, 0.2296, 0.2295       ``act_es_full_*``                      ``9d4de30``
+Gate clock fraction                    Stopping off, 6.0 dB            0.7051 for each profile              ``act_full_*``                         ``9d4de30``
+Gate clock fraction                    Stopping on, BER 1e-5 level     0.6857, 0.6871, 0.6976, 0.6966       ``act_es_ber_full_*``                  ``9d4de30``
+Gate clock fraction                    Stopping off, BER 1e-5 level    0.7051 for each profile              ``act_ber_full_*``                     ``9d4de30``
+Delay-line access fraction             Stopping on, 6.0 dB             0.3069, 0.3197, 0.3070, 0.3070       ``act_es_full_*``                      ``9d4de30``
+Delay-line access fraction             Stopping off, 6.0 dB            1.0000 for each profile              ``act_full_*``                         ``9d4de30``
+Delay-line access fraction             Stopping on, BER 1e-5 level     0.9782, 0.9801, 0.9921, 0.9913       ``act_es_ber_full_*``                  ``9d4de30``
+Delay-line access fraction             Stopping off, BER 1e-5 level    1.0000 for each profile              ``act_ber_full_*``                     ``9d4de30``
+Mean iterations per row block          Stopping on, 6.0 dB             3.500, 3.626, 3.495, 3.468           ``act_es_full_*``                      ``9d4de30``
+Mean iterations per row block          Stopping off, 6.0 dB            12.000 for each profile              ``act_full_*``                         ``9d4de30``
+Mean iterations per row block          Stopping on, BER 1e-5 level     11.490, 11.619, 11.731, 11.801       ``act_es_ber_full_*``                  ``9d4de30``
+Mean iterations per row block          Stopping off, BER 1e-5 level    12.000 for each profile              ``act_ber_full_*``                     ``9d4de30``
+=====================================  ==============================  ===================================  =====================================  =========
+
+With stopping off every processor reads every row block at 12 iterations,
+so every delay line is read and written in every cycle, and the gates whose
+enable holds for one phase of six (hold, new, out and link) open in a sixth
+of the cycles. The gate fraction is therefore the same at every noise level.
+With stopping on at 6.0 dB most row blocks stop at processors 3 and 4, and
+the processors above them are idle. The mean iterations count every row
+block since reset, about 300 per run, so they are close to but not the same
+as the model's figures of section 2.2, which come from longer chains.
+
+The activity entries were run once each. The switch runs with activity
+counted, and the activity of a reduced iteration count, were not run.
