@@ -120,7 +120,9 @@ endif
 # scw_proc.1, where repair on global routes had left 10 ps. Their hold
 # repairs see 60 ps of hold uncertainty on output paths, the 20 ps of the
 # constraints and 40 ps for extraction (port_hold.tcl). Sign-off keeps 20 ps.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_proc.0 scw_proc.1),)
+# scw_txfrm missed BC hold by 6.50 ps on its ev.tx_block output in the same
+# way, where repair had left 20 ps, so it takes the same setting.
+ifneq ($(filter $(DESIGN_NICKNAME),scw_proc.0 scw_proc.1 scw_txfrm),)
 export PORT_HOLD_UNCERTAINTY = 60
 endif
 
