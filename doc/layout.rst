@@ -13,12 +13,14 @@ equivalence checker. The whole reduced top is also synthesized flat and run
 in the simulator. The tools that run each step are named in ``tools/``.
 
 The check processors of release 1.2 clock their register banks through
-clock gates (``scw_clkgate``, an ``ICGx1_ASAP7_75t_R`` cell each). Both were
-laid out on commit ``8dcc7c4``, one after the other, by ``make
-pnr-unit-scw_proc.0 PNR_CORES=3`` and ``make pnr-unit-scw_proc.1
-PNR_CORES=3``, at a load average of 5 to 7. Their rows give those runs. The
-other units were not laid out again for release 1.2, and their rows are those
-of release 1.1 described below.
+clock gates (``scw_clkgate``, an ``ICGx1_ASAP7_75t_R`` cell each). Every unit
+of release 1.2 was laid out by ``make pnr-unit-UNIT PNR_CORES=3``, one unit
+at a time, at a load average of 5 to 7. The processors ran on commit
+``8dcc7c4`` and the other units on commit ``aac3dd5``, whose RTL, constraints
+and layout settings are those of ``8dcc7c4``. ``scw_txfrm`` missed BC hold
+there and was laid out again on commit ``32d9383`` (section 5). Unless a
+paragraph names an earlier commit, every figure of sections 4, 5 and 7 comes
+from these runs. The paragraphs below give the history of release 1.1.
 
 The figures come from runs under three forms of the port constraints
 (section 3). The present form times the ports from a boundary clock of
@@ -176,11 +178,10 @@ Variable                   Value                   Reason
                                                    set in no unit) cost setup
                                                    (section 5)
 ``PORT_HOLD_UNCERTAINTY``  60 ps in the            Hold uncertainty from ``clk`` to
-                           processors              ``clk_boundary`` in the two hold
-                                                   repairs of the hooks, taken back after
-                                                   each. Extraction took up to 35 ps of
-                                                   hold slack from the processors' output
-                                                   paths (section 5)
+                           processors and          ``clk_boundary`` in the hold repairs
+                           ``scw_txfrm``           of the hooks, taken back after each.
+                                                   Extraction took up to 35 ps of hold
+                                                   slack from output paths (section 5)
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS view
 =========================  ======================  ======================================
 
@@ -296,23 +297,22 @@ the top level, read from one make variable (``PNR_UNITS``). ``scw_proc.N`` is
 alike, so ``scw_proc.1`` stands for both. The units, with the size of their
 netlists before layout and after routing, are listed below. Routed cells are
 standard cells other than fill, including the tap, clock tree and repair
-cells. Every row is under the present constraints, and that of ``scw_wmem``
-gives its third attempt. The processor rows are those of commit ``8dcc7c4``,
-with 10 clock gates in ``scw_proc.0`` and 11 in ``scw_proc.1``.
+cells. Every row is a run of release 1.2. The processors hold 10 clock gates
+(``scw_proc.0``) and 11 (``scw_proc.1``), and no other unit holds one.
 
 ===============  ===============================  ===========  =======  ======  =========
 Unit             Function                         Synthesized  Routed   Macros  Die (um2)
 ===============  ===============================  ===========  =======  ======  =========
-``scw_regs``     APB4 registers, profile slots    41,537       70,311   0       15,746
-``scw_rxalign``  Alignment hunt, descrambling     45,374       63,277   0       17,841
-``scw_wctl``     Chain and window control         38,110       66,575   0       16,970
-``scw_wmem``     Window memory                    249,187      424,425  6       172,925
+``scw_regs``     APB4 registers, profile slots    41,581       69,722   0       15,823
+``scw_rxalign``  Alignment hunt, descrambling     45,631       63,668   0       17,872
+``scw_wctl``     Chain and window control         38,131       66,449   0       16,979
+``scw_wmem``     Window memory                    249,316      435,412  6       173,004
 ``scw_proc.0``   Check processor 0                261,069      348,042  28      92,066
 ``scw_proc.1``   Check processors 1 and 2         359,994      484,472  42      127,947
-``scw_ohp``      Syndromes, vote, client blocks   46,581       60,468   23      23,306
+``scw_ohp``      Syndromes, vote, client blocks   46,576       61,301   23      23,298
 ``scw_stat``     Counters and histogram           4,313        8,308    0       1,782
-``scw_txfrm``    Client FIFO, framer, line stage  24,126       36,675   36      29,396
-``scw_enc``      Coupled encoder                  58,743       70,965   0       20,598
+``scw_txfrm``    Client FIFO, framer, line stage  24,188       37,513   36      29,401
+``scw_enc``      Coupled encoder                  58,761       71,034   0       20,596
 ===============  ===============================  ===========  =======  ======  =========
 
 ``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
@@ -323,24 +323,24 @@ free to merge and recode them.
 5 Results
 =========
 
-The results of each unit are listed below, as ``make pnr`` or ``make
-pnr-unit-UNIT`` measured them, every one under the present constraints.
+The results of each unit are listed below, as ``make pnr-unit-UNIT``
+measured them for release 1.2, every one under the present constraints.
 The target of every slack is 0 ps or more, and of the DRC and unrouted
 counts zero. Slacks are in picoseconds.
 
 ===============  ========  =======  ========  =======  ===  ========  ============
 Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
 ===============  ========  =======  ========  =======  ===  ========  ============
-``scw_regs``     358.83    66.83    411.20    13.73    0    0         proved
-``scw_rxalign``  1,070.08  59.06    1,122.85  9.28     0    0         proved
-``scw_wctl``     30.00     38.06    264.60    4.08     0    0         proved
-``scw_wmem``     204.88    20.32    707.80    6.36     0    0         proved
+``scw_regs``     303.96    66.36    375.55    9.62     0    0         proved
+``scw_rxalign``  1,053.17  58.00    1,144.65  8.59     0    0         proved
+``scw_wctl``     23.01     42.88    256.97    4.97     0    0         proved
+``scw_wmem``     135.27    45.55    678.70    14.02    0    0         proved
 ``scw_proc.0``   411.10    33.33    788.84    7.86     0    0         proved
 ``scw_proc.1``   300.80    11.07    727.05    2.62     0    0         proved
-``scw_ohp``      330.15    55.05    407.63    5.28     0    0         proved
+``scw_ohp``      29.01     58.24    267.84    12.59    0    0         proved
 ``scw_stat``     210.48    70.52    680.80    11.42    0    0         proved
-``scw_txfrm``    147.75    66.80    315.94    17.60    0    0         proved
-``scw_enc``      992.29    65.87    1,058.96  14.54    0    0         proved
+``scw_txfrm``    83.82     55.80    284.59    14.68    0    0         proved
+``scw_enc``      1,013.93  65.32    1,067.57  0.68     0    0         proved
 ===============  ========  =======  ========  =======  ===  ========  ============
 
 The limit violations of each unit after extraction are listed below, against
@@ -360,6 +360,16 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ``scw_txfrm``    0        0       0        0       no limit
 ``scw_enc``      0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
+
+Every unit of release 1.2 meets every target. In all units but the
+processors the thinnest margin is BC hold on an output port, down to
+0.68 ps in ``scw_enc`` (``out.data[94]``) and 4.97 ps in ``scw_wctl``
+(``entry.word[176]``), so the output paths of every unit lose hold slack to
+extraction as those of the processors do. ``scw_txfrm`` missed BC hold by
+6.50 ps on its ``ev.tx_block`` output in its first run of release 1.2, on
+commit ``aac3dd5``, after it had met 17.60 ps in release 1.1 on the same
+framer RTL. Its second attempt, on commit ``32d9383``, takes the wider hold
+uncertainty on output paths of the processors, and it keeps 14.68 ps.
 
 Both processors of commit ``8dcc7c4`` meet every target. Under release 1.1
 ``scw_proc.1`` missed BC hold by 24.92 ps and ``scw_proc.0`` by 6.97 ps, on
@@ -406,8 +416,8 @@ the ungated control and their paths are short, so the gating checks are far
 from their limits.
 
 The attempts of ``scw_wmem`` and ``scw_proc.1`` since the earlier
-constraints are listed below, with the one attempt of each processor of
-release 1.2 (attempt 1.2) on the gated RTL. The third attempt of ``scw_wmem`` is beyond
+constraints are listed below, with the attempts of release 1.2 (1.2 and
+1.2b) of the processors and of ``scw_txfrm``. The third attempt of ``scw_wmem`` is beyond
 the two that were planned, because the boundary latency was changed after
 its second. Slacks are in picoseconds.
 
@@ -421,6 +431,8 @@ Unit            Attempt  Commit       Settings                      WC setup  WC
 ``scw_proc.1``  2        ``677f826``  400 ps, edge nets             312.62    41.51    758.05    -24.92   0     proved
 ``scw_proc.0``  1.2      ``8dcc7c4``  400 ps, port hold 60 ps        411.10    33.33    788.84    7.86     0     proved
 ``scw_proc.1``  1.2      ``8dcc7c4``  400 ps, edge nets, port hold   300.80    11.07    727.05    2.62     0     proved
+``scw_txfrm``   1.2      ``aac3dd5``  400 ps                        85.92     58.16    292.29    -6.50    0     proved
+``scw_txfrm``   1.2b     ``32d9383``  400 ps, port hold 60 ps        83.82     55.80    284.59    14.68    0     proved
 ==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
 
 Every attempt had no capacitance violation, no DRC entry and no unrouted
@@ -535,24 +547,23 @@ registers like every other.
 The run times of each unit and the peak memory of its largest process are
 listed below. The layout time is the sum of the flow's steps, and the unit's
 time runs from the start of its synthesis to the end of its equivalence
-check. The rows give the runs under the present constraints, at most two
-units side by side with two threads each, at a load average of 12 to 16.
-The processor rows give the runs of commit ``8dcc7c4``, one unit at a time
-with three threads, at a load average of 5 to 7.
+check. The rows give the runs of release 1.2, one unit at a time with three
+threads, at a load average of 5 to 7, and for ``scw_txfrm`` its second
+attempt.
 
 ===============  =========  ============  ============  ============  ============  ================
 Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
 ===============  =========  ============  ============  ============  ============  ================
-``scw_regs``     9 s        1.3 min       77 s          3.2 min       1.0 GB        1.8 GB
-``scw_rxalign``  8 s        1.1 min       70 s          2.8 min       0.9 GB        1.5 GB
-``scw_wctl``     2 s        0.7 min       9 s           1.3 min       0.7 GB        0.8 GB
-``scw_wmem``     32 s       8.6 min       91 s          11.5 min      4.2 GB        3.7 GB
-``scw_proc.0``   26 s       6.7 min       79 s          9.0 min       5.0 GB        3.8 GB
-``scw_proc.1``   51 s       9.3 min       158 s         13.6 min      7.0 GB        5.0 GB
-``scw_ohp``      5 s        1.3 min       21 s          2.1 min       1.0 GB        1.0 GB
-``scw_stat``     0.4 s      0.2 min       1 s           0.5 min       0.4 GB        0.2 GB
-``scw_txfrm``    2 s        0.8 min       7 s           1.3 min       0.8 GB        0.7 GB
-``scw_enc``      6 s        1.6 min       20 s          2.5 min       1.0 GB        0.9 GB
+``scw_regs``     7 s        1.1 min       63 s          2.8 min       1.0 GB        1.7 GB
+``scw_rxalign``  6 s        0.7 min       51 s          2.2 min       0.9 GB        1.6 GB
+``scw_wctl``     2 s        0.6 min       8 s           1.3 min       0.7 GB        0.8 GB
+``scw_wmem``     15 s       3.9 min       57 s          5.8 min       4.2 GB        3.9 GB
+``scw_proc.0``   26 s       6.7 min       79 s          9.0 min       4.9 GB        3.8 GB
+``scw_proc.1``   52 s       9.3 min       158 s         13.6 min      6.8 GB        4.9 GB
+``scw_ohp``      5 s        1.0 min       16 s          1.9 min       1.0 GB        1.1 GB
+``scw_stat``     0.4 s      0.1 min       1 s           0.6 min       0.4 GB        0.2 GB
+``scw_txfrm``    2 s        0.7 min       8 s           1.3 min       0.8 GB        0.8 GB
+``scw_enc``      5 s        1.1 min       13 s          1.9 min       1.1 GB        1.0 GB
 ===============  =========  ============  ============  ============  ============  ================
 
 6 Top Netlist
@@ -621,37 +632,37 @@ registers that feed each other directly and need hold cells too. The hold
 cells that each repair inserted are listed below. Besides the ends that miss
 hold, each repair pads ends that meet it narrowly. Units without the hook
 after the clock tree show no figure in its column. Every row is under the
-present constraints, and the processor rows are those of commit ``8dcc7c4``.
+present constraints and gives the runs of release 1.2.
 
 ===============  ==========  ==========  ==============  ============
 Unit             Clock tree  Hook after  Global routing  Limit repair
 ===============  ==========  ==========  ==============  ============
-``scw_regs``     9,846                   10,908          314
-``scw_rxalign``  10,226                  708             556
-``scw_wctl``     8,709       13,224      1,019           76
-``scw_wmem``     60,430      51,689      6,397           3,747
+``scw_regs``     9,784                   10,672          325
+``scw_rxalign``  10,433                  728             294
+``scw_wctl``     8,714       13,619      461             82
+``scw_wmem``     60,635      63,043      6,576           1,976
 ``scw_proc.0``   17,943      9,832       4,922           2,816
 ``scw_proc.1``   21,186      9,663       7,505           4,263
-``scw_ohp``      1,372                   814             757
+``scw_ohp``      2,639                   295             29
 ``scw_stat``     1,080       1,640       108             74
-``scw_txfrm``    1,696                   235             57
-``scw_enc``      1,560                   652             208
+``scw_txfrm``    1,197                   1,057           1,657
+``scw_enc``      1,616                   584             93
 ===============  ==========  ==========  ==============  ============
 
-The hold cells of ``scw_wmem`` came to 122,263, against 266,782 at the
-boundary latency of 40 ps and some 280,000 that the fourth attempt under
-the earlier constraints needed. Those of ``scw_proc.1`` came to 25,691,
-against 70,921 at 40 ps and 98,157 in its second attempt under the earlier
-constraints. The gated ``scw_proc.1`` of release 1.2 holds 42,617 and
-``scw_proc.0`` 35,513, of which the hook after the clock tree put in some
-9,700 each. The hook found about 7,650 ends of each processor short of hold,
-most of them ``next.rows`` outputs under the wider hold uncertainty of the
-output paths (``PORT_HOLD_UNCERTAINTY``), which the clock tree step's own
-repair does not see. ``scw_regs``,
-``scw_stat`` and ``scw_wctl`` hold more than at
-40 ps, because their outputs now need chains. The clock tree step's own
-repair of ``scw_wmem`` stopped at its cell limit, and the hook
-(``hold_repair.tcl``) met the hold margin after it.
+The hold cells of ``scw_wmem`` came to 132,230 in release 1.2 and to 122,263
+in release 1.1, against 266,782 at the boundary latency of 40 ps and some
+280,000 that the fourth attempt under the earlier constraints needed. Those
+of ``scw_proc.1`` came to 25,691 in release 1.1, against 70,921 at 40 ps and
+98,157 in its second attempt under the earlier constraints. The gated
+``scw_proc.1`` of release 1.2 holds 42,617 and ``scw_proc.0`` 35,513, of
+which the hook after the clock tree put in some 9,700 each. The hook found
+about 7,650 ends of each processor short of hold, most of them ``next.rows``
+outputs under the wider hold uncertainty of the output paths
+(``PORT_HOLD_UNCERTAINTY``), which the clock tree step's own repair does not
+see. ``scw_regs``, ``scw_stat`` and ``scw_wctl`` hold more than at 40 ps,
+because their outputs now need chains. The clock tree step's own repair of
+``scw_wmem`` stopped at its cell limit, and the hook (``hold_repair.tcl``)
+met the hold margin after it.
 
 The tree of ``scw_wmem`` drives 98,104 sinks through 7 to 12 levels. Each
 stage of its conveyor feeds the next through one inverter, with 42 ps of
@@ -664,7 +675,8 @@ by ``wb_valid``, to the conveyor word through a saturating adder, and the
 long and short paths from those inputs (1,041.6 ps and 50 ps of input
 delay) share the adder and the gates after it, so a hold chain there pays
 for hold with setup. At 400 ps of boundary latency those inputs need little
-hold delay, and the worst setup path of the unit keeps 204.88 ps.
+hold delay, and the worst setup path of the unit kept 204.88 ps in release
+1.1 and 135.27 ps in release 1.2.
 
 The hold cells of the repair after global routing get no slew repair of their
 own. In ``scw_wmem`` some of them drive one write data bit of a column of two
@@ -701,16 +713,16 @@ afterwards are in the last column of the table above.
 
 The following were not run or are not covered:
 
-- A layout of the units other than the processors on the RTL of release
-  1.2. The register block, the window control and the top level changed
-  for it, and their rows are those of release 1.1.
 - A pass of ``e2e_awgn_z40p3`` on the top netlist, which waits for the
   testbench to drive ``scan_en`` (section 6).
 - The gated processors with the gates forced open (``scan_en`` or the debug
   bit) in any netlist run. The timing of ``scan_en`` to the gates is in the
   clock gating checks of section 5.
 - One ``make pnr`` of every unit on one commit. The units of section 5 ran
-  one by one on the commits that the opening paragraphs name.
+  one by one by ``make pnr-unit-UNIT`` on the commits that the opening
+  paragraphs name, and the units other than ``scw_txfrm`` and the
+  processors were not run again with the layout settings of ``32d9383``,
+  which changed only the settings of ``scw_txfrm``.
 - The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3, whose boundary latency stands for a balanced chip tree that
