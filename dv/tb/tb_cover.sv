@@ -102,13 +102,24 @@ module tb_cover
     rows_x_memory: cross rows_cp, memory_cp;
   endgroup
 
-  // Memory of the old chain in tens and of the new chain in units
-  covergroup cg_switch_memory with function sample (int direction_arg);
-    direction_cp: coverpoint direction_arg {
-      bins m2_to_m2 = {22};
-      bins m2_to_m3 = {23};
-      bins m3_to_m2 = {32};
-      bins m3_to_m3 = {33};
+  // Memory of the old chain in tens and of the new chain in units. The two
+  // paths have groups and bins of their own, because the coverage report
+  // merges bins by name.
+  covergroup cg_tx_switch with function sample (int direction_arg);
+    tx_direction_cp: coverpoint direction_arg {
+      bins tx_m2_to_m2 = {22};
+      bins tx_m2_to_m3 = {23};
+      bins tx_m3_to_m2 = {32};
+      bins tx_m3_to_m3 = {33};
+    }
+  endgroup
+
+  covergroup cg_rx_switch with function sample (int direction_arg);
+    rx_direction_cp: coverpoint direction_arg {
+      bins rx_m2_to_m2 = {22};
+      bins rx_m2_to_m3 = {23};
+      bins rx_m3_to_m2 = {32};
+      bins rx_m3_to_m3 = {33};
     }
   endgroup
 
@@ -165,8 +176,8 @@ module tb_cover
   cg_zero_burst zero_burst_cover = new();
   cg_chain_end  chain_end_cover = new();
   cg_memory     memory_cover = new();
-  cg_switch_memory tx_switch_cover = new();
-  cg_switch_memory rx_switch_cover = new();
+  cg_tx_switch  tx_switch_cover = new();
+  cg_rx_switch  rx_switch_cover = new();
   cg_stop       stop_cover = new();
   cg_stop_change stop_change_cover = new();
   cg_gate_forced gate_forced_cover = new();
