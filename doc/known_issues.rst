@@ -173,12 +173,12 @@ it is by design. An open item is still to be closed.
        is kept.
    * - 17
      - Open
-     - No top-level test makes a slot write, rather than a load command, in
-       the cycle before the vote, and none puts a voted arm in its wait
-       before window entry at a loss of lock or an RX reset. The cover
-       groups of TX and receive switches between memories share bin names,
-       so the merged report adds their counts.
-     - The arm's release at L + 6 after a loss of lock and in the first
-       cycle of an RX reset is checked by the deframer bench and by the
-       model's comparison of every ``STATUS`` read in the top-level tests
-       that reach it (Verification Summary, section 6).
+     - The release of a voted arm while it waits in the deframer is run at
+       the top level only at 12 processors, and ``make coverage`` was not
+       run with the separate TX and receive switch cover groups.
+     - At 3 processors the fourth missed alignment word after a line gap
+       comes after the arm reaches window entry, so only the RX reset case
+       could be run there. The eight switch bins were each found hit in the
+       coverage files of the ``switch``, ``switch_m2_m3_min``,
+       ``switch_m3_m3`` and ``arm_*`` entries (Verification Summary,
+       section 5).

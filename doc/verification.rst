@@ -93,26 +93,64 @@ refused with ``ERR.SLOT_IN_USE``, and a ``STATUS`` read after each must show
 ``RX_ARMED`` and the slot in ``RX_IN_USE``. A load with its setup cycle in the
 cycle before the vote must be accepted, and its 30 busy cycles end long
 before the target frame enters. In every entry the switch must then complete
-with no block lost and every block equal to the model. The entries are listed
-below.
+with no block lost and every block equal to the model.
 
-=========================  ===================================================
-Entry                      Case
-=========================  ===================================================
-``arm_hold_write``         Slot writes from the vote cycle on, memory 2 target
-``arm_hold_write_m3``      Slot writes from the vote cycle on, memory 3 target
-``arm_hold_load``          Load commands from the vote cycle on, memory 2 target
-``arm_hold_load_m3``       Load commands from the vote cycle on, memory 3 target
-``arm_hold_before``        One load in the cycle before the vote, memory 2 target
-``arm_hold_before_m3``     One load in the cycle before the vote, memory 3 target
-=========================  ===================================================
+A slot write in the cycle before the vote must be accepted and leaves the
+target slot invalid. A ``STATUS`` read after the vote must show the arm, the
+slot in ``RX_IN_USE`` and its valid bit clear. A load three cycles after the
+vote and a slot write in the arrival cycle must be refused, and the target
+frame must enter invalid and set ``ERR.RX_SLOT_INV``. The far end then
+returns to slot 0, and a load of slot 1 three frames later must be accepted.
+
+The ``arm_release`` entries clear an arm while it still waits in the
+deframer. For a loss of lock the line drops out from word 0 of the frame
+after the third announcing frame, so lock drops at the fourth missed
+alignment word. L + 7, the first free cycle, then falls two cycles after the
+vote and 11 cycles before the arrival at 12 processors. For an RX reset the
+access cycle of the ``CTRL`` write is the vote cycle, so the first free cycle
+is again two cycles after the vote. A slot write in the last held cycle must
+be refused, and one in the first free cycle, or two cycles after a refused
+one, must be accepted. The model's arm must hold from the vote cycle up to the
+last held cycle and no longer, so a run in which the release falls elsewhere
+fails. Only the arm can hold the target slot, so its ``RX_IN_USE`` bit must
+equal ``RX_ARMED`` in every read around the release, including the reads
+after a flush, where the model leaves the bit open. The slot is then loaded
+again, and the receive path must relock and run on it.
+
+The entries are listed below.
+
+==============================  =================================================================
+Entry                           Case
+==============================  =================================================================
+``arm_hold_write``              Slot writes from the vote cycle on, memory 2 target
+``arm_hold_write_m3``           Slot writes from the vote cycle on, memory 3 target
+``arm_hold_load``               Load commands from the vote cycle on, memory 2 target
+``arm_hold_load_m3``            Load commands from the vote cycle on, memory 3 target
+``arm_hold_before``             One load in the cycle before the vote, memory 2 target
+``arm_hold_before_m3``          One load in the cycle before the vote, memory 3 target
+``arm_hold_write_before``       One slot write in the cycle before the vote, memory 2 target
+``arm_hold_write_before_m3``    One slot write in the cycle before the vote, memory 3 target
+``arm_release_loss_held``       Loss of lock, slot write in the last held cycle, memory 2 target
+``arm_release_loss_after``      Loss of lock, slot write in the first free cycle, memory 2 target
+``arm_release_loss_m3``         Loss of lock, slot write in the first free cycle, memory 3 target
+``arm_release_reset_held``      RX reset, slot write in the last held cycle, memory 2 target
+``arm_release_reset_after``     RX reset, slot write in the first free cycle, memory 2 target
+``arm_release_reset_m3``        RX reset, slot write in the last held cycle, memory 3 target
+==============================  =================================================================
 
 All six entries pass (``make tb-test BUILD_NAME=z40p12 TESTS="arm_hold_write
 arm_hold_write_m3 arm_hold_load arm_hold_load_m3 arm_hold_before
 arm_hold_before_m3"``). On the RTL before the hold, the four entries with
 writes or loads from the vote cycle on fail, because every one of them is
-accepted, and the two ``arm_hold_before`` entries pass. A slot write in the
-cycle before the vote, which leaves the target slot invalid, is not run.
+accepted, and the two ``arm_hold_before`` entries pass.
+
+The eight ``arm_hold_write_before`` and ``arm_release`` entries pass, and the
+six older entries still pass on the same build. The model's arm ended in the
+planned cycle in every ``arm_release`` run (vote in cycle 1712 under memory
+2 and 2288 under memory 3, first free cycle two cycles later, arrival 13
+cycles after the vote). At 3 processors the fourth missed alignment word
+after a gap comes after the arm reaches window entry, so no line gap puts a
+loss of lock in the wait, and the entries run only at 12 processors.
 
 1.2 Block scoreboard
 --------------------
@@ -648,12 +686,20 @@ Cover group          Bins
 ===================  ===================================================================
 ``memory_cover``     Rate 5/6 and 7/8 against memory 2 and 3, crossed, sampled at every
                      frame start on ``tx_data`` and every ``STATUS`` read with ``RX_RUN``
-``tx_switch_cover``  Memory of the old and new TX chain, 2 to 2, 2 to 3, 3 to 2 and 3 to
-                     3, sampled when the slot of a frame on ``tx_data`` differs from the
-                     frame before it without a TX reset between them
-``rx_switch_cover``  The same four directions for the receive path, sampled when two
-                     ``STATUS`` reads in lock show a change of ``RX_SLOT``
+``tx_switch_cover``  Memory of the old and new TX chain (``tx_m2_to_m2``, ``tx_m2_to_m3``,
+                     ``tx_m3_to_m2`` and ``tx_m3_to_m3``), sampled when the slot of a frame
+                     on ``tx_data`` differs from the frame before it without a TX reset
+                     between them
+``rx_switch_cover``  The same four directions for the receive path (``rx_m2_to_m2`` to
+                     ``rx_m3_to_m3``), sampled when two ``STATUS`` reads in lock show a
+                     change of ``RX_SLOT``
 ===================  ===================================================================
+
+The coverage report adds the counts of bins that carry the same name, so the
+two switch groups are separate cover groups with bin names of their own.
+Every bin of both groups was hit in the coverage files of ``switch``,
+``switch_m2_m3_min``, ``switch_m3_m3`` and the 14 ``arm_*`` entries. The
+whole ``make coverage`` was not run with the two groups.
 
 The saturation of the window memory's two-delta tap cannot be seen at the
 ports, so it is counted in the window unit bench (``dv/unit/wmem``). Its
@@ -709,19 +755,12 @@ The following are not run or not checked:
   could cover while an allowance is open, and it counts a missing block as
   lost when the model has no trust verdict for its frame, as in a frame cut
   by a loss of lock or an RX reset (section 1.2).
-- No top-level test makes a slot write, rather than a load command, in the
-  cycle before a vote, and none has a voted arm waiting for window entry
-  when lock is lost or an RX reset starts. The release of such an arm is
-  checked by the deframer bench.
 - A Verilator warning in a checker file of ``dv/sva`` does not fail a
   top-level build, as one in a testbench file does. The builds give about
   20 such warnings (widths, unused signals, a blocking assignment and one
   long ``$past``), which were not cleared.
 - The two-delta tap saturation is counted in the window unit bench only, not
   at the top level (section 5).
-- ``tx_switch_cover`` and ``rx_switch_cover`` are two instances of one cover
-  group, and the simulator names their bins alike, so the coverage report
-  sums the two. A direction reached by one path alone shows as hit for both.
 - No early-stopping entry runs at full size. ``rxonly_e2e_stop`` and
   ``stop_e2e_z40p3`` were not run for the results of section 7.4, and
   ``make coverage`` was not run with the early-stopping cover groups. Their
