@@ -6,7 +6,7 @@ Known Issues
 =========================
 
 Every missed target, failing test, unproved property and missing part of
-release 1.1 is listed below, each with its reason. An accepted item stays as
+release 1.2 is listed below, each with its reason. An accepted item stays as
 it is by design. An open item is still to be closed.
 
 .. list-table::
@@ -107,8 +107,9 @@ it is by design. An open item is still to be closed.
        larger. A time-out fails the run, and the limits are kept.
    * - 10
      - Open
-     - The later work of the requirements other than coupling memory 3 is
-       not built.
+     - The later work of the requirements other than coupling memory 3 and
+       early stopping is not built: the hard-decision outer code, four-lane
+       striping with deskew and the soft-output export.
      - The features after release 1.0 are added one at a time.
    * - 11
      - Open
@@ -126,22 +127,6 @@ it is by design. An open item is still to be closed.
        what it ran, and a survivor runs every part.
    * - 13
      - Open
-     - The processors miss BC hold on the outputs of their passed-on rows
-       (``next.rows``) under the boundary clock of 400 ps: by 6.97 ps in
-       ``scw_proc.0`` and by 24.92 ps in ``scw_proc.1``, after two attempts
-       of ``scw_proc.1`` (commits ``793ef50`` and ``677f826``, ``make
-       pnr-unit-scw_proc.1``). Setup, slew, capacitance, DRC and equivalence
-       pass. Under the first form of the boundary clock (40 ps) ``scw_proc.1``
-       met every check, with 113.94 ps of WC setup and 7.39 ps of BC hold,
-       but ``scw_wmem`` then missed WC setup by 49.16 ps.
-     - One boundary latency serves every unit. At BC it lies 118 ps above
-       the latest register of ``scw_proc.1``, and the hold repair on global
-       routes leaves too little margin for extraction on those outputs
-       (Layout Results, section 5). A wider hold margin for the processors
-       or a latency near 350 ps, which means a layout of every unit, was not
-       tried.
-   * - 14
-     - Open
      - While an allowance for a loss, reset or burst is open, the block
        scoreboard does not judge a gap that corrupt marked blocks could
        cover. Where the model has no trust verdict for a block's frame, or
@@ -150,7 +135,7 @@ it is by design. An open item is still to be closed.
      - The model judges no frame of a loss or reset window, nor a frame cut
        by one, to its last position. Every delivered block is still compared
        with the model block for block.
-   * - 15
+   * - 14
      - Open
      - ``make pnr`` has not run from start to end on one commit with the
        present constraints. Every unit was laid out on its own (``make
@@ -161,7 +146,7 @@ it is by design. An open item is still to be closed.
      - A run of every unit takes longer than the time that was left beside
        the test runs. The arm hold adds no flip-flop to the deframer and one
        register that synthesis had merged before to the register block.
-   * - 16
+   * - 15
      - Open
      - The cause of the equivalence check of the routed ``scw_regs`` that
        took 3,289 s of its 3,600 s budget on a loaded machine is not found.
@@ -171,7 +156,7 @@ it is by design. An open item is still to be closed.
      - The check's options and the unit's settings are those of the slow
        run. A check that ends with no answer fails the unit, and the budget
        is kept.
-   * - 17
+   * - 16
      - Open
      - The release of a voted arm while it waits in the deframer is run at
        the top level only at 12 processors, and ``make coverage`` was not
@@ -182,3 +167,32 @@ it is by design. An open item is still to be closed.
        coverage files of the ``switch``, ``switch_m2_m3_min``,
        ``switch_m3_m3`` and ``arm_*`` entries (Verification Summary,
        section 5).
+   * - 17
+     - Open
+     - The gate-enable proof covers the processor's control
+       (``scw_proc_ctl``) only. Which gated clock each register takes, and
+       the data that a gated bank holds, are checked by the processor bench,
+       the bound checker and the top-level tests, not proved.
+     - The datapath of a processor is far past the size that the proofs
+       reach. A bank on a wrong gate or without its load enable changes
+       decoded values, which the bench and every top-level test compare with
+       the model (Formal Proofs, section 8).
+   * - 18
+     - Open
+     - No proof reaches a stopped row-block record. The window proof drives
+       the processors' satisfied flags freely, but at two processors a
+       stopped record shows only at the exit, beyond the cover depth.
+     - The record rule of the Functional Specification, section 5.9, is
+       checked by the window bench's own reference and by the bound
+       assertions that a stop stays set and that a processor that did not
+       read a row block sets no flag for it.
+   * - 19
+     - Open
+     - After a flush on loss of lock or an RX reset, the model keeps both
+       ``RX_IN_USE`` bits set for the whole flush horizon, also for a slot
+       that no frame used, so the tests of a voted arm released by the
+       flush compare the target slot's bit with ``RX_ARMED`` instead.
+     - The Interface Specification, section 2.5, bounds the hold from the
+       last block of each slot, which the model does not track per slot
+       across a flush. Every other ``STATUS`` field is compared on every
+       read.

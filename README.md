@@ -1,11 +1,11 @@
-# Scawtite-SCLDPC 1.1
+# Scawtite-SCLDPC 1.2
 
 One lane of a soft-decision spatially coupled LDPC FEC subsystem in
 SystemVerilog: framer, encoder, aligner, a window decoder of twelve pipelined
 check processors, deframer, APB4 registers and statistics, with profile and
 iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
-384 MHz clock. Release 1.1 adds profiles with coupling memory 3 to release
-1.0.
+384 MHz clock. Release 1.1 added profiles with coupling memory 3 to release
+1.0, and release 1.2 adds early stopping with clock-gated check processors.
 
 ```
  s_axis 1024b --> scw_txfrm (FIFO, framer, gearbox) --> scw_enc
@@ -13,7 +13,8 @@ iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
  tx_data 640b <-- scw_txfrm (PRBS31 line stage) <----------+
 
  rx_llr 640x6b --> scw_rxalign --> scw_dec: scw_wctl + scw_wmem
-                                     12 x scw_proc (scw_perm + scw_cnp)
+                                     12 x scw_proc (scw_perm + scw_cnp,
+                                       gated by scw_clkgate)
                                            |
  m_axis 1024b <-- scw_ohp (syndromes, vote, blocks) <-+
 
@@ -40,7 +41,16 @@ iteration changes under traffic. It carries 245.76 Gb/s of coded bits on one
   count.
 - Deframer with syndrome check, trust and marker rules, a three-vote
   announcement arm, and client delivery without TREADY.
-- Counters with atomic snapshot and an optional iteration histogram.
+- Early stopping (`DEC.EARLY_STOP`): a row block that two consecutive
+  processors find satisfied is stopped at the second, which drops its
+  write-back and state, and no later processor reads it. Decoded values and
+  counters with early stopping off are those of release 1.1.
+- Clock gates on every processor pipeline stage, enabled only for row blocks
+  that the processor reads or updates, and sign delay lines accessed only for
+  them. `CTRL.GATE_OPEN` and the `scan_en` input hold every gate open.
+- Counters with atomic snapshot, among them the row-block update count that
+  gives the mean iterations per row block, and an optional histogram of the
+  first processor that found each row block satisfied.
 - Build options: `SCW_Z`, `SCW_N_PROC` (file list defines), `TX_PATH`,
   `HISTOGRAM` (top parameters). The shipped builds are listed in the Makefile.
 
