@@ -208,10 +208,13 @@ pnr-test-field     = $$(awk -F'|' -v name=$(1) \
 
 .PHONY: pnr-netlist pnr-netlist-synth pnr-netlist-files pnr-netlist-test pnr-netlist-reset
 
+# The reset check runs even where a test fails
 pnr-netlist:
 	$(MAKE) --no-print-directory pnr-netlist-synth
-	$(MAKE) --no-print-directory pnr-netlist-test
-	$(MAKE) --no-print-directory pnr-netlist-reset
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-netlist-test || status=1; \
+	$(MAKE) --no-print-directory pnr-netlist-reset || status=1; \
+	exit $$status
 
 pnr-netlist-synth: tool-check-$(SYNTH_TOOL)
 	$(call pnr-synth-run,scw_top,$(PNR_NETLIST_DIR)/synth,)

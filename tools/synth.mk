@@ -75,9 +75,12 @@ SYNTH_COUNT_full_scw_proc.1       := 10
 SYNTH_COUNT_full_scw_wmem_seg.2   := 10
 
 # The reduced top holds only the reset and valid gates between the units, and
-# the estimate draws their nets across the whole reduced die. High synthesis
-# effort sizes their drivers, at no cost in a part of a few cells.
-SYNTH_EFFORT_reduced_scw_top      := high
+# the estimate draws their nets across the whole reduced die. The highest
+# effort sizes their drivers, at no cost in a part of a few cells. At high
+# effort the netlist of release 1.2 drove the inverted reset, 186 fF by the
+# estimate, from one inverter and missed by 30.1 ps from rst_n to
+# m_axis_tvalid.
+SYNTH_EFFORT_reduced_scw_top      := max
 
 SYNTH_BOX_reduced_scw_top         := scw_regs scw_rxalign scw_wctl scw_wmem scw_proc \
                                      scw_ohp scw_stat scw_txfrm scw_enc
