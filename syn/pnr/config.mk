@@ -120,7 +120,11 @@ endif
 # scw_proc.1, where repair on global routes had left 10 ps. Their hold
 # repairs see 60 ps of hold uncertainty on output paths, the 20 ps of the
 # constraints and 40 ps for extraction (port_hold.tcl). Sign-off keeps 20 ps.
-ifneq ($(filter $(DESIGN_NICKNAME),scw_proc.0 scw_proc.1),)
+# scw_txfrm missed BC hold by 6.50 ps in the same way, on its ev.tx_block
+# output, whose registers are clocked about 200 ps after the clock port at
+# BC. Its one hold repair that sees the setting is the one after global
+# routing (limit_repair.tcl).
+ifneq ($(filter $(DESIGN_NICKNAME),scw_proc.0 scw_proc.1 scw_txfrm),)
 export PORT_HOLD_UNCERTAINTY = 60
 endif
 
