@@ -13,31 +13,21 @@ equivalence checker. The whole reduced top is also synthesized flat and run
 in the simulator. The tools that run each step are named in ``tools/``.
 
 The check processors of release 1.2 clock their register banks through
-clock gates (``scw_clkgate``, an ``ICGx1_ASAP7_75t_R`` cell each). Both were
-laid out on commit ``8dcc7c4``, one after the other, by ``make
-pnr-unit-scw_proc.0 PNR_CORES=3`` and ``make pnr-unit-scw_proc.1
-PNR_CORES=3``, at a load average of 5 to 7. Their rows give those runs. The
-other units were not laid out again for release 1.2, and their rows are those
-of release 1.1 described below.
+clock gates (``scw_clkgate``, an ``ICGx1_ASAP7_75t_R`` cell each), and the
+layout checks the enables of those gates at both corners.
 
-The figures come from runs under three forms of the port constraints
-(section 3). The present form times the ports from a boundary clock of
-400 ps and keeps 20 ps of hold uncertainty. Under it ``scw_wmem`` and
-``scw_proc.1`` were laid out side by side on commit ``677f826``, and
-``scw_regs``, ``scw_stat``, ``scw_wctl`` and ``scw_txfrm`` one after another
-beside them. ``scw_stat`` missed BC hold in that run and was laid out again
-on commit ``300d26b``, which gives it the hold buffers and the hold hook
-(section 2). ``scw_proc.0`` and, one after another beside it,
-``scw_rxalign``, ``scw_ohp`` and ``scw_enc`` ran on commit ``c06f215``,
-whose layout files are those of ``300d26b``. Each unit ran by ``make
-pnr-unit-UNIT PNR_CORES=2``, at most two at a time, while other jobs kept
-the machine at a load average of 12 to 16. A first form of 40 ps ran on
-commits ``793ef50`` and ``22dcef9``, and its figures appear only where they
-explain the change. The top netlist of section 6 ran on commit ``1c81685``.
-A run of ``make pnr PNR_JOBS=3`` on commit ``484eb4f``, under the earlier
-constraints (port delays from the ideal clock edge, 50 ps of hold
-uncertainty), gave the figures of earlier attempts, which appear only as the
-reason for a setting (sections 2, 5 and 7).
+The figures of this document come from one run of ``make pnr PNR_JOBS=3
+PNR_CORES=2`` on commit ``648acac``, the frozen RTL of release 1.2, unless a
+row says otherwise. The run took 1,991 s of wall time while other jobs kept
+the machine at a load average of 4 to 19, and the target failed on two
+checks. ``scw_txfrm`` missed BC hold by 6.50 ps, and the top netlist failed
+``e2e_awgn_z40p3``. The framer was then given one more layout setting on
+commit ``e48910f`` and laid out again by ``make pnr-unit-scw_txfrm`` on the
+same RTL, and it met every target (section 5). Every other unit comes from
+the whole run. The reset check of the top netlist did not run in the whole
+run, because the target stopped after the failed test. It was run on the
+same netlist by ``make pnr-netlist-reset`` (section 6), and the make rules
+now run it after a failed test as well.
 
 1 Flow
 ======
@@ -132,7 +122,7 @@ Variable                   Value                   Reason
 ``TNS_END_PERCENT``        100                     Every failing end is repaired
 ``SETUP_SLACK_MARGIN``     0, and 50 ps in         Hold cells are placed only where 50 ps
                            ``scw_wmem``,           of setup slack stays for the routes
-                           ``scw_txfrm`` and the   (section 5 for ``scw_txfrm``)
+                           ``scw_txfrm`` and the
                            processors
 ``HOLD_SLACK_MARGIN``      20 ps, and 10 ps in     Hold repair works on global-route
                            ``scw_wctl`` and the    parasitics, and extraction after
@@ -174,13 +164,13 @@ Variable                   Value                   Reason
                                                    their global-route slew, and a limit
                                                    on every wire (``LIMIT_WIRE_LENGTH``,
                                                    set in no unit) cost setup
-                                                   (section 5)
 ``PORT_HOLD_UNCERTAINTY``  60 ps in the            Hold uncertainty from ``clk`` to
-                           processors              ``clk_boundary`` in the two hold
-                                                   repairs of the hooks, taken back after
-                                                   each. Extraction took up to 35 ps of
-                                                   hold slack from the processors' output
-                                                   paths (section 5)
+                           processors and          ``clk_boundary`` in the hold repairs
+                           ``scw_txfrm``           of the hooks, taken back after each.
+                                                   Extraction took up to 35 ps of hold
+                                                   slack from the processors' output
+                                                   paths, and 6.50 ps past zero from the
+                                                   framer's (section 5.2)
 ``GDS_ALLOW_EMPTY``        ``fake.*``              The macros have no GDS view
 =========================  ======================  ======================================
 
@@ -248,15 +238,15 @@ clock pins of the macros. They were read from the routed layouts by the
 latency report of the timer at each corner. At BC the value lies 118 ps
 above the latest register of ``scw_proc.1`` of commit ``677f826``, and
 100.6 ps above that of the gated ``scw_proc.1``, whose outputs make that up
-with hold cells (section 5).
+with hold cells (section 7).
 
 A first form of these constraints took 40 ps, the smallest register latency
 of the smallest unit, so that no register of any unit would be clocked
 before the boundary. That keeps every input hold check stricter than the
 chip would make it, but it left close to 600 ps of hold cells on every
 input of ``scw_wmem`` at WC, whose registers were clocked 655 to 683 ps
-after the clock port in that layout, and those chains cost it setup
-(section 5).
+after the clock port in that layout, and those chains cost it 49.16 ps of
+WC setup.
 
 The latency is a source latency, because the flow makes every clock
 propagated after the clock tree step, and a propagated virtual clock keeps
@@ -296,101 +286,122 @@ the top level, read from one make variable (``PNR_UNITS``). ``scw_proc.N`` is
 alike, so ``scw_proc.1`` stands for both. The units, with the size of their
 netlists before layout and after routing, are listed below. Routed cells are
 standard cells other than fill, including the tap, clock tree and repair
-cells. Every row is under the present constraints, and that of ``scw_wmem``
-gives its third attempt. The processor rows are those of commit ``8dcc7c4``,
-with 10 clock gates in ``scw_proc.0`` and 11 in ``scw_proc.1``.
+cells.
 
 ===============  ===============================  ===========  =======  ======  =========
 Unit             Function                         Synthesized  Routed   Macros  Die (um2)
 ===============  ===============================  ===========  =======  ======  =========
-``scw_regs``     APB4 registers, profile slots    41,537       70,311   0       15,746
-``scw_rxalign``  Alignment hunt, descrambling     45,374       63,277   0       17,841
-``scw_wctl``     Chain and window control         38,110       66,575   0       16,970
-``scw_wmem``     Window memory                    249,187      424,425  6       172,925
+``scw_regs``     APB4 registers, profile slots    41,500       69,130   0       15,812
+``scw_rxalign``  Alignment hunt, descrambling     45,631       63,668   0       17,872
+``scw_wctl``     Chain and window control         38,131       66,449   0       16,979
+``scw_wmem``     Window memory                    249,218      424,017  6       173,019
 ``scw_proc.0``   Check processor 0                261,069      348,042  28      92,066
 ``scw_proc.1``   Check processors 1 and 2         359,994      484,472  42      127,947
-``scw_ohp``      Syndromes, vote, client blocks   46,581       60,468   23      23,306
-``scw_stat``     Counters and histogram           4,313        8,308    0       1,782
-``scw_txfrm``    Client FIFO, framer, line stage  24,126       36,675   36      29,396
-``scw_enc``      Coupled encoder                  58,743       70,965   0       20,598
+``scw_ohp``      Syndromes, vote, client blocks   46,534       61,024   23      23,298
+``scw_stat``     Counters and histogram           4,569        8,748    0       1,876
+``scw_txfrm``    Client FIFO, framer, line stage  24,188       37,513   36      29,401
+``scw_enc``      Coupled encoder                  58,761       71,034   0       20,596
 ===============  ===============================  ===========  =======  ======  =========
 
-``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
-the names of the RTL, because the equivalence check of their routed netlists
-found no partner for some RTL registers and gave no answer when synthesis was
-free to merge and recode them.
+The row of ``scw_txfrm`` is that of its run on commit ``e48910f``. Its
+netlist before layout is the same as in the whole run. ``scw_enc`` and
+``scw_txfrm`` are synthesized with their registers kept under the names of
+the RTL, because the equivalence check of their routed netlists found no
+partner for some RTL registers and gave no answer when synthesis was free to
+merge and recode them.
 
 5 Results
 =========
 
-The results of each unit are listed below, as ``make pnr`` or ``make
-pnr-unit-UNIT`` measured them, every one under the present constraints.
-The target of every slack is 0 ps or more, and of the DRC and unrouted
-counts zero. Slacks are in picoseconds.
+5.1 Timing and Routing
+----------------------
 
-===============  ========  =======  ========  =======  ===  ========  ============
-Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
-===============  ========  =======  ========  =======  ===  ========  ============
-``scw_regs``     358.83    66.83    411.20    13.73    0    0         proved
-``scw_rxalign``  1,070.08  59.06    1,122.85  9.28     0    0         proved
-``scw_wctl``     30.00     38.06    264.60    4.08     0    0         proved
-``scw_wmem``     204.88    20.32    707.80    6.36     0    0         proved
-``scw_proc.0``   411.10    33.33    788.84    7.86     0    0         proved
-``scw_proc.1``   300.80    11.07    727.05    2.62     0    0         proved
-``scw_ohp``      330.15    55.05    407.63    5.28     0    0         proved
-``scw_stat``     210.48    70.52    680.80    11.42    0    0         proved
-``scw_txfrm``    147.75    66.80    315.94    17.60    0    0         proved
-``scw_enc``      992.29    65.87    1,058.96  14.54    0    0         proved
-===============  ========  =======  ========  =======  ===  ========  ============
+The results of each unit are listed below. The target of every slack is
+0 ps or more, and of the DRC and unrouted counts zero. Slacks are in
+picoseconds.
 
-The limit violations of each unit after extraction are listed below, against
-a target of zero for each. No pin has a fanout limit (section 3).
+===============  ========  =======  ========  =======  ===  ========  ===========  ===============
+Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Run
+===============  ========  =======  ========  =======  ===  ========  ===========  ===============
+``scw_regs``     363.45    57.18    415.37    14.48    0    0         proved       whole run
+``scw_rxalign``  1,053.17  58.00    1,144.65  8.59     0    0         proved       whole run
+``scw_wctl``     23.01     42.88    256.97    4.97     0    0         proved       whole run
+``scw_wmem``     228.41    31.91    710.55    1.89     0    0         proved       whole run
+``scw_proc.0``   411.10    33.33    788.84    7.86     0    0         proved       whole run
+``scw_proc.1``   300.80    11.07    727.05    2.62     0    0         proved       whole run
+``scw_ohp``      31.09     62.75    268.95    10.69    0    0         proved       whole run
+``scw_stat``     144.09    67.28    649.01    12.15    0    0         proved       whole run
+``scw_txfrm``    83.82     55.80    284.59    14.68    0    0         proved       ``e48910f``
+``scw_enc``      1,013.93  65.32    1,067.57  0.68     0    0         proved       whole run
+===============  ========  =======  ========  =======  ===  ========  ===========  ===============
+
+After extraction no unit has a slew or capacitance violation at either
+corner, and no pin has a fanout limit (section 3). The counts are listed
+below against a target of zero for each.
 
 ===============  =======  ======  =======  ======  ========
 Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 ===============  =======  ======  =======  ======  ========
-``scw_regs``     0        0       0        0       no limit
-``scw_rxalign``  0        0       0        0       no limit
-``scw_wctl``     0        0       0        0       no limit
-``scw_wmem``     0        0       0        0       no limit
-``scw_proc.0``   0        0       0        0       no limit
-``scw_proc.1``   0        0       0        0       no limit
-``scw_ohp``      0        0       0        0       no limit
-``scw_stat``     0        0       0        0       no limit
-``scw_txfrm``    0        0       0        0       no limit
-``scw_enc``      0        0       0        0       no limit
+every unit       0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
 
-Both processors of commit ``8dcc7c4`` meet every target. Under release 1.1
-``scw_proc.1`` missed BC hold by 24.92 ps and ``scw_proc.0`` by 6.97 ps, on
-outputs of their passed-on rows (``next.rows[1492]`` and ``next.rows[2185]``).
-The output hold check asks for 370 ps (400 ps of latency and 20 ps of
-uncertainty, less 50 ps of minimum output delay). Hold repair on global
-routes had left every end at least 10 ps past its target
-(``HOLD_SLACK_MARGIN``), and extraction took up to 35 ps from those outputs.
-A change of the tree's delay after extraction reaches both ends of a path
-between two registers, but only the launch of a path to a port, whose
-boundary clock does not move. The hold repairs of the processors' hooks
-therefore see 60 ps of hold uncertainty from ``clk`` to ``clk_boundary``
-(``PORT_HOLD_UNCERTAINTY``), which is taken back after each repair, so
-sign-off times the 20 ps of the constraints. The worst ``next.rows`` outputs
-at BC now keep 12.62 ps in ``scw_proc.0`` (``next.rows[2028]``) and 10.37 ps
-in ``scw_proc.1`` (``next.rows[2513]``), read from the routed layouts by the
-timer. This was the first attempt of release 1.2 for each processor.
+Every unit meets every target, ``scw_txfrm`` after its second run. The
+thinnest margins are at BC hold on output ports. In ``scw_enc`` the path
+from ``out_data[94]`` to the ``out.data[94]`` output keeps 0.68 ps, in
+``scw_wmem`` the path from ``cell_q[17][55]`` of segment 2 to
+``rd_post[2615]`` keeps 1.89 ps, and in ``scw_wctl`` the path from
+``word_q[176]`` to ``entry.word[176]`` keeps 4.97 ps. The worst WC setup
+paths of ``scw_wctl`` (23.01 ps) and ``scw_ohp`` (31.09 ps) run from an input
+port straight to an output port (``arm.frame_idx[1]`` to ``rxctl.claim[1]``,
+and ``arm.clear`` to ``rxctl.arm_pending[1]``). The worst BC hold path of
+``scw_proc.0`` runs from ``u_ctl.tag_desc[48]`` to ``u_ctl.tag_desc[63]``
+and that of ``scw_proc.1`` from ``msg_lanes[56]`` to ``delta_lanes[56]``,
+two banks behind different gates.
 
-The worst BC hold ends of the gated processors lie between registers. In
-``scw_proc.0`` it runs from ``u_ctl.tag_desc[48]`` to ``u_ctl.tag_desc[63]``
-(7.86 ps), and in ``scw_proc.1`` from ``msg_lanes[56]`` to
-``delta_lanes[56]`` (2.62 ps), two banks behind different gates.
+5.2 Framer
+----------
+
+In the whole run ``scw_txfrm`` met every target but BC hold, which it missed
+by 6.50 ps on the path from ``u_fifo.stored[5]`` to the ``ev.tx_block``
+output. Its registers are clocked about 204 ps after the clock port at BC,
+so the output hold check asks for some 370 ps of path (400 ps of boundary
+latency and 20 ps of uncertainty, less 50 ps of minimum output delay). Hold
+repair on global routes had padded the path with three hold buffers and left
+it its margin, and extraction took that margin and 6.50 ps more. The
+processors had missed hold on their outputs in the same way in release 1.1,
+because a change of the tree's delay after extraction moves the launch of a
+path to a port but not the boundary clock that captures it.
+
+The framer therefore takes the setting of the processors: its last hold
+repair, after global routing, sees 60 ps of hold uncertainty from ``clk`` to
+``clk_boundary`` (``PORT_HOLD_UNCERTAINTY``), which is taken back after the
+repair, so sign-off times the 20 ps of the constraints. No constraint was
+changed. The two runs are listed below, with slacks in picoseconds.
+
+=======  ===========  ===================  ========  =======  ========  =======  ===========
+Attempt  Commit       Target               WC setup  WC hold  BC setup  BC hold  Equivalence
+=======  ===========  ===================  ========  =======  ========  =======  ===========
+1        ``648acac``  ``make pnr``         85.92     58.16    292.29    -6.50    proved
+2        ``e48910f``  ``make pnr-unit-``   83.82     55.80    284.59    14.68    proved
+                      ``scw_txfrm``
+=======  ===========  ===================  ========  =======  ========  =======  ===========
+
+In the second run the repair after global routing inserted 1,657 hold cells
+instead of 960. The worst BC hold path now lies between the gearbox
+registers (``u_gear.g0_frame[0]`` to ``u_gear.g1_frame[0]``), and the worst
+output path at BC, to ``tx_data[1]``, keeps 33.36 ps.
+
+5.3 Clock Gates
+---------------
 
 Clock tree synthesis traces ``clk`` through every gate and builds a tree of
 its own below each gate output. Every gated register is clocked by ``clk``,
 no gate output carries another clock, and the enable and test enable pins of
 every gate are clock gating check ends at both corners. Each gate kept its
 cell (``ICGx1``) from synthesis to the routed netlist, and the equivalence
-check paired the gates of the netlist with those of the RTL. Neither
-processor holds a latch. The clock gating checks are listed below, in
-picoseconds.
+check paired the gates of the netlist with those of the RTL. No unit holds a
+latch. The clock gating checks are listed below, in picoseconds, against a
+target of 0 ps or more.
 
 ===============  =====  ========  =======  ========  =======  =======
 Unit             Gates  WC setup  WC hold  BC setup  BC hold  Latches
@@ -399,318 +410,210 @@ Unit             Gates  WC setup  WC hold  BC setup  BC hold  Latches
 ``scw_proc.1``   11     448.61    539.41   833.97    261.27   0
 ===============  =====  ========  =======  ========  =======  =======
 
-The worst gating setup check of ``scw_proc.1`` runs from the ``scan_en``
-input to ``u_gate_back``, and its worst gating hold check from the stage tag
-``u_ctl.update_tag[15]`` to ``u_gate_sum``. The enables start at flip-flops of
-the ungated control and their paths are short, so the gating checks are far
-from their limits.
+The enables start at flip-flops of the ungated control and their paths are
+short, so the gating checks are far from their limits. The processors'
+netlists before layout and every figure of their reports are the same as in
+their unit runs on commit ``8dcc7c4``, whose processor RTL and layout
+settings this commit keeps.
 
-The attempts of ``scw_wmem`` and ``scw_proc.1`` since the earlier
-constraints are listed below, with the one attempt of each processor of
-release 1.2 (attempt 1.2) on the gated RTL. The third attempt of ``scw_wmem`` is beyond
-the two that were planned, because the boundary latency was changed after
-its second. Slacks are in picoseconds.
-
-==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
-Unit            Attempt  Commit       Settings                      WC setup  WC hold  BC setup  BC hold  Slew  Equivalence
-==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
-``scw_wmem``    1        ``793ef50``  40 ps, ``LIMIT_WIRE_LENGTH``  -261.69   36.60    692.95    10.05    0     proved
-``scw_wmem``    2        ``22dcef9``  40 ps, edge nets              -49.16    32.83    786.85    13.41    0     proved
-``scw_wmem``    3        ``677f826``  400 ps, edge nets             204.88    20.32    707.80    6.36     0     proved
-``scw_proc.1``  1        ``793ef50``  40 ps, edge nets              113.94    37.28    875.18    7.39     0     proved
-``scw_proc.1``  2        ``677f826``  400 ps, edge nets             312.62    41.51    758.05    -24.92   0     proved
-``scw_proc.0``  1.2      ``8dcc7c4``  400 ps, port hold 60 ps        411.10    33.33    788.84    7.86     0     proved
-``scw_proc.1``  1.2      ``8dcc7c4``  400 ps, edge nets, port hold   300.80    11.07    727.05    2.62     0     proved
-==============  =======  ===========  ============================  ========  =======  ========  =======  ====  ===========
-
-Every attempt had no capacitance violation, no DRC entry and no unrouted
-net. The settings of the first attempt of ``scw_wmem`` were those of its
-fourth attempt under the earlier constraints. There the 60 um wire-length
-limit of the last slew repair cut 9,241 nets with 10,067 buffers after the
-last setup repair, and took WC setup from 50.10 ps on global routes to
--261.69 ps at sign-off, on a write-back path from the ``wb_valid[0]`` input
-that held six of those buffers. The second attempt buffered only the 14 edge
-nets of section 2, and missed WC setup by 49.16 ps from the
-``wb_delta[10632]`` input to ``cell_q[4][392]`` of segment 1, a write-back
-cell, through about 170 ps of logic and about 1,900 ps of hold cells in
-three chains. The chains served the input paths, which under the boundary
-latency of 40 ps each needed close to 600 ps at WC (section 7). At 400 ps
-the unit meets every target, with 204.88 ps of WC setup slack. Its thinnest
-margin is 6.36 ps of BC hold, from ``cell_q[17][115]`` of segment 0 to
-``cell_q[0][115]`` of segment 1, a conveyor stage.
-
-``scw_proc.1`` met every target in its first attempt, with the boundary
-latency of 40 ps. The rule for edge nets buffered 65 nets of 70.4 to
-110.4 um, and after extraction the highest slew of the unit was 261.41 ps
-at WC, 58.59 ps inside the limit. In its second attempt the rule buffered 46
-nets and the highest slew was within the limit as well. Under the earlier
-constraints it had met setup and hold but missed the slew limit of 320 ps
-on five pins at WC, by up to 42.47 ps, and on one of them at BC by 3.48 ps.
-The five pins are listed below. Each is the far end of a net with one load,
-which ran 94 to 102 um along the top rows of the die, within 8 um of its
-edge, from the lane select at the ``rd_post`` pins toward the read
-registers. Detailed routing took these nets along the edge in short pieces
-on every layer from M2 to M7, and extraction put their slew at 1.5 to 2.6
-times the estimate on global routes, which no margin of the slew repair
-covers. Slews are at WC, in picoseconds.
-
-====================  ================  ======  ============  ==========
-Pin                   Driver            Length  Global route  Extraction
-====================  ================  ======  ============  ==========
-``hold90180/A``       INVx4             98 um   139.29        362.47
-``rebuffer64214/A``   INVx3             94 um   180.17        361.63
-``hold90192/A``       INVx4             100 um  133.97        337.66
-``hold267776/A``      BUFx2             95 um   224.15        329.35
-``_460742_/A``        OR3x4             102 um  180.82        323.73
-====================  ================  ======  ============  ==========
-
-The lengths are the distances between the placed cells. A third attempt
-under the earlier constraints buffered every wire longer than 60 um in the
-last slew repair (``LIMIT_WIRE_LENGTH``). That repair cut 19,906 wires with
-23,546 buffers and took setup on global routes to -362.64 ps on a path into
-``u_perm.picked_q``, and the repairs that followed left -208.62 ps. The edge
-rule leaves the permutation paths inside the die as they are.
-
-The WC setup slack of ``scw_txfrm`` failed in its first attempt under the
-earlier constraints, at -18.01 ps from the ``from_enc.phase`` input to
-``u_line.scrambled``, on a path of about 600 ps of logic and about 1,430 ps
-of hold cells, and ``scw_proc.1`` first missed WC setup by 40.24 ps on an
-input path through the lane select for the same reason. Both keep a wider
-setup margin in their hold repairs since (section 2).
-
-The thinnest margins of the units that close are at BC hold and WC setup.
-The BC hold slack of ``scw_wctl`` is 4.08 ps, that of ``scw_ohp`` 5.28 ps
-and that of ``scw_wmem`` 6.36 ps. The WC setup slack of ``scw_wctl`` is
-30.00 ps. Against the earlier constraints, the present constraints take 400 ps from the setup slack of every path from an input
-port and give 400 ps to every path to an output port. They give 30 ps to
-the hold slack of every path between registers and 430 ps to every path
-from an input port, and take 370 ps from every path to an output port.
+5.4 Equivalence
+---------------
 
 The compare points of each equivalence check (outputs and macro pins) and
 the registers of the two sides are listed below. The check leaves
-registers free, so they need not pair one to one. The RTL side can hold more
-registers, because synthesis removes those that are unread, constant or equal
-to another.
+registers free, so they need not pair one to one, and the RTL side can hold
+more registers, because synthesis removes those that are unread, constant or
+equal to another. Every check ended with exit 0 within its budget of
+3,600 s (``PNR_EQ_WALL``).
 
-===============  ==============  =============  =================
-Unit             Compare points  RTL registers  Netlist registers
-===============  ==============  =============  =================
-``scw_regs``     2,576           9,878          9,793
-``scw_rxalign``  977             10,718         10,289
-``scw_wctl``     1,484           18,854         18,688
-``scw_wmem``     16,814          98,129         98,092
-``scw_proc.0``   11,293          32,012         30,038
-``scw_proc.1``   12,777          37,777         37,707
-``scw_ohp``      3,474           7,470          7,224
-``scw_stat``     576             1,088          1,088
-``scw_txfrm``    5,387           5,037          5,030
-``scw_enc``      171             5,705          5,595
-===============  ==============  =============  =================
+===============  ==============  =============  =================  =========
+Unit             Compare points  RTL registers  Netlist registers  Wall time
+===============  ==============  =============  =================  =========
+``scw_regs``     2,578           9,878          9,795              113 s
+``scw_rxalign``  977             10,718         10,289             109 s
+``scw_wctl``     1,487           18,863         18,695             31 s
+``scw_wmem``     16,830          98,200         98,151             84 s
+``scw_proc.0``   11,293          32,038         29,983             188 s
+``scw_proc.1``   12,777          37,804         37,669             215 s
+``scw_ohp``      3,476           7,470          7,224              23 s
+``scw_stat``     608             1,152          1,152              2 s
+``scw_txfrm``    5,387           5,037          5,030              9 s
+``scw_enc``      171             5,705          5,595              19 s
+===============  ==============  =============  =================  =========
 
-The check of ``scw_regs`` took 45 s in release 1.0 and 3,289 s of its budget
-of 3,600 s (``PNR_EQ_WALL``) in the run on commit ``484eb4f``, with 1,978 s
-of processor time. The options of the check and the layout settings of
-``scw_regs`` did not change between the two. Its RTL did, with a memory field
-and B3 entries for each profile slot, which took the RTL registers from
-8,098 to 9,878 and the synthesized cells from 33,094 to 41,401. The layout
-of that run was repeated on this branch with the earlier constraints, and it
-gave the same netlist by every figure of the report check (67,516 routed
-cells, the same slacks at both corners). Its check then took 167 s of wall
-time and 173 s of processor time with two threads, so the routed netlist and
-the options of the proof do not account for the 3,289 s. That run shared the
-machine with a load average of 11 to 43, and whether the load alone cost
-the time was not found, because the check was not repeated under such a
-load. The 167 s are still about four times the 45 s of release 1.0, which
-the larger RTL and the busier machine share in a part that was not
-measured. Under the first form of the present constraints (40 ps) the
-routed netlist held 1,121 hold cells instead of 18,315, and its check took
-188 s of wall time and 172 s of processor time. Under the present
-constraints it holds 21,068, most of them on its outputs, and its check
-took 77 s of wall time and 180 s of processor time, 2 % of the budget.
-Nothing of the check was changed. The runs of ``scw_regs`` are on the
-register block RTL of this branch. The row flag copies of ``scw_cnp``, which
-carry keep, stay in the netlist of ``scw_proc.0`` and are matched as free
-registers like every other.
+5.5 Run Times
+-------------
 
-The run times of each unit and the peak memory of its largest process are
-listed below. The layout time is the sum of the flow's steps, and the unit's
-time runs from the start of its synthesis to the end of its equivalence
-check. The rows give the runs under the present constraints, at most two
-units side by side with two threads each, at a load average of 12 to 16.
-The processor rows give the runs of commit ``8dcc7c4``, one unit at a time
-with three threads, at a load average of 5 to 7.
+The run times of each unit in the whole run and the peak memory of its
+largest layout step are listed below. The layout time is the sum of the
+flow's steps, and the unit's time runs from the start of its synthesis to
+the end of its equivalence check. Three units ran side by side with two
+threads each. The row of ``scw_txfrm`` gives its run on commit ``e48910f``,
+which ran alone beside other jobs.
 
-===============  =========  ============  ============  ============  ============  ================
-Unit             Synthesis  Layout        Equivalence   Unit          Layout peak   Equivalence peak
-===============  =========  ============  ============  ============  ============  ================
-``scw_regs``     9 s        1.3 min       77 s          3.2 min       1.0 GB        1.8 GB
-``scw_rxalign``  8 s        1.1 min       70 s          2.8 min       0.9 GB        1.5 GB
-``scw_wctl``     2 s        0.7 min       9 s           1.3 min       0.7 GB        0.8 GB
-``scw_wmem``     32 s       8.6 min       91 s          11.5 min      4.2 GB        3.7 GB
-``scw_proc.0``   26 s       6.7 min       79 s          9.0 min       5.0 GB        3.8 GB
-``scw_proc.1``   51 s       9.3 min       158 s         13.6 min      7.0 GB        5.0 GB
-``scw_ohp``      5 s        1.3 min       21 s          2.1 min       1.0 GB        1.0 GB
-``scw_stat``     0.4 s      0.2 min       1 s           0.5 min       0.4 GB        0.2 GB
-``scw_txfrm``    2 s        0.8 min       7 s           1.3 min       0.8 GB        0.7 GB
-``scw_enc``      6 s        1.6 min       20 s          2.5 min       1.0 GB        0.9 GB
-===============  =========  ============  ============  ============  ============  ================
+===============  =========  ========  ========  ===========
+Unit             Synthesis  Layout    Unit      Layout peak
+===============  =========  ========  ========  ===========
+``scw_regs``     9 s        2.4 min   5.0 min   1.0 GB
+``scw_rxalign``  9 s        1.8 min   4.4 min   0.9 GB
+``scw_wctl``     3 s        1.5 min   3.0 min   0.7 GB
+``scw_wmem``     49 s       12.2 min  15.5 min  4.4 GB
+``scw_proc.0``   49 s       15.2 min  20.2 min  5.1 GB
+``scw_proc.1``   72 s       23.6 min  29.3 min  7.1 GB
+``scw_ohp``      8 s        2.8 min   4.1 min   1.0 GB
+``scw_stat``     1 s        0.3 min   0.9 min   0.4 GB
+``scw_txfrm``    3 s        0.9 min   1.5 min   0.8 GB
+``scw_enc``      5 s        2.0 min   2.9 min   1.1 GB
+===============  =========  ========  ========  ===========
 
 6 Top Netlist
 =============
 
 The whole reduced top is synthesized flat (``make pnr-netlist-synth``), with
-the same libraries and constraints as the units. Its figures come from the
-runs of ``make pnr-netlist-synth``, ``make pnr-netlist-reset`` and ``make
-pnr-netlist-test`` on commit ``1c81685``, with the clock gates of release 1.2.
-The project's model of the gate cell is left out there, and the platform's
-cell model runs in its place. The testbench runs it in
-place of the RTL inside a shell of the same name and parameters, which
-refuses any parameters other than those that the netlist was built with. The
-cell models of the platform run without their specify blocks, and the register
-file macros run from the project's own models. The results are listed below.
+the same libraries and constraints as the units. The testbench runs the
+netlist in place of the RTL inside a shell of the same name and parameters
+(``syn/pnr/netlist/scw_top_shell.sv``), which refuses any parameters other
+than those that the netlist was built with. The cell models of the platform
+run without their specify blocks, the platform's model of the clock gate
+cell runs in place of the project's, and the register file macros run from
+the project's own models. The results of the whole run on commit
+``648acac`` are listed below.
 
 =========================  ==========================  ====================  ==========================
 Check                      Target                      Result                Measured by
 =========================  ==========================  ====================  ==========================
-Top netlist                one netlist of the top      1,443,976 cells       ``make pnr-netlist-synth``
-                                                       (254,904 registers,
+Top netlist                one netlist of the top      1,448,003 cells       ``make pnr``
+                                                       (255,058 registers,
                                                        163 macros, 31 clock
                                                        gates, no latch)
-Test ``regs_basic_z40p3``  passes                      passes at cycle 8604  ``make pnr-netlist-test``
-Test ``e2e_awgn_z40p3``    passes                      fails, 13 errors at   ``make pnr-netlist-test``
-                                                       cycle 2607
+Test ``regs_basic_z40p3``  passes                      passes at cycle 8606  ``make pnr``
+Test ``e2e_awgn_z40p3``    passes                      fails, 13 errors at   ``make pnr``
+                                                       cycle 2609
 Reset from X               every control output known  known for 256 cycles  ``make pnr-netlist-reset``
 =========================  ==========================  ====================  ==========================
 
-The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level test
-list, with their seed and watchdog there, and each must be a test of the
-reduced build (``z40p3``). ``regs_basic_z40p3`` works the registers over APB
-and carries no client traffic. ``e2e_awgn_z40p3`` sends rate 5/6 client
-traffic through the transmitter, the model's AWGN channel at 6.0 dB and the
-receiver, with the decoder at 3 iterations.
+The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level
+test list, with their seed and watchdog there, and each must be a test of
+the reduced build (``z40p3``). ``regs_basic_z40p3`` works the registers over
+APB and carries no client traffic.
 
-The top-level testbench leaves the new ``scan_en`` input of ``scw_top`` open.
-An open input reads Z, which makes the test enable of every gate unknown, and
-the gated clocks of the processors go unknown with it. ``m_axis_tvalid`` is unknown from cycle
-794 of ``e2e_awgn_z40p3`` on, and the test fails. The testbench must drive
-``scan_en`` low. A copy of the shell that tied ``scan_en`` low, run once by
-hand as a diagnosis, passed the same test at cycle 2607 with no error. That
-run is not a pass of the target. ``regs_basic_z40p3`` carries no client
-traffic and passes.
+``e2e_awgn_z40p3`` (seed 82, watchdog 20,000 cycles) sends rate 5/6 client
+traffic of 12 frames through the transmitter, the model's AWGN channel at
+6.0 dB and the receiver, with the decoder at 3 iterations. Every delivered
+block must equal the model's, ``m_axis_tvalid`` must be known in every
+cycle, and the ``STATUS`` reads must match the model. On the netlist
+``m_axis_tvalid`` is unknown from cycle 794 on. Of 91 blocks sent none is
+delivered, the ``STATUS`` read of cycle 2568 shows ``RX_ARMED`` and
+``RX_IN_USE[1]`` unknown where the model has 0, 8 of 18 counter snapshot
+words differ, and the test ends with 13 errors at cycle 2609.
 
-The reset check starts every register of the netlist at X, holds ``rst_n`` low
-for 16 cycles with the APB, client and line controls idle and every data input
-at X, and then watches the control outputs (``pready``, ``pslverr``, ``irq``,
-``s_axis_tready``, ``tx_valid``, ``m_axis_tvalid``, ``m_axis_tuser``) for 256
-cycles. Any X or Z on any of them at any sample fails it.
+The cause is in the testbench, not in the netlist. The top-level testbench
+leaves the ``scan_en`` input of ``scw_top`` unconnected. In the four-state
+simulator an open input reads Z, which makes the test enable of every gate
+unknown, and the gated clocks of the processors go unknown with it. The
+testbench must drive ``scan_en`` low. The same test on the RTL does not run
+on this commit, because ``make tb-test BUILD_NAME=z40p3
+TESTS=e2e_awgn_z40p3`` refuses the testbench build on the warning for the
+missing ``scan_en`` pin of ``dv/tb/tb_top.sv``. Two runs were made by hand
+as a diagnosis, and neither is a pass of a target:
 
-The synthesis of the top took 113 s with three threads, the reset check 7 s
-and the two tests 113 s together.
+- The RTL bench, linked from the same build past that refusal, passed the
+  test at cycle 2609. The two-state simulator reads the open input as 0.
+- The netlist in a copy of the shell that ties ``scan_en`` low passed the
+  test at cycle 2609 with no error.
+
+The reset check starts every register of the netlist at X, holds ``rst_n``
+low for 16 cycles with the APB, client and line controls idle, ``scan_en``
+low and every data input at X, and then watches the control outputs
+(``pready``, ``pslverr``, ``irq``, ``s_axis_tready``, ``tx_valid``,
+``m_axis_tvalid``, ``m_axis_tuser``) for 256 cycles. Any X or Z on any of
+them at any sample fails it.
+
+The synthesis of the top took 170 s with two threads, the two tests 55 s and
+92 s, and the reset check 7 s.
 
 7 Hold Chains and Limits
 ========================
 
-Under the earlier constraints the minimum input delay was taken from the
-ideal clock edge, and the clock tree of a unit reaches its registers some
-hundreds of picoseconds after the clock port, so nearly every path from an
-input port needed a chain of hold cells. Under the present constraints the
-inputs of the deep units need short chains or none, and the outputs of the
-units with shallow trees need them instead (section 3). The entry delay of
-``scw_wctl`` and the posterior conveyor of ``scw_wmem`` are chains of
-registers that feed each other directly and need hold cells too. The hold
-cells that each repair inserted are listed below. Besides the ends that miss
-hold, each repair pads ends that meet it narrowly. Units without the hook
-after the clock tree show no figure in its column. Every row is under the
-present constraints, and the processor rows are those of commit ``8dcc7c4``.
+The entry delay of ``scw_wctl`` and the posterior conveyor of ``scw_wmem``
+are chains of registers that feed each other directly and need hold cells.
+Under the present constraints the outputs of the units with shallow trees
+need hold chains as well, because the boundary latency of 400 ps lies above
+their register latencies (section 3). The hold cells that each repair
+inserted in the runs of section 5 are listed below. Besides the ends that
+miss hold, each repair pads ends that meet it narrowly. Units without the
+hook after the clock tree show no figure in its column.
 
 ===============  ==========  ==========  ==============  ============
 Unit             Clock tree  Hook after  Global routing  Limit repair
 ===============  ==========  ==========  ==============  ============
-``scw_regs``     9,846                   10,908          314
-``scw_rxalign``  10,226                  708             556
-``scw_wctl``     8,709       13,224      1,019           76
-``scw_wmem``     60,430      51,689      6,397           3,747
+``scw_regs``     9,752                   10,287          305
+``scw_rxalign``  10,433                  728             294
+``scw_wctl``     8,714       13,619      461             82
+``scw_wmem``     60,048      53,137      6,502           4,080
 ``scw_proc.0``   17,943      9,832       4,922           2,816
 ``scw_proc.1``   21,186      9,663       7,505           4,263
-``scw_ohp``      1,372                   814             757
-``scw_stat``     1,080       1,640       108             74
-``scw_txfrm``    1,696                   235             57
-``scw_enc``      1,560                   652             208
+``scw_ohp``      2,703                   337             16
+``scw_stat``     1,132       1,730       131             78
+``scw_txfrm``    1,197                   1,057           1,657
+``scw_enc``      1,616                   584             93
 ===============  ==========  ==========  ==============  ============
 
-The hold cells of ``scw_wmem`` came to 122,263, against 266,782 at the
-boundary latency of 40 ps and some 280,000 that the fourth attempt under
-the earlier constraints needed. Those of ``scw_proc.1`` came to 25,691,
-against 70,921 at 40 ps and 98,157 in its second attempt under the earlier
-constraints. The gated ``scw_proc.1`` of release 1.2 holds 42,617 and
-``scw_proc.0`` 35,513, of which the hook after the clock tree put in some
-9,700 each. The hook found about 7,650 ends of each processor short of hold,
-most of them ``next.rows`` outputs under the wider hold uncertainty of the
-output paths (``PORT_HOLD_UNCERTAINTY``), which the clock tree step's own
-repair does not see. ``scw_regs``,
-``scw_stat`` and ``scw_wctl`` hold more than at
-40 ps, because their outputs now need chains. The clock tree step's own
-repair of ``scw_wmem`` stopped at its cell limit, and the hook
-(``hold_repair.tcl``) met the hold margin after it.
+The hook after the clock tree found about 7,650 ends of each processor short
+of hold, most of them ``next.rows`` outputs under the wider hold uncertainty
+of the output paths, which the clock tree step's own repair does not see.
+The clock tree step's own repair of ``scw_wmem`` stopped at its cell limit,
+and the hook (``hold_repair.tcl``) met the hold margin after it.
 
-The tree of ``scw_wmem`` drives 98,104 sinks through 7 to 12 levels. Each
-stage of its conveyor feeds the next through one inverter, with 42 ps of
+The tree of ``scw_wmem`` drives some 98,000 sinks through 7 to 12 levels.
+Each stage of its conveyor feeds the next through one inverter, with 42 ps of
 clock to output and inverter at BC against 20 ps of uncertainty, 13 ps of
 hold time and the 20 ps margin, so a stage needs about 11 ps of hold cells,
-and more where the two registers sit on different leaves of the tree. Under
-the earlier constraints that need was 41 ps a stage. The worst ends of
-every earlier attempt were write-back cells. Each adds ``wb_delta``, gated
-by ``wb_valid``, to the conveyor word through a saturating adder, and the
-long and short paths from those inputs (1,041.6 ps and 50 ps of input
-delay) share the adder and the gates after it, so a hold chain there pays
-for hold with setup. At 400 ps of boundary latency those inputs need little
-hold delay, and the worst setup path of the unit keeps 204.88 ps.
+and more where the two registers sit on different leaves of the tree.
 
 The hold cells of the repair after global routing get no slew repair of their
 own. In ``scw_wmem`` some of them drive one write data bit of a column of two
 channel sign macros (``u_chan_ram``), and with the flow's steps alone
 extraction put 78 of them up to 30.76 ps above the 320 ps slew limit.
 ``limit_repair.tcl`` therefore repairs slew and capacitance once more after
-that repair. Larger drivers take hold slack from the paths that they drive,
-so the step then repairs hold again, without the platform's hold buffers. Two
-earlier forms of the step missed, and the settings that followed from them
-are listed below.
+that repair, with a slew margin of 40 %, and then repairs hold again without
+the platform's hold buffers, which it had put back as the last cell before
+46 macro pins. The last column of the table above gives the hold cells of
+that final repair.
 
-=======================================  ==============================================
-Form of the step                         Result after extraction
-=======================================  ==============================================
-Slew margin 20 %, hold buffers allowed   ``scw_wmem``: hold buffers put back as the
-                                         last cell before 46 macro pins, up to
-                                         35.86 ps above the limit
-Slew margin 20 %, no hold buffers        ``scw_proc.1``: one inverter (INVx4) driving
-                                         the write data pins of two sign macros
-                                         240 um apart, 247.99 ps on global-route
-                                         parasitics and 343.97 ps after extraction
-Slew margin 40 %, no hold buffers        no violation in any unit
-=======================================  ==============================================
+8 Findings for the RTL and Testbench
+====================================
 
-In the run on commit ``484eb4f`` the slew repair of the step found 1,252
-pins within its margin in ``scw_proc.1``, 922 in the second attempt of
-``scw_txfrm``, 727 in ``scw_proc.0`` and at most 52 in each other unit, and
-none within the capacitance margin. These counts were not taken for the
-runs under the present constraints. The hold cells that the step inserted
-afterwards are in the last column of the table above.
+The layout of release 1.2 meets every target of every unit. The following
+are left for the RTL and the testbench, and none was changed here:
 
-8 Not Run
+- The top-level testbench must drive ``scan_en`` of ``scw_top`` low
+  (``dv/tb/tb_top.sv``, instance ``dut``). Until it does, the top-level
+  bench does not build and the top netlist fails ``e2e_awgn_z40p3``
+  (section 6).
+- The valid and ready outputs of ``scw_top`` are gated by the reset through
+  logic alone, so paths run from the ``rst_n`` input and from ``cfg.rx_rst``
+  of ``scw_regs`` straight to ``m_axis_tvalid``, ``s_axis_tready`` and
+  ``tx_valid``. By the synthesis estimate they meet the clock only at the
+  highest effort, with 4.9 ps (Synthesis Results, section 4). A register
+  after the reset gate would end them inside the top.
+- The thinnest hold margins are on output ports of ``scw_enc``
+  (``out.data``, 0.68 ps) and ``scw_wmem`` (``rd_post``, 1.89 ps) at BC.
+  Both meet their targets.
+
+9 Not Run
 =========
 
 The following were not run or are not covered:
 
-- A layout of the units other than the processors on the RTL of release
-  1.2. The register block, the window control and the top level changed
-  for it, and their rows are those of release 1.1.
-- A pass of ``e2e_awgn_z40p3`` on the top netlist, which waits for the
-  testbench to drive ``scan_en`` (section 6).
+- A second run of ``make pnr`` from start to end with the framer's new
+  setting. The framer alone was laid out again (section 5.2).
+- A pass of ``e2e_awgn_z40p3`` on the top netlist, and any top-level test of
+  the RTL on this commit, which wait for the testbench to drive ``scan_en``
+  (section 6).
 - The gated processors with the gates forced open (``scan_en`` or the debug
   bit) in any netlist run. The timing of ``scan_en`` to the gates is in the
-  clock gating checks of section 5.
-- One ``make pnr`` of every unit on one commit. The units of section 5 ran
-  one by one on the commits that the opening paragraphs name.
+  clock gating checks of section 5.3.
 - The layout of the top level with the units as blocks. The units are laid
   out alone, and the paths between them are covered only by the port delays
   of section 3, whose boundary latency stands for a balanced chip tree that

@@ -142,27 +142,28 @@ Flip-flop share of the segment area         68%
 ===============
 
 The units of the reduced build are listed below. Each was synthesized alone
-from ``rtl/scw_reduced.f`` by ``make synth-units`` on commit ``8dcc7c4``, which
-runs ``make synth-part-reduced-UNIT`` for every unit of the partition and adds
-them up with each unit counted as often as it is instantiated. The gates are
-the clock gate cells of the unit. The run took 86 s of wall time with three
-threads.
+from ``rtl/scw_reduced.f`` by ``make synth-units SYNTH_THREADS=3`` on commit
+``e48910f``, which runs ``make synth-part-reduced-UNIT`` for every unit of the
+partition and adds them up with each unit counted as often as it is
+instantiated. Its RTL is that of ``648acac``, the frozen RTL of release 1.2.
+The gates are the clock gate cells of the unit. The run took 99 s of wall
+time.
 
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
-``scw_top``          1      21          0          0       0      2           3.5         343.4
-``scw_regs``         1      41,966      9,796      0       0      5,969       46.7        81.1
+``scw_top``          1      16          0          0       0      1           4.9         380.2
+``scw_regs``         1      42,258      9,795      0       0      5,979       219.4       147.3
 ``scw_rxalign``      1      45,688      10,289     0       0      6,729       339.5       200.1
 ``scw_wctl``         1      38,116      18,695     0       0      6,379       250.0       352.6
-``scw_wmem``         1      249,328     98,131     6       0      40,697      459.4       1,162.0
+``scw_wmem``         1      249,395     98,151     6       0      40,706      294.6       1,000.2
 ``scw_proc.0``       1      261,207     29,973     28      10     35,280      89.7        -13.3
 ``scw_proc.1``       2      359,773     37,658     42      11     49,160      29.1        -0.9
-``scw_ohp``          1      46,702      7,224      23      0      8,391       823.9       -600.9
-``scw_stat``         1      4,261       1,088      0       0      580         143.6       34.1
+``scw_ohp``          1      46,734      7,224      23      0      8,392       810.4       -622.0
+``scw_stat``         1      4,517       1,152      0       0      614         107.2       7.1
 ``scw_txfrm``        1      20,933      5,024      36      0      10,844      359.5       498.8
 ``scw_enc``          1      58,888      5,595      0       0      7,777       775.1       730.8
-Sum                         1,486,656   261,131    177     32     220,967     3.5
+Sum                         1,487,298   261,214    177     32     221,022     4.9
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
 ``make synth-units`` passes on this commit. Every unit is within the limit of
@@ -172,22 +173,30 @@ a latch. Processor 0 holds 10 clock gates and each later processor 11, one
 for each stage group of its pipeline, and every gate of the RTL is in the
 netlist.
 
-The worst slack, 3.5 ps, is that of ``scw_top``, whose 21 cells gate the
-resets and the valid outputs between units. Its worst path runs from the
-``cfg.tx_rst`` output of the register unit, a black box in this run, through
-the TX reset gate to the ``tx_valid`` port. At the synthesis script's default
-effort the RTL of release 1.1 gave -42.4 ps on this path, because the
-estimate draws the net across the whole reduced die and the inverter that
-drives it reached a slew of 325 ps. ``scw_top`` of the reduced build is
-therefore synthesized at high effort, which sizes that driver
-(``SYNTH_EFFORT_reduced_scw_top`` in the make rules). No constraint was
-changed for it. The other units keep the default effort, and without
+The same target failed on commit ``648acac`` (82 s of wall time), with every
+figure as above but those of ``scw_top``. Synthesized at high effort, the top
+had 16 cells and -30.1 ps of slack by the estimate, on the path from the
+``rst_n`` input through the reset gate to the ``m_axis_tvalid`` output. The
+estimate draws the top's nets across the whole reduced die, and one
+``INVx13`` drove the inverted reset to five gates with a load of 186 fF. On
+commit ``8dcc7c4`` the same top met its worst path at high effort with
+3.5 ps. Its own RTL has not changed since, but the event and exit interfaces
+that it connects have, and synthesis drew the reset gates anew.
+``scw_top`` of the reduced build is now synthesized at the highest effort
+(``SYNTH_EFFORT_reduced_scw_top``, commit ``03942c4``), which sizes those
+drivers. No constraint was changed. Its worst path now runs from
+``cfg.rx_rst`` of the register unit, a black box in this run, to
+``m_axis_tvalid``, with 4.9 ps. The margin is thin, because these paths end
+at output ports through logic alone (Layout Results, section 8). Without
 ``scw_top`` the worst slack of the build is 29.1 ps (``scw_proc.1``).
 
 The ideal slack of the processors is negative by 13.3 ps and 0.9 ps, from the
 row lanes of the check-node stage (``u_cnp.row_lanes_q2``) to its
 accumulators (``u_cnp.acc``). The layout estimate meets these paths, and the
-routed processors meet them at both corners (Layout Results, section 5).
+routed processors meet them at both corners (Layout Results, section 5). The
+ideal slack of ``scw_ohp`` is negative on the read pointer of its block
+assembly (``u_asm.read_ptr``), a net of high fan-out that repair after
+placement buffers.
 
 The reduced sum counts processor 2, the last, as a copy of processor 1. A run
 of it alone for release 1.1 (``make synth-part-reduced-scw_proc.2
@@ -199,39 +208,38 @@ The reduced build is compared with release 1.1 below. The figures of release
 1.1 come from ``make synth-units`` on commit ``6a28d78``.
 
 ==============================  ==============  ==============
-Figure                          Release 1.1     This commit
+Figure                          Release 1.1     Release 1.2
 ==============================  ==============  ==============
-Sum of the units (cells)        1,501,929       1,486,656
+Sum of the units (cells)        1,501,929       1,487,298
 Largest unit (cells)            365,178         359,773
 Largest unit                    ``scw_proc.1``  ``scw_proc.1``
 Clock gates                     0               32
-Worst slack (ps)                8.5             3.5
+Worst slack (ps)                8.5             4.9
 Unit with the worst slack       ``scw_top``     ``scw_top``
 ==============================  ==============  ==============
 
-The build is 15,273 cells smaller. The processors, which now carry the early
+The build is 14,631 cells smaller. The processors, which now carry the early
 stop and the clock gates, are 4,919 cells smaller in ``scw_proc.0`` and 5,405
 in each copy of ``scw_proc.1``.
 
-The whole reduced build was also synthesized as one run by
-``make synth-reduced`` on commit ``30ab443``, and the target passed. Its
-figures are listed below.
+The whole reduced top was synthesized flat by ``make pnr`` on commit
+``648acac``, for the simulator runs of the top netlist, with the layout's
+unit constraints and the default effort. Its figures are listed below.
 
 ==============================  ==============
 Figure                          Value
 ==============================  ==============
-Cells                           1,462,348
-Registers                       255,138
+Cells                           1,448,003
+Registers                       255,058
 Macros                          163
-Area                            217,614 um2
-Slack by the layout estimate    9.5 ps
-Ideal slack                     -2,859.9 ps
+Clock gates                     31
+Latches                         0
+Slack by the layout estimate    24 ps
 ==============================  ==============
 
-The flat run is 39,581 cells below the sum of the units, 4,880 of them from
-the count of processor 2. Its ideal slack is negative on a write pointer of
-the link sign delay in processor 0, like those of the full-size processors
-(section 6).
+The flat netlist is 39,295 cells below the sum of the units. Processor 2 holds
+10 gates, as processor 0 does, because it has no link registers, so the flat
+netlist holds one gate fewer than the sum counts.
 
 5 Full Build
 ============
@@ -363,4 +371,5 @@ The following were not run or not completed:
 - An equivalence check of any netlist of this document against the RTL.
 - Layout of any unit, so no figure here includes a routed wire.
 - ``make synth-reduced`` and the run of ``scw_proc.2`` alone on the RTL of
-  release 1.2. Their figures in section 4 are those of release 1.1.
+  release 1.2. The flat top of the layout run stands for the first in
+  section 4, and the figures of the second are those of release 1.1.
