@@ -607,7 +607,10 @@ are left for the RTL and the testbench, and none was changed here:
 The following were not run or are not covered:
 
 - A second run of ``make pnr`` from start to end with the framer's new
-  setting. The framer alone was laid out again (section 5.2).
+  setting. The framer alone was laid out again (section 5.2). Such a run was
+  started on commit ``c86d7af`` and stopped when the disk filled, after
+  ``scw_regs``, ``scw_rxalign`` and ``scw_wctl`` had given the same figures
+  as in the first run.
 - A pass of ``e2e_awgn_z40p3`` on the top netlist, and any top-level test of
   the RTL on this commit, which wait for the testbench to drive ``scan_en``
   (section 6).

@@ -249,29 +249,30 @@ The full build is given as the sum of its units, each synthesized alone from
 memory of one run. ``make synth`` runs them one after another and adds them up
 with each unit counted as often as it is instantiated, and it fails when a
 summary is missing or a unit holds a latch. Every unit below was run by
-``make synth SYNTH_THREADS=3`` on commit ``789607b``, whose RTL and synthesis
-files are those of ``8dcc7c4``, and the target passed. The run took 9.7 min of
-wall time.
+``make synth SYNTH_THREADS=3`` on commit ``e48910f``, whose RTL and full-size
+synthesis settings are those of ``648acac``, and the target passed. The run
+took 605 s of wall time. A first run on ``648acac`` was stopped during
+processor 0, after 710 s, to leave memory to the layout run beside it.
 
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
-``scw_top``          1      7,938       1,484      40      0      10,281      112.9       233.6
-``scw_regs``         1      42,071      9,795      0       0      5,982       74.1        33.5
+``scw_top``          1      7,961       1,496      40      0      10,285      101.6       223.1
+``scw_regs``         1      42,125      9,795      0       0      5,985       250.3       238.0
 ``scw_rxalign``      1      194,831     40,162     0       0      28,179      20.6        407.3
 ``scw_wctl``         1      149,973     73,895     0       0      25,125      135.6       525.4
-``scw_wmem_seg.0``   1      179,547     87,151     0       0      29,612      1,047.1     1,347.1
-``scw_wmem_seg.1``   1      241,833     92,271     0       0      37,615      1,015.1     1,346.5
-``scw_wmem_seg.2``   10     255,336     92,271     0       0      39,309      1,017.0     1,346.3
-``scw_wmem_seg.12``  1      318,987     117,906    0       0      49,643      1,016.2     1,345.7
+``scw_wmem_seg.0``   1      179,583     87,163     0       0      29,618      1,046.0     1,347.5
+``scw_wmem_seg.1``   1      241,881     92,283     0       0      37,621      1,016.8     1,346.5
+``scw_wmem_seg.2``   10     255,377     92,283     0       0      39,317      1,015.7     1,346.3
+``scw_wmem_seg.12``  1      319,009     117,922    0       0      49,648      1,015.0     1,345.7
 ``scw_proc.0``       1      1,087,024   117,909    112     10     146,599     38.5        -4,781.8
 ``scw_proc.1``       10     1,492,679   148,634    168     11     202,848     6.0         -5,361.6
 ``scw_proc.11``      1      1,468,503   138,388    112     10     194,379     2.8         -5,361.6
-``scw_ohp``          1      153,633     17,756     23      0      22,501      504.2       -514.8
-``scw_stat``         1      6,480       1,664      0       0      884         135.2       -6.1
+``scw_ohp``          1      153,698     17,756     23      0      22,517      373.3       -571.5
+``scw_stat``         1      6,744       1,728      0       0      920         256.2       135.7
 ``scw_txfrm``        1      31,799      6,950      46      0      13,297      74.8        172.4
 ``scw_enc``          1      201,612     10,875     14      0      26,916      491.8       398.4
-Sum                         21,564,381  3,125,256  2,027   130    3,012,589   2.8
+Sum                         21,565,303  3,125,492  2,027   130    3,012,743   2.8
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
 The lane is 21.6 million cells by this sum, with 130 clock gates and no
@@ -281,15 +282,18 @@ path of ``scw_proc.11`` runs from ``lane_valid_q[14]`` to
 ``u_cnp.mag_q2[79][14][3]``, and that of ``scw_proc.1`` (6.0 ps) from
 ``u_cnp.row_lanes_q2[3][49]`` to ``u_cnp.acc[1593]``. The estimate launches
 both from registers behind clock gates, about 241 ps after the clock edge.
+The processors are the same as on commit ``8dcc7c4`` by every figure. The
+changes since are in the window memory segments, the register block, the
+deframer, the statistics and the top.
 
 The full build is compared with release 1.1 below. The figures of release 1.1
 come from ``make synth`` on commit ``ba522c8``.
 
 ==============================  ================  ================
-Figure                          Release 1.1       This commit
+Figure                          Release 1.1       Release 1.2
 ==============================  ================  ================
-Sum of the units (cells)        21,871,446        21,564,381
-Registers                       3,125,717         3,125,256
+Sum of the units (cells)        21,871,446        21,565,303
+Registers                       3,125,717         3,125,492
 Clock gates                     0                 130
 Worst slack (ps)                12.6              2.8
 Unit with the worst slack       ``scw_proc.11``   ``scw_proc.11``
@@ -309,8 +313,8 @@ outputs at 0.4 of the period and its inputs due at 0.6, so the slack of
 ``scw_top`` with its units left as instances is a guess at those pins. That
 guess is what fails in the reduced build (section 4).
 
-The ideal slack is negative for ``scw_ohp``, for ``scw_stat`` at full size
-and for the check processors at full size. Their worst paths run through nets
+The ideal slack is negative for ``scw_ohp`` and for the check processors at
+full size. Their worst paths run through nets
 of high fan-out that are driven by small cells without buffers, in the
 processors from the write pointer of a sign delay line to the read address
 pins of its macros. The layout estimate counts such nets as buffered, as
