@@ -366,25 +366,24 @@ by 6.50 ps on the path from ``u_fifo.stored[5]`` to the ``ev.tx_block``
 output. Its registers are clocked about 204 ps after the clock port at BC,
 so the output hold check asks for some 370 ps of path (400 ps of boundary
 latency and 20 ps of uncertainty, less 50 ps of minimum output delay). Hold
-repair on global routes had padded the path with three hold buffers and left
-it its margin, and extraction took that margin and 6.50 ps more. The
-processors had missed hold on their outputs in the same way in release 1.1,
-because a change of the tree's delay after extraction moves the launch of a
-path to a port but not the boundary clock that captures it.
+repair on global routes had padded the path with hold buffers, and
+extraction after detailed routing took the rest of its margin and 6.50 ps
+more. The processors had missed hold on their outputs in the same way in
+release 1.1, because a change of the tree's delay after extraction moves the
+launch of a path to a port but not the boundary clock that captures it.
 
-The framer therefore takes the setting of the processors: its last hold
+The framer therefore takes the setting of the processors. Its last hold
 repair, after global routing, sees 60 ps of hold uncertainty from ``clk`` to
 ``clk_boundary`` (``PORT_HOLD_UNCERTAINTY``), which is taken back after the
 repair, so sign-off times the 20 ps of the constraints. No constraint was
 changed. The two runs are listed below, with slacks in picoseconds.
 
-=======  ===========  ===================  ========  =======  ========  =======  ===========
-Attempt  Commit       Target               WC setup  WC hold  BC setup  BC hold  Equivalence
-=======  ===========  ===================  ========  =======  ========  =======  ===========
-1        ``648acac``  ``make pnr``         85.92     58.16    292.29    -6.50    proved
-2        ``e48910f``  ``make pnr-unit-``   83.82     55.80    284.59    14.68    proved
-                      ``scw_txfrm``
-=======  ===========  ===================  ========  =======  ========  =======  ===========
+=======  ===========  ===========================  ========  =======  ========  =======  ===========
+Attempt  Commit       Target                       WC setup  WC hold  BC setup  BC hold  Equivalence
+=======  ===========  ===========================  ========  =======  ========  =======  ===========
+1        ``648acac``  ``make pnr``                 85.92     58.16    292.29    -6.50    proved
+2        ``e48910f``  ``make pnr-unit-scw_txfrm``  83.82     55.80    284.59    14.68    proved
+=======  ===========  ===========================  ========  =======  ========  =======  ===========
 
 In the second run the repair after global routing inserted 1,657 hold cells
 instead of 960. The worst BC hold path now lies between the gearbox
