@@ -521,6 +521,12 @@ as a diagnosis, and neither is a pass of a target:
 - The netlist in a copy of the shell that ties ``scan_en`` low passed the
   test at cycle 2609 with no error.
 
+The testbench drives ``scan_en`` low from commit ``71e7277`` on. On commit
+``2efc567``, whose RTL is that of ``648acac``, ``make pnr-netlist`` synthesized
+the top again and passed ``regs_basic_z40p3`` (cycle 8606), ``e2e_awgn_z40p3``
+(cycle 2609, no error) and the reset check. That run is outside the whole
+``make pnr`` run of the table above.
+
 The reset check starts every register of the netlist at X, holds ``rst_n``
 low for 16 cycles with the APB, client and line controls idle, ``scan_en``
 low and every data input at X, and then watches the control outputs
@@ -586,10 +592,9 @@ that final repair.
 The layout of release 1.2 meets every target of every unit. The following
 are left for the RTL and the testbench, and none was changed here:
 
-- The top-level testbench must drive ``scan_en`` of ``scw_top`` low
-  (``dv/tb/tb_top.sv``, instance ``dut``). Until it does, the top-level
-  bench does not build and the top netlist fails ``e2e_awgn_z40p3``
-  (section 6).
+- The top-level testbench did not drive ``scan_en`` of ``scw_top`` on
+  commit ``648acac``. It does from commit ``71e7277`` on, and the top netlist
+  then passes ``e2e_awgn_z40p3`` (section 6).
 - The valid and ready outputs of ``scw_top`` are gated by the reset through
   logic alone, so paths run from the ``rst_n`` input and from ``cfg.rx_rst``
   of ``scw_regs`` straight to ``m_axis_tvalid``, ``s_axis_tready`` and
@@ -610,9 +615,8 @@ The following were not run or are not covered:
   started on commit ``c86d7af`` and stopped when the disk filled, after
   ``scw_regs``, ``scw_rxalign`` and ``scw_wctl`` had given the same figures
   as in the first run.
-- A pass of ``e2e_awgn_z40p3`` on the top netlist, and any top-level test of
-  the RTL on this commit, which wait for the testbench to drive ``scan_en``
-  (section 6).
+- A pass of ``e2e_awgn_z40p3`` on the top netlist within one whole ``make
+  pnr`` run. It passed in a separate ``make pnr-netlist`` run (section 6).
 - The gated processors with the gates forced open (``scan_en`` or the debug
   bit) in any netlist run. The timing of ``scan_en`` to the gates is in the
   clock gating checks of section 5.3.
