@@ -58,13 +58,17 @@ it is by design. An open item is still to be closed.
        firmware can load any other legal profile.
    * - 5
      - Open
-     - The time of ``.ci/run`` on two cores is 2,461 s against the aim of
-       1,800 s and the limit of 3,600 s (clean clone of commit
-       ``a4b872e``, held to two cores with ``taskset -c 0,1``, nothing
-       else running, ``CI=true`` and an empty HOME).
-     - The checks take 4,757 s of processor time. The two top-level bench
-       builds are the longest single checks, and the first top-level test
-       waits for the first of them (Verification Summary, section 2).
+     - The time of ``.ci/run`` on two cores is not measured for release
+       1.2, and is expected above the limit of 3,600 s. The checks of commit
+       ``2efc567`` took 7,398 s of processor time, against 4,757 s for
+       release 1.1, whose two-core run took 2,461 s (commit ``a4b872e``).
+       The clean-clone run of release 1.2 held to two cores was cut short by
+       a full disk. A clean-clone run of ``2efc567`` on eight cores passed
+       every check in 1,407 s.
+     - The two top-level bench builds take 1,137 s and 1,084 s of processor
+       time, most of it in the simulator's conversion of the gated
+       processors, and the early-stopping entries, the activity monitor and
+       eight mutant rows add the rest. The aim of 1,800 s was already missed.
    * - 6
      - Open
      - The block order at the deframer is proved without bound only at

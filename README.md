@@ -68,11 +68,11 @@ the run ends with the ten costliest.
 | `make test` | profile checker, C model tests and accuracy run, unit benches, top-level tests at Z = 40 with 12 processors and of the receive-only build, every bound checker compiled in |
 | `make elab` | design-rule read of the full and reduced builds (no latch, loop, undriven or multiply driven net) |
 | `make coverage` | line and branch coverage of `rtl/` and every cover point, from the runs of `make test` |
-| `make formal` | proofs of the window schedule, the conveyor, slot ownership and client block order, and simulator runs of the same properties as bound assertions |
+| `make formal` | proofs of the window schedule, the conveyor, slot ownership, client block order and the processor gate enables, and simulator runs of the same properties as bound assertions |
 | `make formal-full` | the block order proof at Z = 160, bounded at 84 cycles |
 | `make mutants` | every row of the mutant table |
 | `make model` | Murphi models of the profile switch protocol (installs the Debian package rumur when it is missing) |
-| `make tb-test BUILD_NAME=z160p12` | top-level smoke, throughput, latency and switch runs at full size |
+| `make tb-test BUILD_NAME=z160p12` | top-level smoke, throughput, latency, switch and processor activity runs at full size, with early stopping off and on |
 | `make tb-test BUILD_NAME=z40p3` | top-level tests of the reduced build |
 | `make synth` | every unit of the full build and their sum |
 | `make synth-units` | every unit of the reduced build, against the unit limit |
@@ -88,22 +88,26 @@ Each figure gives the commit it was measured on.
 
 | Figure | Target | Result | Measured by | Commit |
 | --- | --- | --- | --- | --- |
-| Fixed against floating point at BER 1e-5 | at most 0.15 dB | 0.025 and 0.014 dB at rates 5/6 and 7/8 under memory 2, 0.019 and 0.011 dB under memory 3 | `make -C dv/model test` | `a4b872e` |
-| Throughput at 12 iterations, full build | one position per 6 cycles | 0.9986 positions per 6 cycles at rate 5/6 and 1.0035 at rate 7/8 from delivered blocks (0.9967 from the decoded-bit counter), under each memory | `make tb-test BUILD_NAME=z160p12` | `a4b872e` |
-| Throughput across a switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles, memory 2 to 2, 2 to 3 and 3 to 2 | `make tb-test BUILD_NAME=z160p12` | `a4b872e` |
-| Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 297 cycles in every run, for each rate and memory and across each switch | `make tb-test BUILD_NAME=z160p12` | `a4b872e` |
-| Switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model | `make tb-test BUILD_NAME=z160p12` | `a4b872e` |
-| Top-level tests with every checker bound | all pass | full build 8 of 8, Z = 40 with 12 processors 143 of 143, receive-only 3 of 3, reduced build 4 of 4 | `make tb-test BUILD_NAME=...`, `make test` | `a4b872e` |
-| Line and branch coverage, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 102 of 102 cover points hit | `make coverage` | `a4b872e` |
-| Formal proofs | every proof passes | 12 of 12 proof tasks of the window schedule, the conveyor, slot ownership and block order, unbounded but for block order without the priming rule (88 cycles), and 4 of 4 simulator runs of their assertions | `make formal` | `a4b872e` |
-| Mutants | none survives untested | 36 rows: 31 killed, 5 proved equivalent, none survives or is waived | `make mutants` | `a4b872e` |
-| CI run on two cores | half an hour, at most one hour | 2,461 s, every check passed, 4,757 s of processor time in its checks (aim missed, Known Issues) | `.ci/run` under `taskset -c 0,1` | `a4b872e` |
-| Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays | `make model` | `749a8d5` |
-| Largest unit of the reduced build | at most 400,000 cells | 365,178 cells (check processors 1 and 2) | `make synth-units` | `6a28d78` |
-| Timing of the reduced units at 384 MHz | no negative slack | worst slack 8.5 ps (top level) by the layout estimate | `make synth-units` | `6a28d78` |
-| Full build size and timing | `make synth` completes at 384 MHz | 21,871,446 cells as a sum of unit runs, worst slack 12.6 ps | `make synth` | `ba522c8` |
-| Layout of the reduced build | every unit closes at WC and BC | 8 of 10 units close: every net routed, no DRC, slew or capacitance violation, no negative slack, every routed netlist proved equal. `scw_proc.0` and `scw_proc.1` are routed with no violation and proved equal, but miss BC hold by 6.97 and 24.92 ps (Known Issues) | `make pnr-unit-UNIT` | `677f826`, `300d26b`, `c06f215` |
-| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X, under the earlier port constraints | `make pnr` | `484eb4f` |
+| Fixed against floating point at BER 1e-5, early stopping off | at most 0.15 dB | 0.025 and 0.014 dB at rates 5/6 and 7/8 under memory 2, 0.019 and 0.011 dB under memory 3 | `make -C dv/model test` | `2efc567` |
+| Fixed with early stopping against floating point without it, at BER 1e-5 | at most 0.15 dB | 0.025 and 0.017 dB at rates 5/6 and 7/8 under memory 2, 0.019 and 0.012 dB under memory 3, at 11.2 to 11.8 mean iterations per row block | `make -C dv/model test` | `2efc567` |
+| Throughput at 12 iterations, full build, early stopping off | one position per 6 cycles | 0.9986 positions per 6 cycles at rate 5/6 and 1.0035 at rate 7/8 from delivered blocks (0.9967 from the decoded-bit counter), under each memory | `make tb-test BUILD_NAME=z160p12` | `a4b872e` |
+| Throughput at 12 iterations, full build, early stopping on | one position per 6 cycles | 0.9985, 1.0002, 0.9985 and 1.0002 positions per 6 cycles for the reference profiles 0 to 3 | `make tb-test BUILD_NAME=z160p12` | `9d4de30` |
+| Throughput across a switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles, memory 2 to 2, 2 to 3 and 3 to 2, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30` |
+| Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 297 cycles in every run, for each rate and memory and across each switch, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30` |
+| Switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30` |
+| Processor activity at 6.0 dB, full build (reported, no target) | | with early stopping on: 0.229 to 0.238 of the gated register clocks, 0.307 to 0.320 of the delay-line accesses, 3.47 to 3.63 mean iterations per row block; off: 0.705, 1.000 and 12 | `make tb-test BUILD_NAME=z160p12` | `9d4de30` |
+| Processor activity at BER 1e-5, full build (reported, no target) | | with early stopping on: 0.686 to 0.698 of the gated register clocks, 0.978 to 0.992 of the delay-line accesses, 11.49 to 11.80 mean iterations per row block; off: 0.705, 1.000 and 12 | `make tb-test BUILD_NAME=z160p12` | `9d4de30` |
+| Top-level tests with every checker bound | all pass | full build 31 of 31 (`9d4de30`), Z = 40 with 12 processors 186 of 186, receive-only 4 of 4, reduced build: the early-stopping entry passes (`23b52f2`), the four older entries were not run again | `make tb-test BUILD_NAME=...`, `make test` | `2efc567` |
+| Line and branch coverage, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 125 of 125 cover points hit | `make coverage` | `2efc567` |
+| Formal proofs | every proof passes | 14 of 14 proof tasks of the window schedule, the conveyor, slot ownership, block order and the processor gate enables, unbounded but for block order without the priming rule (88 cycles), and 4 of 4 simulator runs of their assertions | `make formal` | `2efc567` |
+| Mutants | none survives untested | 44 rows: 39 killed, 5 proved equivalent, none survives or is waived | `make mutants` | `2efc567` |
+| CI run on two cores | half an hour, at most one hour | not measured for this release: a clean-clone run held to two cores was cut short by a full disk. The checks of `2efc567` took 7,398 s of processor time, so a two-core run is expected near 3,700 s, above the limit (Known Issues). Release 1.1 took 2,461 s on `a4b872e` | `.ci/run` under `taskset -c 0,1` | `2efc567` |
+| CI run on eight cores | | 1,407 s, every check passed (268 checks, 7,398 s of processor time), with another test build running beside it | `.ci/run` | `2efc567` |
+| Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays | `make model` | `638298d` |
+| Largest unit of the reduced build, and timing | at most 400,000 cells, no negative slack at 384 MHz | 359,773 cells (check processors 1 and 2, with 11 clock gates each), worst slack 4.9 ps, with the reduced top synthesized at the highest effort (commit `03942c4`) | `make synth-units` | `648acac` |
+| Full build size and timing | `make synth` completes at 384 MHz | 21,565,303 cells as a sum of unit runs, worst slack 2.8 ps | `make synth` | `648acac` |
+| Layout of the reduced build | every unit closes at WC and BC | in one `make pnr` run 9 of 10 units close: every net routed, no DRC, slew or capacitance violation, no negative slack, clock gating checks met, every routed netlist proved equal. `scw_txfrm` missed BC hold by 6.50 ps there and closes at 14.68 ps in a unit run with a layout setting of commit `e48910f` | `make pnr`, `make pnr-unit-scw_txfrm` | `648acac` |
+| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X (1,448,003 cells with 31 clock gates in the run on `648acac`) | `make pnr-netlist` | `2efc567` |
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
 unproved property and missing part, and each document of the datasheet says
