@@ -66,8 +66,9 @@ it is by design. An open item is still to be closed.
        a full disk. A clean-clone run of ``2efc567`` on eight cores passed
        every check in 1,407 s.
      - The two top-level bench builds take 1,137 s and 1,084 s of processor
-       time, most of it in the simulator's conversion of the gated
-       processors, and the early-stopping entries, the activity monitor and
+       time (the conversion alone took 503 s of one core in one build; its
+       growth since release 1.1 was not traced), and the early-stopping
+       entries, the activity monitor and
        eight mutant rows add the rest. The aim of 1,800 s was already missed.
    * - 6
      - Open
