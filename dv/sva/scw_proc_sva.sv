@@ -190,14 +190,8 @@ module scw_proc_sva
   a_phase_range :
   assert property (@(posedge clk) disable iff (rst) rd_valid |-> rd_phase < PHASE_W'(NUM_PHASES));
 
-  // A flush on loss of lock clears the record at once and may cut a slot
-  // short, so the read may stop in any phase but never skips one.
-  a_phase_step :
-  assert property (@(posedge clk) disable iff (rst)
-      rd_valid && rd_phase != PHASE_W'(LAST_PHASE) |=> !rd_valid || rd_phase == $past(
-      rd_phase
-  ) + 1'b1);
-
+  // The step within a slot is checked by scw_proc_read_sva, which also sees
+  // the flush that may cut a slot short.
   a_slot_wrap :
   assert property (@(posedge clk) disable iff (rst)
       rd_valid && rd_phase == PHASE_W'(LAST_PHASE) |=> !rd_valid || rd_phase == '0);
@@ -424,4 +418,52 @@ bind scw_proc scw_proc_sva #(
     .out_load   (out_load),
     .link_load  (link_load),
     .line_enable({link_read, link_write, line_read, new_write, old_write})
+);
+
+// ============================================================================
+// Read port as seen with the window flush
+// ============================================================================
+// The processor has no flush port, so its read schedule is checked where
+// the window memory drives the read ports and takes the flush.
+/* verilator lint_off DECLFILENAME */
+module scw_proc_read_sva
+  import scw_pkg::*;
+(
+    input logic               clk,
+    input logic               rst,
+    input logic               flush,
+    input logic               rd_valid[N_PROC],
+    input logic [PHASE_W-1:0] rd_phase[N_PROC]
+);
+
+  localparam int LAST_PHASE = NUM_PHASES - 1;
+
+  for (genvar i = 0; i < N_PROC; i++) begin : g_proc
+    logic               valid;
+    logic [PHASE_W-1:0] phase;
+
+    assign valid = rd_valid[i];
+    assign phase = rd_phase[i];
+
+    // A read runs to its last phase unless a flush clears its record
+    a_phase_step :
+    assert property (@(posedge clk) disable iff (rst)
+        valid && phase != PHASE_W'(LAST_PHASE) && !flush |=> valid && phase == $past(phase) + 1'b1);
+
+    a_flush_ends_read :
+    assert property (@(posedge clk) disable iff (rst) flush |=> !valid);
+
+    c_flush_cut :
+    cover property (@(posedge clk) disable iff (rst) valid && phase != PHASE_W'(LAST_PHASE) && flush);
+  end
+
+endmodule
+/* verilator lint_on DECLFILENAME */
+
+bind scw_dec scw_proc_read_sva u_proc_read_sva (
+    .clk     (clk),
+    .rst     (rst),
+    .flush   (entry.flush),
+    .rd_valid(rd_valid),
+    .rd_phase(rd_phase)
 );
