@@ -28,7 +28,7 @@ module scw_enc_sva
     input logic        [ MAX_MEMORY:0][MAX_ROWS-1:0][Z-1:0] acc,
     input logic                                             clear_all,
     input logic                                             solve_go,
-    input logic        [          3:0]                      solve_stage,
+    input logic        [          2:0]                      solve_stage,
     input logic        [          1:0]                      solve_row_block,
     input logic        [ FB_LANES-1:0]                      fb_en,
     input logic        [ FB_LANES-1:0][         1:0]        fb_acc
@@ -238,7 +238,7 @@ module scw_enc_sva
   // One solve per slot
   // --------------------------------------------------------------------------
   a_solve_free :
-  assert property (@(posedge clk) disable iff (rst) solve_go |-> solve_stage[2:0] == '0);
+  assert property (@(posedge clk) disable iff (rst) solve_go |-> solve_stage == '0);
 
   // --------------------------------------------------------------------------
   // Fixed latency
@@ -284,7 +284,7 @@ bind scw_enc scw_enc_sva u_enc_sva (
     .acc            (acc),
     .clear_all      (clear_all),
     .solve_go       (solve_go),
-    .solve_stage    (u_solve.stage),
+    .solve_stage    (u_solve.stage[2:0]),
     .solve_row_block(u_solve.row_block_q),
     .fb_en          (fb_en),
     .fb_acc         (fb_acc)

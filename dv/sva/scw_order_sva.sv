@@ -8,18 +8,18 @@ module scw_order_sva
     parameter int LEAVE_BOUND    = 31,
     parameter int SLOT_END_DELAY = 26
 ) (
-    input logic                     clk,
-    input logic                     rst,
-    input logic                     clear,
-    input logic     [          2:0] rows0,
-    input logic     [          2:0] rows1,
-    input logic                     exit_valid,
-    input logic     [  PHASE_W-1:0] exit_phase,
-    input pos_tag_t                 exit_tag,
-    input logic     [WORD_BITS-1:0] exit_hard,
-    input logic     [WORD_BITS-1:0] exit_zero,
-    input logic                     tvalid,
-    input logic     [ CLIENT_W-1:0] tdata
+    input logic                      clk,
+    input logic                      rst,
+    input logic                      clear,
+    input logic     [           2:0] rows0,
+    input logic     [           2:0] rows1,
+    input logic                      exit_valid,
+    input logic     [   PHASE_W-1:0] exit_phase,
+    input pos_tag_t                  exit_tag,
+    input logic     [ WORD_BITS-1:0] exit_hard,
+    input logic     [MAX_BLOCKS-1:0] exit_map_zero,
+    input logic                      tvalid,
+    input logic     [  CLIENT_W-1:0] tdata
 );
 
   localparam int LAST_PHASE = NUM_PHASES - 1;
@@ -71,12 +71,12 @@ module scw_order_sva
     calm_q  <= (rst || clear || !stepped) ? 0 : calm_q + 1;
   end
 
-  function automatic logic follows(pos_tag_t prev, pos_tag_t next);
-    if (int'(prev.pos) == POS_PER_FRAME - 1)
-      return next.pos == '0 && next.frame_idx == prev.frame_idx + 1'b1;
-    return next.pos == prev.pos + 1'b1 && next.frame_idx == prev.frame_idx
-        && next.slot == prev.slot && next.deliver == prev.deliver;
-  endfunction
+  logic follows;
+
+  assign follows = (int'(tag_q.pos) == POS_PER_FRAME - 1)
+      ? exit_tag.pos == '0 && exit_tag.frame_idx == tag_q.frame_idx + 1'b1
+      : exit_tag.pos == tag_q.pos + 1'b1 && exit_tag.frame_idx == tag_q.frame_idx
+        && exit_tag.slot == tag_q.slot && exit_tag.deliver == tag_q.deliver;
 
   a_exit_valid_tag :
   assert property (exit_valid == exit_tag.valid);
@@ -94,12 +94,12 @@ module scw_order_sva
   assert property (word_q && !clear && int'(phase_q) != LAST_PHASE |-> exit_valid && exit_tag == tag_q);
   a_exit_frame_order :
   assert property (word_q && !clear && int'(phase_q) == LAST_PHASE
-                   && int'(tag_q.pos) != POS_PER_FRAME - 1 |-> exit_valid && follows(tag_q, exit_tag));
+                   && int'(tag_q.pos) != POS_PER_FRAME - 1 |-> exit_valid && follows);
   a_exit_rows_held :
   assert property (word && !(exit_phase == '0 && exit_tag.pos == '0)
                    |-> (exit_tag.slot ? rows1 : rows0) == frame_rows_q);
   a_exit_next_frame :
-  assert property (word_q && int'(phase_q) == LAST_PHASE && exit_valid |-> follows(tag_q, exit_tag));
+  assert property (word_q && int'(phase_q) == LAST_PHASE && exit_valid |-> follows);
 
   // ==========================================================================
   // Expected blocks
@@ -108,7 +108,7 @@ module scw_order_sva
   // the queue once its last bit has left the window, if the valid map selects
   // it in a delivered frame.
   expected_t              expected       [$];
-  logic [   CLIENT_W-1:0] gather;
+  logic [   CLIENT_W-1:0] gather_q;
   logic [ MAX_BLOCKS-1:0] frame_map_q;
   int                     base_q;
   longint                 cycle;
@@ -117,15 +117,15 @@ module scw_order_sva
   longint                 expected_done;
   longint                 expected_due;
   longint                 expected_wait;
-  longint                 last_slot_end;
-  int                     slot_rank;
+  longint                 last_slot_end_q;
+  int                     slot_rank_q;
   int                     checked_count;
   int                     dropped_count;
 
   initial begin
     cycle         = 0;
-    last_slot_end = -1;
-    slot_rank     = 0;
+    last_slot_end_q = -1;
+    slot_rank_q     = 0;
     checked_count = 0;
     dropped_count = 0;
   end
@@ -142,6 +142,9 @@ module scw_order_sva
     logic frame_start;
     int base;
     int cols;
+    logic [CLIENT_W-1:0] gather;
+    longint last_slot_end;
+    int slot_rank;
 
     cycle <= cycle + 1;
 
@@ -155,11 +158,15 @@ module scw_order_sva
     frame_start = word && exit_phase == '0 && exit_tag.pos == '0;
     frame_rows  = frame_start ? (exit_tag.slot ? rows1 : rows0) : frame_rows_q;
     frame_slots = (frame_rows == 3'(MIN_ROWS)) ? BLOCK_IDX_W'(SLOTS_R3) : BLOCK_IDX_W'(SLOTS_R4);
-    frame_map   = frame_start ? exit_hard[OH_MAP_LSB+:MAX_BLOCKS] | exit_zero[OH_MAP_LSB+:MAX_BLOCKS]
+    frame_map   = frame_start ? exit_hard[OH_MAP_LSB+:MAX_BLOCKS] | exit_map_zero
                               : frame_map_q;
     base        = frame_start ? 0 : base_q;
     cols        = NUM_COLS - int'(frame_rows) - GROUP_COLS * int'(exit_phase);
     cols        = (cols < 0) ? 0 : (cols > GROUP_COLS) ? GROUP_COLS : cols;
+
+    gather        = gather_q;
+    last_slot_end = last_slot_end_q;
+    slot_rank     = slot_rank_q;
 
     if (word) begin
       for (int i = 0; i < cols * Z; i++) begin
@@ -174,10 +181,14 @@ module scw_order_sva
           if (bit_idx == CLIENT_W - 1 && exit_tag.deliver && block < int'(frame_slots)
               && frame_map[block]) begin
             longint slot_end;
-            slot_end      = cycle + LAST_PHASE - int'(exit_phase);
+            slot_end      = cycle + longint'(LAST_PHASE) - longint'(exit_phase);
             slot_rank     = (slot_end == last_slot_end) ? slot_rank + 1 : 0;
             last_slot_end = slot_end;
-            expected.push_back('{data: gather, done: cycle, due: slot_end + SLOT_END_DELAY + slot_rank});
+            expected.push_back('{
+                data: gather,
+                done: cycle,
+                due: slot_end + longint'(SLOT_END_DELAY) + longint'(slot_rank)
+            });
           end
         end
       end
@@ -185,6 +196,9 @@ module scw_order_sva
       frame_map_q  <= frame_map;
       base_q       <= base + cols * Z;
     end
+    gather_q        <= gather;
+    last_slot_end_q <= last_slot_end;
+    slot_rank_q     <= slot_rank;
 
     expected_valid <= expected.size() != 0;
     expected_data  <= (expected.size() != 0) ? expected[0].data : '0;
@@ -203,7 +217,7 @@ module scw_order_sva
   a_block_in_order :
   assert property (tvalid |-> tdata == expected_data);
   a_block_in_time :
-  assert property (expected_valid |-> expected_wait <= LEAVE_BOUND);
+  assert property (expected_valid |-> expected_wait <= longint'(LEAVE_BOUND));
   // The first block that ends in an exit slot leaves SLOT_END_DELAY cycles
   // after the slot's last cycle, and each further one a cycle later.
   a_block_slot_time :
@@ -217,16 +231,16 @@ module scw_order_sva
 endmodule
 
 bind scw_ohp scw_order_sva u_order_sva (
-    .clk       (clk),
-    .rst       (rst),
-    .clear     (arm.clear),
-    .rows0     (cfg.prof[0].rows),
-    .rows1     (cfg.prof[1].rows),
-    .exit_valid(exitp.valid),
-    .exit_phase(exitp.phase),
-    .exit_tag  (exitp.tag),
-    .exit_hard (exitp.hard),
-    .exit_zero (exitp.zero),
-    .tvalid    (m_axis.tvalid),
-    .tdata     (m_axis.tdata)
+    .clk          (clk),
+    .rst          (rst),
+    .clear        (arm.clear),
+    .rows0        (cfg.prof[0].rows),
+    .rows1        (cfg.prof[1].rows),
+    .exit_valid   (exitp.valid),
+    .exit_phase   (exitp.phase),
+    .exit_tag     (exitp.tag),
+    .exit_hard    (exitp.hard),
+    .exit_map_zero(exitp.zero[OH_MAP_LSB+:MAX_BLOCKS]),
+    .tvalid       (m_axis.tvalid),
+    .tdata        (m_axis.tdata)
 );

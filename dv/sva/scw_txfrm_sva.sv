@@ -77,8 +77,14 @@ module scw_txfrm_sva
   assert property (@(posedge clk) disable iff (rst)
       frame_start |-> ##TX_MAP_LEAD tx_valid && tx_first);
 
+  // A shift line stands in for $past, whose 48-cycle delay the simulator
+  // builds far more slowly
+  logic [TX_MAP_LEAD:1] start_line;
+
+  always_ff @(posedge clk) start_line <= {start_line[TX_MAP_LEAD-1:1], frame_start};
+
   a_first_word :
-  assert property (@(posedge clk) disable iff (rst) tx_first |-> $past(frame_start, TX_MAP_LEAD));
+  assert property (@(posedge clk) disable iff (rst) tx_first |-> start_line[TX_MAP_LEAD]);
 
   a_valid_steady :
   assert property (@(posedge clk) disable iff (rst) tx_valid |=> tx_valid);

@@ -32,6 +32,16 @@ module scw_window_sva
     rb_desc_t desc;
   } record_t;
 
+  // Fields of the last entered tag that the entry checks compare
+  typedef struct packed {
+    logic                   valid;
+    logic                   slot;
+    logic                   term;
+    logic [MEM_W-1:0]       memory;
+    logic [FRAME_IDX_W-1:0] frame_idx;
+    logic [POS_W-1:0]       pos;
+  } last_tag_t;
+
   default clocking cb @(posedge clk);
   endclocking
 
@@ -70,7 +80,7 @@ module scw_window_sva
   record_t               entering;
   record_t               window_q [WINDOW];
   record_t               leaving;
-  record_t               last_q;
+  last_tag_t             last_q;
   logic    [        1:0] held;
   logic    [        1:0] held_q;
   logic                  chain_q;
@@ -92,7 +102,14 @@ module scw_window_sva
     end else if (slot_end) begin
       window_q[0] <= entering;
       for (int b = 1; b < WINDOW; b++) window_q[b] <= window_q[b-1];
-      last_q <= entering;
+      last_q <= '{
+          valid: entry_tag.valid,
+          slot: entry_tag.slot,
+          term: entry_tag.term,
+          memory: entry_tag.memory,
+          frame_idx: entry_tag.frame_idx,
+          pos: entry_tag.pos
+      };
     end
   end
 
@@ -112,7 +129,7 @@ module scw_window_sva
     else if (slot_end && entry_tag.valid && entry_tag.pos == '0) chain_q <= entry_tag.chain_start;
   end
 
-  assign same_frame  = entry_tag.valid && last_q.tag.valid && entry_tag.pos != '0;
+  assign same_frame  = entry_tag.valid && last_q.valid && entry_tag.pos != '0;
   assign chain_frame = (entry_tag.pos == '0) ? entry_tag.chain_start : chain_q;
 
   // Cycles left of the hold after the last exit word of a slot
@@ -125,11 +142,11 @@ module scw_window_sva
     end
   end
 
-  function automatic logic follows(pos_tag_t prev, pos_tag_t next);
-    if (int'(prev.pos) == POS_PER_FRAME - 1)
-      return next.pos == '0 && next.frame_idx == prev.frame_idx + 1'b1;
-    return next.pos == prev.pos + 1'b1 && next.frame_idx == prev.frame_idx;
-  endfunction
+  logic follows;
+
+  assign follows = (int'(last_q.pos) == POS_PER_FRAME - 1)
+      ? entry_tag.pos == '0 && entry_tag.frame_idx == last_q.frame_idx + 1'b1
+      : entry_tag.pos == last_q.pos + 1'b1 && entry_tag.frame_idx == last_q.frame_idx;
 
   // ==========================================================================
   // Exit
@@ -178,22 +195,22 @@ module scw_window_sva
   assert property (ready && entry_desc.valid |-> entry_desc.skip == (!entry_tag.deliver
                    && int'(entry_tag.pos) < int'(entry_tag.memory)));
   a_entry_frame_memory :
-  assert property (ready && slot_end && same_frame |-> entry_tag.memory == last_q.tag.memory);
+  assert property (ready && slot_end && same_frame |-> entry_tag.memory == last_q.memory);
   a_entry_term_span :
   assert property (ready && slot_end && same_frame
                    && int'(entry_tag.pos) > POS_PER_FRAME - int'(entry_tag.memory)
-                   |-> entry_tag.term == last_q.tag.term);
+                   |-> entry_tag.term == last_q.term);
   a_entry_masks :
   assert property (ready && slot_end && entry_desc.valid && (entry_tag.pos == '0 || same_frame)
                    |-> entry_desc.mask_b1 == (chain_frame && int'(entry_tag.pos) < 1)
                    && entry_desc.mask_b2 == (chain_frame && int'(entry_tag.pos) < 2)
                    && entry_desc.mask_b3 == (chain_frame && int'(entry_tag.pos) < 3));
   a_entry_order :
-  assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid
-                   |-> follows(last_q.tag, entry_tag));
+  assert property (ready && slot_end && entry_tag.valid && last_q.valid
+                   |-> follows);
   a_entry_frame_slot :
-  assert property (ready && slot_end && entry_tag.valid && last_q.tag.valid && entry_tag.pos != '0
-                   |-> entry_tag.slot == last_q.tag.slot);
+  assert property (ready && slot_end && entry_tag.valid && last_q.valid && entry_tag.pos != '0
+                   |-> entry_tag.slot == last_q.slot);
 
   // ==========================================================================
   // Slot ownership
