@@ -71,6 +71,8 @@ $(TB_BIN): $(TB_SV) $(wildcard $(TB_DIR)/*.svh) $(TB_C) $(TB_FILES) $(TB_SVA) $(
 	$(VERILATOR) $(TB_VFLAGS) $(TB_DEFS) --Mdir $(TB_OUT)/obj -o Vtb_top \
 	  -f $(TB_FILES) $(TB_SVA) $(TB_SV) $(abspath $(TB_C)) > $(TB_OUT)/build.log 2>&1 || \
 	  { grep -A3 "%Error" $(TB_OUT)/build.log | head -n 40; exit 1; }
+	@! grep -E "^%Warning.*$(SVA_DIR)/" $(TB_OUT)/build.log || \
+	  { echo "tb: checker warnings, see $(TB_OUT)/build.log"; rm -f $@; exit 1; }
 	@! grep -E "^%Warning.*dv/tb/" $(TB_OUT)/build.log || \
 	  { echo "tb: testbench warnings, see $(TB_OUT)/build.log"; rm -f $@; exit 1; }
 
