@@ -441,17 +441,27 @@ module scw_proc_read_sva
   for (genvar i = 0; i < N_PROC; i++) begin : g_proc
     logic               valid;
     logic [PHASE_W-1:0] phase;
+    logic               step_due;
+    logic [PHASE_W-1:0] phase_due;
+    logic               flush_q;
 
     assign valid = rd_valid[i];
     assign phase = rd_phase[i];
 
+    // The previous phase is kept in registers, because the simulator
+    // evaluated $past wrongly inside this loop.
+    always_ff @(posedge clk) begin
+      step_due  <= !rst && valid && phase != PHASE_W'(LAST_PHASE) && !flush;
+      phase_due <= phase + 1'b1;
+      flush_q   <= !rst && flush;
+    end
+
     // A read runs to its last phase unless a flush clears its record
     a_phase_step :
-    assert property (@(posedge clk) disable iff (rst)
-        valid && phase != PHASE_W'(LAST_PHASE) && !flush |=> valid && phase == $past(phase) + 1'b1);
+    assert property (@(posedge clk) disable iff (rst) step_due |-> valid && phase == phase_due);
 
     a_flush_ends_read :
-    assert property (@(posedge clk) disable iff (rst) flush |=> !valid);
+    assert property (@(posedge clk) disable iff (rst) flush_q |-> !valid);
 
     c_flush_cut :
     cover property (@(posedge clk) disable iff (rst) valid && phase != PHASE_W'(LAST_PHASE) && flush);
