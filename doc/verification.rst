@@ -93,26 +93,64 @@ refused with ``ERR.SLOT_IN_USE``, and a ``STATUS`` read after each must show
 ``RX_ARMED`` and the slot in ``RX_IN_USE``. A load with its setup cycle in the
 cycle before the vote must be accepted, and its 30 busy cycles end long
 before the target frame enters. In every entry the switch must then complete
-with no block lost and every block equal to the model. The entries are listed
-below.
+with no block lost and every block equal to the model.
 
-=========================  ===================================================
-Entry                      Case
-=========================  ===================================================
-``arm_hold_write``         Slot writes from the vote cycle on, memory 2 target
-``arm_hold_write_m3``      Slot writes from the vote cycle on, memory 3 target
-``arm_hold_load``          Load commands from the vote cycle on, memory 2 target
-``arm_hold_load_m3``       Load commands from the vote cycle on, memory 3 target
-``arm_hold_before``        One load in the cycle before the vote, memory 2 target
-``arm_hold_before_m3``     One load in the cycle before the vote, memory 3 target
-=========================  ===================================================
+A slot write in the cycle before the vote must be accepted and leaves the
+target slot invalid. A ``STATUS`` read after the vote must show the arm, the
+slot in ``RX_IN_USE`` and its valid bit clear. A load three cycles after the
+vote and a slot write in the arrival cycle must be refused, and the target
+frame must enter invalid and set ``ERR.RX_SLOT_INV``. The far end then
+returns to slot 0, and a load of slot 1 three frames later must be accepted.
+
+The ``arm_release`` entries clear an arm while it still waits in the
+deframer. For a loss of lock the line drops out from word 0 of the frame
+after the third announcing frame, so lock drops at the fourth missed
+alignment word. L + 7, the first free cycle, then falls two cycles after the
+vote and 11 cycles before the arrival at 12 processors. For an RX reset the
+access cycle of the ``CTRL`` write is the vote cycle, so the first free cycle
+is again two cycles after the vote. A slot write in the last held cycle must
+be refused, and one in the first free cycle, or two cycles after a refused
+one, must be accepted. The model's arm must hold from the vote cycle up to the
+last held cycle and no longer, so a run in which the release falls elsewhere
+fails. Only the arm can hold the target slot, so its ``RX_IN_USE`` bit must
+equal ``RX_ARMED`` in every read around the release, including the reads
+after a flush, where the model leaves the bit open. The slot is then loaded
+again, and the receive path must relock and run on it.
+
+The entries are listed below.
+
+==============================  =================================================================
+Entry                           Case
+==============================  =================================================================
+``arm_hold_write``              Slot writes from the vote cycle on, memory 2 target
+``arm_hold_write_m3``           Slot writes from the vote cycle on, memory 3 target
+``arm_hold_load``               Load commands from the vote cycle on, memory 2 target
+``arm_hold_load_m3``            Load commands from the vote cycle on, memory 3 target
+``arm_hold_before``             One load in the cycle before the vote, memory 2 target
+``arm_hold_before_m3``          One load in the cycle before the vote, memory 3 target
+``arm_hold_write_before``       One slot write in the cycle before the vote, memory 2 target
+``arm_hold_write_before_m3``    One slot write in the cycle before the vote, memory 3 target
+``arm_release_loss_held``       Loss of lock, slot write in the last held cycle, memory 2 target
+``arm_release_loss_after``      Loss of lock, slot write in the first free cycle, memory 2 target
+``arm_release_loss_m3``         Loss of lock, slot write in the first free cycle, memory 3 target
+``arm_release_reset_held``      RX reset, slot write in the last held cycle, memory 2 target
+``arm_release_reset_after``     RX reset, slot write in the first free cycle, memory 2 target
+``arm_release_reset_m3``        RX reset, slot write in the last held cycle, memory 3 target
+==============================  =================================================================
 
 All six entries pass (``make tb-test BUILD_NAME=z40p12 TESTS="arm_hold_write
 arm_hold_write_m3 arm_hold_load arm_hold_load_m3 arm_hold_before
 arm_hold_before_m3"``). On the RTL before the hold, the four entries with
 writes or loads from the vote cycle on fail, because every one of them is
-accepted, and the two ``arm_hold_before`` entries pass. A slot write in the
-cycle before the vote, which leaves the target slot invalid, is not run.
+accepted, and the two ``arm_hold_before`` entries pass.
+
+The eight ``arm_hold_write_before`` and ``arm_release`` entries pass, and the
+six older entries still pass on the same build. The model's arm ended in the
+planned cycle in every ``arm_release`` run (vote in cycle 1712 under memory
+2 and 2288 under memory 3, first free cycle two cycles later, arrival 13
+cycles after the vote). At 3 processors the fourth missed alignment word
+after a gap comes after the arm reaches window entry, so no line gap puts a
+loss of lock in the wait, and the entries run only at 12 processors.
 
 1.2 Block scoreboard
 --------------------
@@ -648,12 +686,20 @@ Cover group          Bins
 ===================  ===================================================================
 ``memory_cover``     Rate 5/6 and 7/8 against memory 2 and 3, crossed, sampled at every
                      frame start on ``tx_data`` and every ``STATUS`` read with ``RX_RUN``
-``tx_switch_cover``  Memory of the old and new TX chain, 2 to 2, 2 to 3, 3 to 2 and 3 to
-                     3, sampled when the slot of a frame on ``tx_data`` differs from the
-                     frame before it without a TX reset between them
-``rx_switch_cover``  The same four directions for the receive path, sampled when two
-                     ``STATUS`` reads in lock show a change of ``RX_SLOT``
+``tx_switch_cover``  Memory of the old and new TX chain (``tx_m2_to_m2``, ``tx_m2_to_m3``,
+                     ``tx_m3_to_m2`` and ``tx_m3_to_m3``), sampled when the slot of a frame
+                     on ``tx_data`` differs from the frame before it without a TX reset
+                     between them
+``rx_switch_cover``  The same four directions for the receive path (``rx_m2_to_m2`` to
+                     ``rx_m3_to_m3``), sampled when two ``STATUS`` reads in lock show a
+                     change of ``RX_SLOT``
 ===================  ===================================================================
+
+The coverage report adds the counts of bins that carry the same name, so the
+two switch groups are separate cover groups with bin names of their own.
+Every bin of both groups was hit in the coverage files of ``switch``,
+``switch_m2_m3_min``, ``switch_m3_m3`` and the 14 ``arm_*`` entries. The
+whole ``make coverage`` was not run with the two groups.
 
 The saturation of the window memory's two-delta tap cannot be seen at the
 ports, so it is counted in the window unit bench (``dv/unit/wmem``). Its
@@ -709,21 +755,267 @@ The following are not run or not checked:
   could cover while an allowance is open, and it counts a missing block as
   lost when the model has no trust verdict for its frame, as in a frame cut
   by a loss of lock or an RX reset (section 1.2).
-- No top-level test makes a slot write, rather than a load command, in the
-  cycle before a vote, and none has a voted arm waiting for window entry
-  when lock is lost or an RX reset starts. The release of such an arm is
-  checked by the deframer bench.
 - A Verilator warning in a checker file of ``dv/sva`` does not fail a
   top-level build, as one in a testbench file does. The builds give about
   20 such warnings (widths, unused signals, a blocking assignment and one
   long ``$past``), which were not cleared.
 - The two-delta tap saturation is counted in the window unit bench only, not
   at the top level (section 5).
-- ``tx_switch_cover`` and ``rx_switch_cover`` are two instances of one cover
-  group, and the simulator names their bins alike, so the coverage report
-  sums the two. A direction reached by one path alone shows as hit for both.
+- No early-stopping entry runs at full size. ``rxonly_e2e_stop`` and
+  ``stop_e2e_z40p3`` were not run for the results of section 7.4, and
+  ``make coverage`` was not run with the early-stopping cover groups. Their
+  bins were checked in the coverage file of ``stop_gate_toggle`` and, for
+  ``stop_cover``, in the stop counts that every test log prints.
+- The testbench does not measure the fraction of register clocks or of
+  delay-line accesses that early stopping saves. It sees the gates only
+  through values that must not change.
 - The block order at the deframer is proved without bound at Z = 40 only,
   where no two blocks end in one position, and to 84 cycles from reset at
   Z = 160 outside CI. The time a slot stays in receive use after its last
   exit word is proved the same way for the deframer's part, and is checked
   by an assertion in simulation, not proved, for the window memory's part.
+
+7 Early Stopping
+================
+
+Early stopping is checked at the top level against the model's stop rule
+(Functional Specification, section 5.9). Every accepted ``DEC`` write passes
+``EARLY_STOP`` to the model with ``ITERS`` and ``OFFSET``, tagged by the entry
+rule of the Interface Specification (section 2.2), and a refused write passes
+nothing. Every client block, marker, counter word and histogram bin read
+after a snapshot is compared with the model as in the other tests, ``UPDATES``
+(``CNT[14]``) included. Three test list arguments run any traffic test with
+the new controls:
+
+* ``+early_stop=1`` sets ``EARLY_STOP`` after every block reset, so the test
+  runs with stopping on from its first position.
+* ``+gate_open=1`` keeps ``CTRL.GATE_OPEN`` set in every ``CTRL`` write of the
+  test.
+* ``+scan_en=1`` holds ``scan_en`` high from the first cycle. Otherwise the
+  testbench drives it low.
+
+7.1 Checks
+----------
+
+Besides the model comparison, the testbench applies the rules below, which
+follow from the specifications alone.
+
+==============================  ============================================================
+Check                           Rule
+==============================  ============================================================
+``UPDATES`` bound               Every row block that the histogram counts adds 1 to N_PROC
+                                updates, so ``UPDATES`` of a snapshot lies between the sum
+                                of its bins and N_PROC times that sum
+Stop at processor 0             The model never stops a row block at processor 0
+Stopping off                    A model that never received ``EARLY_STOP`` set stops no
+                                row block
+Stopping tested                 A test that set ``EARLY_STOP`` and fed more than four
+                                frames must see the model stop at least one row block
+Reset values                    ``DEC`` reads its reset value after ``rst_n`` and keeps
+                                ``EARLY_STOP`` through an RX reset, in the reset tests run
+                                with ``+early_stop=1``
+==============================  ============================================================
+
+The model reports how many counted row blocks it stopped at each
+processor, and the totals of reads and updates. Every test prints them in
+its log (``stop:`` lines).
+
+7.2 Entries
+-----------
+
+The entries run at Z = 40 with 12 processors, except ``rxonly_e2e_stop``,
+which runs in the receive-only build, and ``stop_e2e_z40p3``. They are
+listed in the table below.
+
+=============================  ===================================================================
+Entry                          Case
+=============================  ===================================================================
+``stop_e2e_*``                 Traffic with stopping on under the four reference profiles with
+                               12 and 6 iterations at 4.0 or 4.4 dB, and with 2 iterations at
+                               8.0 dB, where processor 0 finds enough row blocks satisfied for
+                               processor 1 to stop them
+``stop_toggle``                ``EARLY_STOP`` turned on, off and on again with the window full,
+                               five frames apart, on an error-free run
+``stop_toggle_fast_m3_78``     Sixteen changes of ``EARLY_STOP`` 1 to 40 cycles apart, so that
+                               neighbouring positions enter with different values
+``stop_gate_toggle``           Ten changes of ``EARLY_STOP`` at 6 iterations, each with a change
+                               of ``GATE_OPEN`` or of ``scan_en`` at any phase of a slot
+``stop_iter_change``,          ``ITERS`` lowered to 4 with the window full and raised again, and
+``stop_iter_change_m3_78``,    the sweep from 1 to 12 and back, with stopping on
+``stop_iter_sweep_m3``
+``stop_switch_min``,           Three switches at the minimum spacing with a 200 Gb/s client,
+``stop_switch_m2_m3_min``,     between the rates of memory 2 and between the memories
+``stop_switch_m3_m2_min_78``
+``stop_zero_burst_pos0``,      Zero LLRs over the whole of position 0, and of position 3 under
+``stop_zero_burst_m3_pos3``    memory 3
+``stop_relock``,               A slip of one line bit, the loss of lock and the relock with its
+``stop_relock_m3_78``          priming frame
+``stop_switch_lost_lock``      Lock lost by a gap of five frames during a switch countdown
+``stop_reset_rst_n``,          ``rst_n``, TX reset and RX reset alone in mid-traffic, each with
+``stop_reset_tx``,             an access in the first cycle after the reset (sections 4.3 and 4.4
+``stop_reset_rx``              of the Interface Specification)
+``stop_gate_open``             Traffic at 6 iterations with ``GATE_OPEN`` set
+``stop_scan_en``               Traffic at 6 iterations with ``scan_en`` held high
+``stop_snapshots``,            Twelve snapshots at random spacing, half of them clearing, with
+``stop_snapshots_m3_78``       ``EARLY_STOP`` and ``ITERS`` moved between some of them
+``regs_stop``                  Reset values of ``DEC``, ``CTRL`` and ``CNT[14]``, a ``DEC`` read
+                               in the first cycle after each ``rst_n``, byte strobes on
+                               ``EARLY_STOP`` and ``GATE_OPEN``, refused ``DEC`` writes that
+                               keep ``EARLY_STOP``, both fields kept through path resets, and
+                               ``CNT[14]`` read-only with the next address unlisted
+``random_ops_stop``            The random test with ``EARLY_STOP`` drawn in every ``DEC`` write
+``rxonly_e2e_stop``            Receive-only build with stopping on and two switches of the far end
+``stop_e2e_z40p3``             Reduced build (3 processors) with stopping on, run only when named
+=============================  ===================================================================
+
+7.3 Cover points
+----------------
+
+The cover groups of early stopping are listed below. Processor 0 never
+stops a row block, so it has no bin.
+
+=======================  ===================================================================
+Cover group              Bins
+=======================  ===================================================================
+``stop_cover``           Processors 1 to N_PROC - 1, each hit when the model has stopped a
+                         counted row block there, read at the end of the test and before
+                         the model is renewed after ``rst_n``. The simulator names the
+                         bins by index, so ``stop[k]`` is processor k + 1
+``stop_change_cover``    ``EARLY_STOP`` turned on and turned off by an accepted ``DEC`` write
+                         within 16 cycles of a ``STATUS`` read in lock with ``RX_RUN``
+``gate_forced_cover``    The first cycle in which ``GATE_OPEN``, or ``scan_en``, holds the
+                         gates open while the receive path is enabled and out of reset
+=======================  ===================================================================
+
+7.4 Results
+-----------
+
+Every entry of section 7.2 that runs at Z = 40 with 12 processors passes
+(``make tb-test BUILD_NAME=z40p12``), 35 entries, and so do the 143 older
+entries of that build, run on the same tree with early stopping off. The model stopped row blocks at every
+processor from 1 to 11 over the list. At 4.0 and 4.4 dB with 12 iterations
+the stops spread over processors 4 to 11, and at 6.0 dB they fall mostly on
+processors 2 to 4. With 2 iterations at 6.0 dB the model stopped no row
+block, because processor 0 rarely finds a row block satisfied there, so the
+two-iteration entries run at 8.0 dB.
+
+The histogram alone does not show whether stopping is on, because a stopped
+row block keeps the bin of its lowest satisfying processor. ``UPDATES`` does.
+In one run the model received ``EARLY_STOP`` for a word far past the end of
+the test, after ``rst_n``, while the design stopped from the first position.
+Every block and every histogram bin still matched, and only ``UPDATES``
+differed (1,004 in the design against 3,426 in the model).
+
+8 Early Stopping at Full Size
+=============================
+
+The activity of the check processors is counted by a monitor that every
+top-level build compiles (``dv/tb/tb_activity.sv``). It is bound to every
+``scw_clkgate`` and every ``scw_ram_1r1w`` instance, and an instance counts
+for processor i when its hierarchy runs through the generate scope of that
+processor (``g_proc[i]``), so the RAMs of the window memory are left out. A
+gate passes the clock in a cycle when ``enable`` or ``test_enable`` is high at
+the rising edge. A delay line is read in a cycle when ``re`` is high and
+written when ``we`` is high. The full build holds 130 gates and 34 delay lines
+in its processors.
+
+The monitor counts nothing unless ``+activity_from`` is given. Its arguments
+are listed below.
+
+======================  ================================================================
+Argument                Meaning
+======================  ================================================================
+``+activity_from=N``    Counting starts N cycles after the first block leaves
+                        ``m_axis``, once the window is full
+``+activity_cycles=N``  Counting lasts N cycles. A run that ends sooner fails
+``+activity_list``      One line per gate and delay line with its counts
+======================  ================================================================
+
+At the end of a run the monitor prints the fraction of gate cycles in which a
+gate passed the clock and the fraction of port cycles in which a delay line
+was read or written, for each processor and for all twelve, as lines of the
+form ``activity: gate_clock_fraction=F delay_access_fraction=F``. It also
+prints the mean number of iterations per row block, which is UPDATES
+(``CNT[14]``) divided by the sum of the histogram bins, both read by the test
+after one snapshot. The ``perf`` test reads them after its last snapshot, so
+the mean covers every row block since reset. A run fails when counting never
+started, its window was cut short, no gate or delay line was found, or no
+snapshot was read whole.
+
+8.1 Entries
+-----------
+
+The full-size entries of early stopping are listed below. Every entry
+compares each client block and each counter word and histogram bin read
+after a snapshot with the model, and holds throughput to at least 0.98
+positions per slot and latency to 360 cycles, as the entries of release 1.1
+do.
+
+===============================  =============================================================
+Entry                            Case
+===============================  =============================================================
+``perf_es_full``,                Throughput and latency at 12 iterations with stopping on, on
+``perf_es_full_78``,             a clean line, profiles 0 to 3
+``perf_es_full_m3_*``
+``perf_switch_es_full``,         Switch at 6.0 dB with stopping on, memory 2 to 2, 2 to 3
+``perf_switch_es_full_m2_m3``,   and 3 to 2, error-free and with no block lost
+``perf_switch_es_full_m3_m2``
+``act_es_full_*``,               Activity at 6.0 dB with stopping on and off, profiles 0 to 3
+``act_full_*``
+``act_es_ber_full_*``,           Activity at the noise level of the accuracy measurement, with
+``act_ber_full_*``               stopping on and off, profiles 0 to 3
+===============================  =============================================================
+
+The activity entries count 1,152 cycles (16 frames) from one frame after the
+first delivery. The noise level of the accuracy measurement is the Eb/N0 at
+which the fixed-point decoder crosses post-FEC BER 1e-5 in the model's
+accuracy run (3.515, 3.884, 3.487 and 3.854 dB for profiles 0 to 3). Runs at
+that level are not error-free, so their marked blocks are compared with the
+model like the others, and no error-free check applies.
+
+8.2 Results
+-----------
+
+Every full-size entry passes on commit ``9d4de30``, the 23 entries of
+section 8.1 and the eight of release 1.1 (``make tb-test
+BUILD_NAME=z160p12``). Throughput and latency do not change with stopping
+on. The figures are listed below. In each activity row the four profiles are
+given in the order 0, 1, 2, 3.
+
+=====================================  ==============================  ===================================  =====================================  =========
+Figure                                 Condition                       Value                                Make target (``TESTS=``)               Commit
+=====================================  ==============================  ===================================  =====================================  =========
+Throughput at 12 iterations            Stopping on, clean line         0.9985, 1.0002, 0.9985, 1.0002       ``perf_es_full*``                      ``9d4de30``
+                                                                       positions per 6 cycles from
+                                                                       delivered blocks
+Latency, last LLR to last payload bit  Stopping on, clean line         297 cycles for each profile          ``perf_es_full*``                      ``9d4de30``
+Throughput across a switch             Stopping on, 6.0 dB             1.0000 positions per 6 cycles,       ``perf_switch_es_full*``               ``9d4de30``
+                                                                       memory 2 to 2, 2 to 3 and 3 to 2
+Latency across a switch                Stopping on, 6.0 dB             297 cycles in each run               ``perf_switch_es_full*``               ``9d4de30``
+Switch                                 Stopping on, 6.0 dB             No block marked or lost, every       ``perf_switch_es_full*``               ``9d4de30``
+                                                                       block equal to the model
+Gate clock fraction                    Stopping on, 6.0 dB             0.2294, 0.2380, 0.2296, 0.2295       ``act_es_full_*``                      ``9d4de30``
+Gate clock fraction                    Stopping off, 6.0 dB            0.7051 for each profile              ``act_full_*``                         ``9d4de30``
+Gate clock fraction                    Stopping on, BER 1e-5 level     0.6857, 0.6871, 0.6976, 0.6966       ``act_es_ber_full_*``                  ``9d4de30``
+Gate clock fraction                    Stopping off, BER 1e-5 level    0.7051 for each profile              ``act_ber_full_*``                     ``9d4de30``
+Delay-line access fraction             Stopping on, 6.0 dB             0.3069, 0.3197, 0.3070, 0.3070       ``act_es_full_*``                      ``9d4de30``
+Delay-line access fraction             Stopping off, 6.0 dB            1.0000 for each profile              ``act_full_*``                         ``9d4de30``
+Delay-line access fraction             Stopping on, BER 1e-5 level     0.9782, 0.9801, 0.9921, 0.9913       ``act_es_ber_full_*``                  ``9d4de30``
+Delay-line access fraction             Stopping off, BER 1e-5 level    1.0000 for each profile              ``act_ber_full_*``                     ``9d4de30``
+Mean iterations per row block          Stopping on, 6.0 dB             3.500, 3.626, 3.495, 3.468           ``act_es_full_*``                      ``9d4de30``
+Mean iterations per row block          Stopping off, 6.0 dB            12.000 for each profile              ``act_full_*``                         ``9d4de30``
+Mean iterations per row block          Stopping on, BER 1e-5 level     11.490, 11.619, 11.731, 11.801       ``act_es_ber_full_*``                  ``9d4de30``
+Mean iterations per row block          Stopping off, BER 1e-5 level    12.000 for each profile              ``act_ber_full_*``                     ``9d4de30``
+=====================================  ==============================  ===================================  =====================================  =========
+
+With stopping off every processor reads every row block at 12 iterations,
+so every delay line is read and written in every cycle, and the gates whose
+enable holds for one phase of six (hold, new, out and link) open in a sixth
+of the cycles. The gate fraction is therefore the same at every noise level.
+With stopping on at 6.0 dB most row blocks stop at processors 3 and 4, and
+the processors above them are idle. The mean iterations count every row
+block since reset, about 300 per run, so they are close to but not the same
+as the model's figures of section 2.2, which come from longer chains.
+
+The activity entries were run once each. The switch runs with activity
+counted, and the activity of a reduced iteration count, were not run.
