@@ -250,7 +250,8 @@ Checker file             Bound to               Top-level builds
 ``scw_wctl_sva.sv``      ``scw_wctl``           All four
 ``scw_wmem_sva.sv``      ``scw_wmem_seg``,      All four
                          ``scw_wmem``
-``scw_proc_sva.sv``      ``scw_proc``           All four
+``scw_proc_sva.sv``      ``scw_proc``,          All four
+                         ``scw_dec``
 ``scw_window_sva.sv``    ``scw_dec``            All four
 ``scw_order_sva.sv``     ``scw_ohp``            All four
 ``scw_ohp_sva.sv``       ``scw_ohp_asm``        All four
@@ -265,6 +266,46 @@ checkers are left out of its list. The statistics checker is bound to every
 counter, the histogram bins included, in every build. The unit benches
 compile the checkers of their own units, and the simulator runs of ``make
 formal`` compile the window, slot and order checkers into the reduced build.
+
+A Verilator warning in a checker file fails the top-level build, as one in a
+testbench file does, and the binary of that build is removed. Warnings in the
+design are left to ``make lint``.
+
+The check processor has no flush port, so the step of its read within a slot
+is checked by ``scw_proc_read_sva``. This checker is placed in
+``scw_proc_sva.sv`` and bound to ``scw_dec``, where the read ports of every
+processor and the flush of the window control (``entry.flush``) are seen
+together. A read that is valid in a phase below 5 must be valid in the next
+cycle, one phase later, unless the flush is asserted. After a flush every read
+port must be idle. The window memory clears its records exactly on the edge
+that takes the flush, so this is the only cycle in which a read may end early.
+The processor bench drives the read ports itself and contains no ``scw_dec``,
+so the read checker does not run there.
+
+The assertions that were relaxed when the checkers joined the top-level
+builds are listed below with their present condition.
+
+==========================  ======================================  ======================================
+Assertion                   Condition when bound                    Present condition
+==========================  ======================================  ======================================
+``a_phase_step``            The read may stop in any phase          The read may stop only after a flush
+``a_rows_passthrough``      Slots that a flush cut short are left   Replaced by ``a_link_load``,
+                            out                                     ``a_link_rows_stable`` and
+                                                                    ``a_link_signs_stable``, which follow
+                                                                    the reads that took place and excuse
+                                                                    no cut
+``as_pslverr_access``,      Judged from the edge after the first    Unchanged, because both outputs are
+``as_take_in_access``       reset edge                              registers that hold their reset value
+                                                                    from that edge on
+==========================  ======================================  ======================================
+
+Both rules were shown on copies of the tree with deliberate test bugs. With
+an unused signal in a checker file, the top-level build of the copy was
+refused. In a copy whose window memory stops the read of processor 4 at
+phase 3 for every row block of position 7, with no flush, ``e2e_awgn_56_i12``
+failed on ``a_phase_step`` of ``scw_proc_read_sva`` for processor 4 at every
+frame, first at cycle 753, before any block comparison failed. The other
+relaxed assertions of the table were not shown again on a planted fault.
 
 2 What Is Run
 =============
