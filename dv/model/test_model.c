@@ -198,6 +198,24 @@ static void test_update(void)
 /* Processor i updates row block u - 3i - 1 in slot u, reading positions r to
    r-3, and the deltas of slot u reach the posteriors in slot u + 3, summed
    per position and limited once. Large LLRs make the limit bite. */
+/* One slot of a window run: row block u enters while u < total, idle
+   slots follow to drain the window. True when a row block below total
+   leaves. */
+static int window_slot(scw_win_t *win, const scw_desc_t *desc, const int *entry, int total,
+                       int size, int u, scw_exit_t *out)
+{
+    scw_tag_t tag;
+    scw_desc_t d;
+    memset(&tag, 0, sizeof(tag));
+    memset(&d, 0, sizeof(d));
+    if (u < total) {
+        tag.valid = 1;
+        d = desc[u];
+    }
+    return scw_win_step(win, &tag, &d, u < total ? entry + (size_t)u * size : NULL, NULL, NULL, out) &&
+           out->number < total;
+}
+
 static void test_window(void)
 {
     const int z = 40, n_proc = 4, total = 48;
@@ -289,17 +307,8 @@ static void test_window(void)
 
     /* Window under test */
     for (int u = 0; u < slots; u++) {
-        scw_tag_t tag;
-        scw_desc_t d;
         scw_exit_t out;
-        memset(&tag, 0, sizeof(tag));
-        memset(&d, 0, sizeof(d));
-        if (u < total) {
-            tag.valid = 1;
-            d = desc[u];
-        }
-        if (scw_win_step(win, &tag, &d, u < total ? entry + (size_t)u * size : NULL, NULL, NULL, &out) &&
-            out.number < total) {
+        if (window_slot(win, desc, entry, total, size, u, &out)) {
             const int *v = post + (size_t)out.number * size;
             int wrong = out.hist_bin != hist[out.number];
             for (int b = 0; b < size; b++) wrong |= out.hard[b] != (v[b] < 0) || out.zero[b] != (v[b] == 0);
@@ -1620,17 +1629,8 @@ static void stop_window(int iters_low, int wrong_percent, int stops_at[16], int 
     memset(stops_at, 0, sizeof(int) * 16);
     *reads_out = *updates_out = 0;
     for (int u = 0; u < slots; u++) {
-        scw_tag_t tag;
-        scw_desc_t d;
         scw_exit_t out;
-        memset(&tag, 0, sizeof(tag));
-        memset(&d, 0, sizeof(d));
-        if (u < total) {
-            tag.valid = 1;
-            d = desc[u];
-        }
-        if (scw_win_step(win, &tag, &d, u < total ? entry + (size_t)u * size : NULL, NULL, NULL, &out) &&
-            out.number < total) {
+        if (window_slot(win, desc, entry, total, size, u, &out)) {
             const plain_record_t *want = &rec[out.number];
             const int *v = post + (size_t)out.number * size;
             int wrong = out.hist_bin != want->hist || out.stop_proc != want->stop_proc ||
