@@ -486,6 +486,12 @@ for that frame. An announcement that names another slot or frame restarts the
 vote with itself as the first. Once a pair has armed, further announcements of
 the same pair are ignored. A frame's overhead is trusted or not when its
 position 0 has its verdict, which is made as position 3 leaves the window.
+The vote reaches a frame at that verdict, whether the overhead is trusted or
+not. A pair ends when the vote reaches the frame at its target index, armed or
+not, so the next announcement starts a new vote. A switch announced again
+later to the same slot and to the same target index modulo 16 is therefore
+voted and armed like any other. Where the frame that the vote reaches carries
+an announcement, the pair ends first and the announcement is counted after.
 The arm is visible to window entry from ARM_DELAY_SLOTS (4) slots after
 position 3 of the third voting frame leaves the window, that is from slot
 q + 3 N_PROC + 8 where q is that position's number. It is consumed when its
