@@ -199,8 +199,8 @@ Bits        Field
 ==========  ===================================================================
 
 A frame with announcement valid and countdown c announces that the frame c
-frames later starts a new chain under the target slot. Idle block slots are
-zero filled.
+frames later starts a new chain under the target slot. In a frame without an
+announcement, bits 66 to 70 are zero. Idle block slots are zero filled.
 
 3.3 Alignment word and scrambling
 ---------------------------------
@@ -261,9 +261,10 @@ last-frame flag and is the last of its chain, and its positions 12-M to 11 are
 termination positions, M being the memory of the chain's profile. The next
 frame starts a new chain under T, with the memory of T's profile, and T
 becomes the active slot. A switch may change the memory only at this chain
-boundary. The old slot leaves TX use when the last word of the old chain
-leaves on ``tx_data``, 48 cycles after that frame start. A TX reset cancels a
-pending switch, and the TX path restarts under ``CTRL.TX_SLOT``.
+boundary. The old slot stays in TX use up to the cycle in which word 0 of the
+new chain leaves on ``tx_data``, 48 cycles after its frame start, and leaves
+it in the next cycle. A TX reset cancels a pending switch, and the TX path
+restarts under ``CTRL.TX_SLOT``.
 
 The Interface Specification (section 2.7) refuses an arm with a lead below 8
 or a chain that would end too short. The lead of 8 leaves one announcement to
@@ -285,9 +286,11 @@ of the chain being ended.
 
 The aligner works on LLR signs, a sign bit being 1 for a negative LLR. For
 each input word it forms the window of 8Z sign bits made of the previous word
-(bits 0 to 4Z-1) and the current word (bits 4Z to 8Z-1). The AW matches at
-offset o (0 to 4Z-1) when window bits o to o+63 are at Hamming distance at
-most 8 from the AW (polarity 0, slot 0) or at least 56 (polarity 1, slot 1).
+(bits 0 to 4Z-1) and the current word (bits 4Z to 8Z-1). The first window
+after a reset, or after ``CTRL.RX_EN`` is set, takes the word before its
+current word as a gap word. The AW matches at offset o (0 to 4Z-1) when window
+bits o to o+63 are at Hamming distance at most 8 from the AW (polarity 0,
+slot 0) or at least 56 (polarity 1, slot 1).
 
 In hunt the aligner looks for a match at every offset, taking the lowest
 offset that matches. A match is a first hit. The aligner then checks the same
@@ -877,6 +880,11 @@ periphery than registers take, and neither floorplan would hold such rows of
 nearly empty macros, so both stay in registers. The channel sign store reads
 and writes one word a cycle over a depth of 240. It is built of macros of 64
 words by 64 bits, four deep, filled to 240 of 256 words.
+
+The single-port RAM wrapper (``scw_ram_1p``) and the SRAM macro models
+present the word of a read (chip enable high and write enable low, ``ce_in``
+and ``we_in`` at a macro) one cycle later, and hold their read data
+(``rd_out`` at a macro) in every other cycle.
 
 The slot timer moves records but not words. A record and the words of its
 position agree as long as the timer steps by one every cycle from the
