@@ -55,7 +55,7 @@ a word of zero LLRs, so the receive timing never slips on a gap.
 that carry no client block. It is low while the TX path is disabled, in reset
 or refused its start slot. ``tx_data`` is zero in every cycle with ``tx_valid``
 low, except the first two cycles of a TX reset (``rst_n`` or ``CTRL.TX_SRST``),
-in which it may still hold the last words.
+in which its value is free.
 
 1.2 Client ports
 ----------------
@@ -64,6 +64,8 @@ Bit n of ``s_axis_tdata`` is bit n of the client block. A block is taken on a
 cycle with ``s_axis_tvalid`` and ``s_axis_tready`` both high.
 ``s_axis_tready`` is high only while the client FIFO has room for one more
 block and the TX path is enabled and out of reset. The FIFO holds 80 blocks.
+A block keeps its FIFO entry until the framer has read it, so the blocks of
+frames already started count against the 80.
 
 ``m_axis_tvalid`` is high for one cycle per delivered block. There is no ready,
 so the sink must take every block. Blocks leave in the order in which they were
@@ -92,9 +94,10 @@ transfers before it.
 An access to an address that is not listed, a write to a read-only register
 other than a command register, and every refused write described below end
 with ``pslverr`` high. A refused write changes no state except the sticky
-error bit that it sets. Write strobes apply per byte to read-write registers.
-A command register acts only when ``pstrb[0]`` and ``pstrb[1]`` are both high,
-and is otherwise ignored without an error.
+error bit that it sets. Write strobes apply per byte to read-write registers
+and to ``ERR``. A command register (``PROF_CMD``, ``ARM`` or ``SNAP``) acts
+only when ``pstrb[0]`` and ``pstrb[1]`` are both high, and is otherwise
+ignored without an error. A read of a command register returns zero.
 
 2.1 Register map
 ----------------
@@ -128,7 +131,10 @@ and the ``MEMORY`` word of each slot (2).
 2.2 Control
 -----------
 
-``TX_EN`` and ``RX_EN`` enable the two paths. ``TX_SLOT`` names the slot under
+``TX_EN`` and ``RX_EN`` enable the two paths. Clearing ``RX_EN`` returns the
+aligner to hunt and flushes the receive path as a loss of lock does, without
+counting one. Blocks and counts may still appear up to five cycles after the
+access cycle of the write, and none later. ``TX_SLOT`` names the slot under
 which the TX path starts its first chain. ``TX_SRST`` and ``RX_SRST`` hold
 their path in reset for as long as they are 1 (section 4). ``GATE_OPEN``
 holds every clock gate of the check processors open, as ``scan_en`` does. It
@@ -136,7 +142,8 @@ is meant for debug and changes no decoded value or counter.
 
 ``DEC.ITERS`` is the iteration count, 1 to N_PROC, and ``DEC.OFFSET`` the
 min-sum offset, 0 to 3. A write whose ``ITERS`` field is outside 1 to N_PROC is
-refused and sets ``ERR.ITER_RANGE``. Both values are tagged onto each
+refused and sets ``ERR.ITER_RANGE``. ``ITERS`` is checked in the value that
+the write leaves after its strobes. Both values are tagged onto each
 position in its tag cycle, which is 18 cycles after the closing word of the
 position's word 0 (section 2.6) and one slot before that word enters the
 window. Word k of a position enters the window 24 cycles after the closing
@@ -170,6 +177,15 @@ Bits      Field             Meaning
 31:24     CHAIN_FRAMES      Frames started in the TX chain, saturating at 255
 ========  ================  =====================================================
 
+A read whose setup cycle holds a frame start shows the TX fields after it, so
+``TX_RUN`` rises with the first frame start and ``TX_SLOT`` changes at the
+commit. ``RX_SLOT`` and ``RX_RUN`` change in the cycle after a claim, and
+``RX_LOCK`` in the cycle in which ``LOCK_GAIN`` or ``LOCK_LOSS`` counts.
+
+While ``TX_RUN`` is 0, ``TX_SLOT``, ``COUNTDOWN`` and ``CHAIN_FRAMES`` are
+free, and so are ``RX_SLOT`` and ``RX_RUN`` from a loss of lock or an RX reset
+until the next frame enters.
+
 2.4 Error bits and interrupt
 ----------------------------
 
@@ -186,8 +202,10 @@ Bit    Name             Set when
 3      ITER_RANGE       a ``DEC`` write is refused
 4      RX_SLOT_INV      a frame would enter under a slot that is not valid
 5      UNANNOUNCED      a receive chain starts with no matching arm
-6      TX_SLOT_INV      the TX path cannot start because its slot is not valid
-7      ADDR             an access to an unlisted address or a read-only register
+6      TX_SLOT_INV      at the end of every cycle in which the enabled TX path, out of
+                        reset, cannot start because its slot is not valid
+7      ADDR             an access to an unlisted address, or a write to a read-only
+                        register other than a command register
 8      UNCORR           a position is found uncorrectable
 9      LOCK_LOSS        the aligner drops lock
 =====  ===============  ============================================================
@@ -217,7 +235,10 @@ client port, or holds an arm of a switch to it from the deframer vote until
 the target frame enters. A write to a slot window that is in use is refused
 with ``ERR.SLOT_IN_USE``. A write to a slot window while a load is running is
 refused in the same way. An accepted write clears the slot's valid bit at the
-end of its setup cycle.
+end of its setup cycle. When the TX path starts under a slot in the setup
+cycle of a write or load command to that slot, the start wins and the write
+is refused. The cycle in which the TX path releases the old slot of a switch
+is given in the Functional Specification, section 4.2.
 
 A write to ``PROF_CMD`` with ``LOAD`` set starts a load of ``SLOT`` and clears
 its valid bit at the end of its setup cycle. The load is refused like a slot
@@ -226,7 +247,8 @@ write when the slot is in use or a load is running. ``BUSY`` is high for the
 error bit is set at the end of the last of them. The load checks the rules of
 section 2.1 of the Functional Specification over B0 to B3 and sets the slot's
 valid bit, or sets ``ERR.PROF_ILLEGAL`` and leaves it clear. ``CAUSE`` reports
-the first rule that failed. The rules are checked in the order of the table
+the first rule that failed. While ``BUSY`` is high, the ``CAUSE`` field of
+the slot being loaded is free. The rules are checked in the order of the table
 below, which is not the order of the codes.
 
 =====  =====  ==========================================================================
@@ -308,17 +330,21 @@ L + 7. An RX reset clears every arm in the same way, which then holds its slot
 and shows in ``RX_ARMED`` up to the first cycle of the reset and no longer
 from the second.
 
+After a loss of lock or an RX reset, the positions flushed from the window
+hold their slot for at most 40 cycles after L or after the first cycle of the
+reset. The exact cycle is free.
+
 2.6 Counters and histogram
 --------------------------
 
 Counters count from reset, saturate at their maximum, and are read through a
 snapshot. Writing ``SNAP.TAKE`` copies every counter and histogram bin to its
 snapshot word at the end of the access cycle of the write. With ``SNAP.CLEAR``
-also set the live counters restart from zero after the copy. An event is
-counted in one cycle, at the end of which its counter takes it. An event
-counted in the access cycle of the snapshot is not in the snapshot and is kept
-in the live counter, also when it is cleared. The counter words are listed
-below.
+also set the live counters and histogram bins restart from zero after the
+copy. An event is counted in one cycle, at the end of which its counter takes
+it. An event counted in the access cycle of the snapshot is not in the
+snapshot and is kept in the live counter, also when it is cleared. The counter
+words are listed below.
 
 =====  ===================  ===================================================
 Word   Name                 Counts
@@ -330,7 +356,8 @@ Word   Name                 Counts
 6      LOCK_LOSS            aligner lock losses
 7      AW_MISS              alignment words missed in lock
 8      GAP_WORDS            input gap words
-9      RX_SWITCHES          receive chains started by a polarity change
+9      RX_SWITCHES          receive chains started (rule 4 of window entry, Functional
+                            Specification, section 5.2)
 10     UNANNOUNCED          receive chains started with no matching arm
 11     RX_BLOCKS            client blocks delivered
 12     RX_MARKED            client blocks delivered with ``m_axis_tuser`` high
@@ -424,9 +451,10 @@ is exactly 48 cycles before word 0 of the frame leaves on ``tx_data``. A
 chain's last frame has fewer slots (section 3 of the functional
 specification).
 
-Blocks leave on ``m_axis`` in order. Outside a reset window and outside the
-priming frame after each lock, every block that entered ``s_axis`` leaves
-exactly once. A block may be marked with ``m_axis_tuser`` but is still
+Blocks leave on ``m_axis`` in order. Outside a reset window, outside the
+priming frame after each lock and outside frames whose overhead is untrusted
+(Functional Specification, section 5.4), every block that entered ``s_axis``
+leaves exactly once. A block may be marked with ``m_axis_tuser`` but is still
 delivered.
 
 4 Resets
@@ -450,15 +478,16 @@ The reset windows below are given by the cycle in which a block leaves the
 client port when nothing stops it. For block b of frame F, let p be the
 position that holds its last bit and c the closing word of aligned word 5 of
 p. The block leaves in cycle c + 18 N_PROC + 74 + n, where n counts the
-blocks of F before b whose last bit also lies in p. This is cycle E + 26 + n
-of section 2.5.
+delivered blocks of F before b whose last bit also lies in p. This is cycle
+E + 26 + n of section 2.5.
 
 4.3 TX reset
 ------------
 
 ``CTRL.TX_SRST`` holds the TX path in reset. The client FIFO is emptied,
 ``s_axis_tready`` is low, ``tx_valid`` is low, and any pending switch is
-cancelled. When the bit is cleared the TX path starts a new chain under
+cancelled. From the first cycle of a TX reset the TX path holds no slot in
+use. When the bit is cleared the TX path starts a new chain under
 ``CTRL.TX_SLOT`` at frame count zero. Clearing ``CTRL.TX_EN`` has the same
 effect as a TX reset. A block offered in the first cycle after a TX reset
 ends is taken if the FIFO has room.
