@@ -67,8 +67,8 @@ vote cycle up to the cycle in which word 0 of its target frame enters, or up
 to its drop, its replacement by a later arm at window entry, or the cycle in
 which a loss of lock or an RX reset clears it, and the model gives each of
 these cycles (Interface Specification, section 2.5). The release of a frame's
-slot after a loss of lock or an RX reset has no cycle in the specification,
-so those ``RX_IN_USE`` bits are not compared.
+slot after a loss of lock or an RX reset is bounded there but its cycle is
+free, so those ``RX_IN_USE`` bits are not compared.
 
 ``RX_IN_USE`` changes in few cycles, so the ``status_edges`` runs read
 ``STATUS`` back to back across the first claim after lock and across the
