@@ -3,7 +3,7 @@
 
 The block ships with four reference profiles, one for each rate at coupling memory 2 and at coupling memory 3. All four obey the profile rules, and their shifts give a Tanner graph of girth 8 at Z = 160 and girth 6 in the reduced build at Z = 40. The tables and the alignment word (AW) are generated into the software header ``sw/scw_profiles.h`` by ``sw/profile_search.py``, and ``make -C sw check`` runs a separate checker on them. The checker fails on a broken profile rule, an empty matrix up to the profile's memory, a required word that does not peel when it is erased alone (section 1.8), an AW weight other than 32 or a girth below 6 at Z = 160.
 
-A nonzero entry of Bm in row j and column c with shift p connects check z of row j in row block t to bit (z + p) mod Z of column c in position t - m. The reduced build takes every shift modulo 40. The header lists B0 to B3 for every profile, and B3 is all zero in the two memory-2 profiles. The reference model numbers the four profiles as listed below.
+A nonzero entry of Bm in row j and column c with shift p connects check z of row j in row block t to bit (z + p) mod Z of column c in position t - m. For the reduced build, firmware loads every shift modulo 40. The header lists B0 to B3 for every profile, and B3 is all zero in the two memory-2 profiles. The reference model numbers the four profiles as listed below.
 
 =====  =====  ======  ==============================
 Index  Rate   Memory  Header table
