@@ -11,9 +11,11 @@ set output_min   50
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Data ports, with separate late and early arrival
-set data_inputs  [get_ports {rst_n paddr* psel penable pwrite pwdata* pstrb* pprot*
-                             s_axis_tdata* s_axis_tvalid rx_llr* rx_valid scan_en}]
+# Every input but the clock, reset included, with separate late and early
+# arrival. Each unit run reads this file too, and its pins take the budget of
+# the top's ports because the layout gives every unit pin that budget, so a
+# unit timed here meets the arrival that it will see after layout.
+set data_inputs  [all_inputs -no_clocks]
 set_input_delay  -max $input_max  -clock clk $data_inputs
 set_input_delay  -min $input_min  -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
