@@ -22,8 +22,27 @@ platform's Liberty view of it, and so does every ``ICGx1_ASAP7_75t_R`` clock
 gate that ``scw_clkgate`` instantiates. The platform's don't-use cells are
 barred (the ``x1p`` and ``xp`` sizes, scan flip-flops and clock gates). That
 list keeps synthesis from adding clock gates of its own, and the gates of the
-RTL are kept in spite of it. The constraints are those of ``syn/scw.sdc``. The
-synthesis commands and their options are kept in ``tools/``.
+RTL are kept in spite of it. The synthesis commands and their options are
+kept in ``tools/``.
+
+The top and every unit run read the same constraints, ``syn/scw.sdc``. They
+take the inputs from the design (every input but the clock), so the reset
+and interface pins of a unit carry the same delays as the ports of the top. These are the port budgets of the layout's unit constraints (Layout
+Results, section 3), which add a boundary latency and a hold margin. The
+values are listed below.
+
+============================  =======================  ========================
+Constraint                    Value                    Ports or clocks
+============================  =======================  ========================
+Clock period                  2,604 ps                 ``clk``
+Clock uncertainty             50 ps                    ``clk``
+Input delay, maximum          1,041.6 ps (40 %)        every input but ``clk``
+Input delay, minimum          50 ps                    every input but ``clk``
+Output delay, maximum         1,041.6 ps (40 %)        every output
+Output delay, minimum         50 ps                    every output
+Driving cell                  ``BUFx4_ASAP7_75t_R``    every input but ``clk``
+Output load                   2.0 fF                   every output
+============================  =======================  ========================
 
 The make targets are listed below. Each run writes its netlist, reports and a
 ``summary.txt`` into its own folder below ``build/synth``.
@@ -143,84 +162,83 @@ Flip-flop share of the segment area         68%
 
 The units of the reduced build are listed below. Each was synthesized alone
 from ``rtl/scw_reduced.f`` by ``make synth-units SYNTH_THREADS=3`` on commit
-``e48910f``, which runs ``make synth-part-reduced-UNIT`` for every unit of the
+``9f9bb9b``, which runs ``make synth-part-reduced-UNIT`` for every unit of the
 partition and adds them up with each unit counted as often as it is
 instantiated. Its RTL is that of ``648acac``, the frozen RTL of release 1.2.
-The gates are the clock gate cells of the unit. The run took 99 s of wall
-time.
+The gates are the clock gate cells of the unit. The run took 104 s of wall
+time, and no unit run used more than 1.2 GB of memory.
 
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 ``scw_top``          1      16          0          0       0      1           4.9         380.2
-``scw_regs``         1      42,258      9,795      0       0      5,979       219.4       147.3
-``scw_rxalign``      1      45,688      10,289     0       0      6,729       339.5       200.1
-``scw_wctl``         1      38,116      18,695     0       0      6,379       250.0       352.6
-``scw_wmem``         1      249,395     98,151     6       0      40,706      294.6       1,000.2
-``scw_proc.0``       1      261,207     29,973     28      10     35,280      89.7        -13.3
-``scw_proc.1``       2      359,773     37,658     42      11     49,160      29.1        -0.9
-``scw_ohp``          1      46,734      7,224      23      0      8,392       810.4       -622.0
-``scw_stat``         1      4,517       1,152      0       0      614         107.2       7.1
-``scw_txfrm``        1      20,933      5,024      36      0      10,844      359.5       498.8
-``scw_enc``          1      58,888      5,595      0       0      7,777       775.1       730.8
-Sum                         1,487,298   261,214    177     32     221,022     4.9
+``scw_regs``         1      41,550      9,795      0       0      5,931       9.6         54.6
+``scw_rxalign``      1      45,625      10,289     0       0      6,727       473.6       550.1
+``scw_wctl``         1      38,128      18,695     0       0      6,381       36.8        103.6
+``scw_wmem``         1      248,433     98,151     6       0      40,695      22.4        272.8
+``scw_proc.0``       1      260,869     29,973     28      10     35,277      97.8        3.6
+``scw_proc.1``       2      359,906     37,658     42      11     49,196      61.7        27.8
+``scw_ohp``          1      46,619      7,224      23      0      8,387       247.2       -449.5
+``scw_stat``         1      4,569       1,152      0       0      618         13.3        -174.8
+``scw_txfrm``        1      21,078      5,024      36      0      10,849      0.9         52.4
+``scw_enc``          1      58,840      5,595      0       0      7,735       678.5       788.2
+Sum                         1,485,539   261,214    177     32     220,993     0.9
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
 ``make synth-units`` passes on this commit. Every unit is within the limit of
-400,000 cells, the largest being a check processor (``scw_proc.1``, 359,773
-cells), and no unit has a negative slack by the layout estimate. No unit holds
-a latch. Processor 0 holds 10 clock gates and each later processor 11, one
-for each stage group of its pipeline, and every gate of the RTL is in the
-netlist.
+400,000 cells, the largest being a check processor (``scw_proc.1``, 359,906
+cells), and no unit has a negative slack by the layout estimate. The worst
+slack of the build is 0.9 ps, in ``scw_txfrm`` on the path from its ``rst``
+input to its ``ctl.in_use[1]`` output (section 6). No unit holds a latch.
+Processor 0 holds 10 clock gates and each later processor 11, one for each
+stage group of its pipeline, and every gate of the RTL is in the netlist.
 
-The same target failed on commit ``648acac`` (82 s of wall time), with every
-figure as above but those of ``scw_top``. Synthesized at high effort, the top
-had 16 cells and -30.1 ps of slack by the estimate, on the path from the
-``rst_n`` input through the reset gate to the ``m_axis_tvalid`` output. The
-estimate draws the top's nets across the whole reduced die, and one
-``INVx13`` drove the inverted reset to five gates with a load of 186 fF. On
-commit ``8dcc7c4`` the same top met its worst path at high effort with
-3.5 ps. Its own RTL has not changed since, but the event and exit interfaces
-that it connects have, and synthesis drew the reset gates anew.
-``scw_top`` of the reduced build is now synthesized at the highest effort
-(``SYNTH_EFFORT_reduced_scw_top``, commit ``03942c4``), which sizes those
-drivers. No constraint was changed. Its worst path now runs from
-``cfg.rx_rst`` of the register unit, a black box in this run, to
-``m_axis_tvalid``, with 4.9 ps. The margin is thin, because these paths end
-at output ports through logic alone (Layout Results, section 8). Without
-``scw_top`` the worst slack of the build is 29.1 ps (``scw_proc.1``).
+``scw_top`` of the reduced build is synthesized at the highest effort
+(``SYNTH_EFFORT_reduced_scw_top``), which sizes the drivers of its reset
+gates. The estimate draws the top's nets across the whole reduced die, and
+at high effort one ``INVx13`` drove the inverted reset to five gates with a
+load of 186 fF, so the path from ``rst_n`` to ``m_axis_tvalid`` missed by
+30.1 ps on commit ``648acac``. The worst path of the top runs from ``cfg.rx_rst`` of the
+register unit, a black box in this run, to ``m_axis_tvalid``, with 4.9 ps.
+The margin is thin, because these paths end at output ports through logic
+alone (Layout Results, section 8).
 
-The ideal slack of the processors is negative by 13.3 ps and 0.9 ps, from the
-row lanes of the check-node stage (``u_cnp.row_lanes_q2``) to its
-accumulators (``u_cnp.acc``). The layout estimate meets these paths, and the
-routed processors meet them at both corners (Layout Results, section 5). The
-ideal slack of ``scw_ohp`` is negative on the read pointer of its block
-assembly (``u_asm.read_ptr``), a net of high fan-out that repair after
-placement buffers.
+The worst paths of the processors run between their registers, from the row
+lanes of the check-node stage (``u_cnp.row_lanes_q2``) to its accumulators
+(``u_cnp.acc``). Those of ``scw_regs``, ``scw_wctl``, ``scw_wmem``,
+``scw_ohp``, ``scw_stat``, ``scw_txfrm`` and ``scw_enc`` start at a unit input
+(section 6). The ideal
+slack of ``scw_ohp`` is negative on the read pointer of its block assembly
+(``u_asm.read_ptr``), a net of high fan-out that repair after placement
+buffers, and that of ``scw_stat`` on the histogram input ``ev.hist_valid``
+(section 6).
 
 The reduced sum counts processor 2, the last, as a copy of processor 1. A run
 of it alone for release 1.1 (``make synth-part-reduced-scw_proc.2
 SYNTH_PARTITION_reduced=scw_proc.2``) gave 360,298 cells, 35,158 registers and
 28 macros with 80.4 ps of slack, 4,880 cells fewer than processor 1 then.
-That run was not repeated with the clock gates.
+That run was not repeated with the clock gates or the timed unit inputs.
 
 The reduced build is compared with release 1.1 below. The figures of release
-1.1 come from ``make synth-units`` on commit ``6a28d78``.
+1.1 come from ``make synth-units`` on commit ``6a28d78``, whose constraints
+gave no unit input a delay.
 
 ==============================  ==============  ==============
 Figure                          Release 1.1     Release 1.2
 ==============================  ==============  ==============
-Sum of the units (cells)        1,501,929       1,487,298
-Largest unit (cells)            365,178         359,773
+Sum of the units (cells)        1,501,929       1,485,539
+Largest unit (cells)            365,178         359,906
 Largest unit                    ``scw_proc.1``  ``scw_proc.1``
 Clock gates                     0               32
-Worst slack (ps)                8.5             4.9
-Unit with the worst slack       ``scw_top``     ``scw_top``
+Unit inputs timed               no              yes
+Worst slack (ps)                8.5             0.9
+Unit with the worst slack       ``scw_top``     ``scw_txfrm``
 ==============================  ==============  ==============
 
-The build is 14,631 cells smaller. The processors, which now carry the early
-stop and the clock gates, are 4,919 cells smaller in ``scw_proc.0`` and 5,405
-in each copy of ``scw_proc.1``.
+The build is 16,390 cells smaller. The processors, which now carry the early
+stop and the clock gates, are 5,257 cells smaller in ``scw_proc.0`` and 5,272
+in each copy of ``scw_proc.1``. The worst slacks of the two releases are not
+comparable, because the paths from unit inputs were not timed in release 1.1.
 
 The whole reduced top was synthesized flat by ``make pnr`` on commit
 ``648acac``, for the simulator runs of the top netlist, with the layout's
@@ -237,7 +255,7 @@ Latches                         0
 Slack by the layout estimate    24 ps
 ==============================  ==============
 
-The flat netlist is 39,295 cells below the sum of the units. Processor 2 holds
+The flat netlist is 37,536 cells below the sum of the units. Processor 2 holds
 10 gates, as processor 0 does, because it has no link registers, so the flat
 netlist holds one gate fewer than the sum counts.
 
@@ -249,78 +267,120 @@ The full build is given as the sum of its units, each synthesized alone from
 memory of one run. ``make synth`` runs them one after another and adds them up
 with each unit counted as often as it is instantiated, and it fails when a
 summary is missing or a unit holds a latch. Every unit below was run by
-``make synth SYNTH_THREADS=3`` on commit ``e48910f``, whose RTL and full-size
+``make synth SYNTH_THREADS=3`` on commit ``9f9bb9b``, whose RTL and full-size
 synthesis settings are those of ``648acac``, and the target passed. The run
-took 605 s of wall time. A first run on ``648acac`` was stopped during
-processor 0, after 710 s, to leave memory to the layout run beside it.
+took 515 s of wall time, and no unit run used more than 4.3 GB of memory.
 
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 ``scw_top``          1      7,961       1,496      40      0      10,285      101.6       223.1
-``scw_regs``         1      42,125      9,795      0       0      5,985       250.3       238.0
-``scw_rxalign``      1      194,831     40,162     0       0      28,179      20.6        407.3
-``scw_wctl``         1      149,973     73,895     0       0      25,125      135.6       525.4
-``scw_wmem_seg.0``   1      179,583     87,163     0       0      29,618      1,046.0     1,347.5
-``scw_wmem_seg.1``   1      241,881     92,283     0       0      37,621      1,016.8     1,346.5
-``scw_wmem_seg.2``   10     255,377     92,283     0       0      39,317      1,015.7     1,346.3
-``scw_wmem_seg.12``  1      319,009     117,922    0       0      49,648      1,015.0     1,345.7
-``scw_proc.0``       1      1,087,024   117,909    112     10     146,599     38.5        -4,781.8
-``scw_proc.1``       10     1,492,679   148,634    168     11     202,848     6.0         -5,361.6
-``scw_proc.11``      1      1,468,503   138,388    112     10     194,379     2.8         -5,361.6
-``scw_ohp``          1      153,698     17,756     23      0      22,517      373.3       -571.5
-``scw_stat``         1      6,744       1,728      0       0      920         256.2       135.7
-``scw_txfrm``        1      31,799      6,950      46      0      13,297      74.8        172.4
-``scw_enc``          1      201,612     10,875     14      0      26,916      491.8       398.4
-Sum                         21,565,303  3,125,492  2,027   130    3,012,743   2.8
+``scw_regs``         1      41,703      9,795      0       0      5,943       28.4        30.0
+``scw_rxalign``      1      194,672     40,162     0       0      28,167      139.3       462.6
+``scw_wctl``         1      149,992     73,895     0       0      25,125      4.7         98.5
+``scw_wmem_seg.0``   1      179,583     87,163     0       0      29,618      1,046.6     1,009.3
+``scw_wmem_seg.1``   1      241,917     92,283     0       0      37,624      343.1       464.5
+``scw_wmem_seg.2``   10     255,409     92,283     0       0      39,322      143.8       253.7
+``scw_wmem_seg.12``  1      318,958     117,922    0       0      49,648      66.5        256.2
+``scw_proc.0``       1      1,087,464   117,909    112     10     146,634     1.2         -4,781.8
+``scw_proc.1``       10     1,490,700   148,634    168     11     202,730     8.5         -5,873.3
+``scw_proc.11``      1      1,465,649   138,388    112     10     194,308     10.4        -5,395.9
+``scw_ohp``          1      153,756     17,756     23      0      22,517      147.4       -470.7
+``scw_stat``         1      6,903       1,728      0       0      928         17.5        -189.5
+``scw_txfrm``        1      32,100      6,950      46      0      13,307      4.2         -75.4
+``scw_enc``          1      201,562     10,875     14      0      26,880      416.9       418.2
+Sum                         21,543,310  3,125,492  2,027   130    3,011,500   1.2
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
-The lane is 21.6 million cells by this sum, with 130 clock gates and no
-latch, and 2.8 ps of worst slack by the layout estimate (``scw_proc.11``).
+The lane is 21.5 million cells by this sum, with 130 clock gates and no
+latch, and 1.2 ps of worst slack by the layout estimate (``scw_proc.0``).
 The figure is a sum of unit runs, not a run of the whole build. The worst
-path of ``scw_proc.11`` runs from ``lane_valid_q[14]`` to
-``u_cnp.mag_q2[79][14][3]``, and that of ``scw_proc.1`` (6.0 ps) from
-``u_cnp.row_lanes_q2[3][49]`` to ``u_cnp.acc[1593]``. The estimate launches
-both from registers behind clock gates, about 241 ps after the clock edge.
-The processors are the same as on commit ``8dcc7c4`` by every figure. The
-changes since are in the window memory segments, the register block, the
-deframer, the statistics and the top.
+path of ``scw_proc.0`` runs from ``u_cnp.row_lanes_q2[9][35]`` to
+``u_cnp.acc[4971]``, that of ``scw_proc.1`` (8.5 ps) from
+``u_cnp.row_lanes_q2[11][57]`` to ``u_cnp.acc[5754]``, and that of
+``scw_proc.11`` (10.4 ps) from ``u_cnp.row_lanes_q2[17][33]`` to
+``u_cnp.acc[8811]``. The estimate launches them from registers behind clock
+gates, 180 ps to 241 ps after the clock edge. The worst paths of
+``scw_regs``, ``scw_wctl``, the window memory segments 1 to 12, ``scw_ohp``,
+``scw_stat``, ``scw_txfrm`` and ``scw_enc`` start at a unit input
+(section 6).
 
 The full build is compared with release 1.1 below. The figures of release 1.1
-come from ``make synth`` on commit ``ba522c8``.
+come from ``make synth`` on commit ``ba522c8``, whose constraints gave no unit
+input a delay.
 
 ==============================  ================  ================
 Figure                          Release 1.1       Release 1.2
 ==============================  ================  ================
-Sum of the units (cells)        21,871,446        21,565,303
+Sum of the units (cells)        21,871,446        21,543,310
 Registers                       3,125,717         3,125,492
 Clock gates                     0                 130
-Worst slack (ps)                12.6              2.8
-Unit with the worst slack       ``scw_proc.11``   ``scw_proc.11``
+Unit inputs timed               no                yes
+Worst slack (ps)                12.6              1.2
+Unit with the worst slack       ``scw_proc.11``   ``scw_proc.0``
 ==============================  ================  ================
 
-The processors make 17.5 million cells of the sum, 307,383 fewer than in
-release 1.1. The worst slack fell from 12.6 ps to 2.8 ps and stays positive.
+The processors make 17.5 million cells of the sum, 329,587 fewer than in
+release 1.1. The worst slack fell from 12.6 ps to 1.2 ps and stays positive.
+It is set by a path between the registers of processor 0.
 
 6 Timing Notes
 ==============
 
-The constraints name the ports of ``scw_top`` alone, so the ports of a unit
-that is synthesized as top carry no delays. Paths to and from them are timed
-against a default budget of the estimate, and a unit's slack is meaningful for
-paths between its registers. A black box without a Liberty view has its
-outputs at 0.4 of the period and its inputs due at 0.6, so the slack of
-``scw_top`` with its units left as instances is a guess at those pins. That
-guess is what fails in the reduced build (section 4).
+Every unit input is timed. The constraints give every input but the clock its
+delays at the top and in each unit run alike, so the slack of a unit covers
+the paths from its inputs and to its outputs as well as those between its
+registers. The thinnest paths that start at a unit input, by the layout
+estimate, are listed below.
+
+=======  =============  ====================  =======================  ==========
+Build    Unit           From                  To                       Slack (ps)
+=======  =============  ====================  =======================  ==========
+reduced  ``scw_txfrm``  ``rst``               ``ctl.in_use[1]``        0.9
+reduced  ``scw_regs``   ``rst``               ``apb.pready``           9.6
+reduced  ``scw_stat``   ``ev.hist_valid``     a histogram bin counter  13.3
+reduced  ``scw_wmem``   ``wb_valid[2]``       a cell of segment 2      22.4
+reduced  ``scw_wctl``   ``arm.frame_idx[0]``  ``rxctl.claim[0]``       36.8
+full     ``scw_txfrm``  ``rst``               ``tx_valid``             4.2
+full     ``scw_wctl``   ``arm.frame_idx[0]``  ``rxctl.claim[0]``       4.7
+full     ``scw_stat``   ``ev.hist_valid``     a histogram bin counter  17.5
+full     ``scw_regs``   ``rst``               ``apb.pready``           28.4
+=======  =============  ====================  =======================  ==========
+
+The paths from ``rst`` of ``scw_txfrm`` and ``scw_regs`` and from
+``arm.frame_idx`` of ``scw_wctl`` cross the unit from an input to an output
+without a register. Such a path is charged both port budgets and keeps
+470.8 ps for its logic, the period less the two delays and the uncertainty.
+In the lane it continues into the logic of the next unit, which the same
+budget covers there.
+
+The estimate counts time from the clock edge at the registers, so a path
+from an input starts earlier than the constraints say by the depth of the
+clock tree that the estimate assumes (about 150 ps in ``scw_stat``). The
+ideal slack counts from the edge at the clock port and leaves nets of high
+fan-out unbuffered. The histogram input of ``scw_stat``, which meets the
+clock by the estimate, therefore misses it in the ideal timing by 174.8 ps
+(reduced) and 189.5 ps (full), through a chain of 37 cells in the increment
+of a bin counter that ends on a net with a fan-out of 45. The full-size
+``scw_txfrm`` misses in the ideal timing by 75.4 ps, from ``rst`` to
+``u_build.unframed[6]``. The layout times the unit pins from a virtual clock
+with a latency of 400 ps (Layout Results, section 3), and the routed
+``scw_stat`` of the reduced build met setup at WC with 144.09 ps (Layout
+Results, section 5.1).
+
+A black box without a Liberty view has its outputs at 0.4 of the period and
+its inputs due at 0.6, so the slack of ``scw_top`` with its units left as
+instances is a guess at those pins. That guess sets the worst path of the
+reduced top (section 4).
 
 The ideal slack is negative for ``scw_ohp`` and for the check processors at
-full size. Their worst paths run through nets
-of high fan-out that are driven by small cells without buffers, in the
-processors from the write pointer of a sign delay line to the read address
-pins of its macros. The layout estimate counts such nets as buffered, as
-repair after placement will do, and meets them. The layout of the reduced
-units (Layout Results document) confirms this for the commit that it names.
-That layout is not repeated for the figures of this document.
+full size. Their worst paths run through nets of high fan-out that are driven
+by small cells without buffers, in the processors from the write pointer of a
+sign delay line to the read address pins of its macros. The layout estimate
+counts such nets as buffered, as repair after placement will do, and meets
+them. The layout of the reduced units (Layout Results document) confirms this
+for the commit that it names. That layout is not repeated for the figures of
+this document.
 
 7 Clock Gates and Latches
 =========================
@@ -373,7 +433,10 @@ The following were not run or not completed:
 
 - Hold timing, which synthesis does not do.
 - An equivalence check of any netlist of this document against the RTL.
-- Layout of any unit, so no figure here includes a routed wire.
+- Layout of any unit on the commits of this document, so no figure measured
+  here includes a routed wire. The routed figures cited in section 6 are
+  those of the Layout Results document.
 - ``make synth-reduced`` and the run of ``scw_proc.2`` alone on the RTL of
-  release 1.2. The flat top of the layout run stands for the first in
-  section 4, and the figures of the second are those of release 1.1.
+  release 1.2 with the unit inputs timed. The flat top of the layout run
+  stands for the first in section 4, and the figures of the second are those
+  of release 1.1.
