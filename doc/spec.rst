@@ -489,9 +489,9 @@ for that frame. An announcement that names another slot or frame restarts the
 vote with itself as the first. Once a pair has armed, further announcements of
 the same pair are ignored. A frame's overhead is trusted or not when its
 position 0 has its verdict, which is made as position 3 leaves the window.
-The vote reaches a frame that entered valid at that verdict, whether its
-overhead is trusted or not. A frame that entered invalid gets no verdict, so
-the vote never reaches it. A pair ends when the vote reaches the frame at its target index, armed or
+The vote reaches every frame that entered the window as its position 3
+leaves, valid or invalid, priming or not, and whether its overhead is trusted
+or not. A pair ends when the vote reaches the frame at its target index, armed or
 not, so the next announcement starts a new vote. A switch announced again
 later to the same slot and to the same target index modulo 16 is therefore
 voted and armed like any other. Where the frame that the vote reaches carries
