@@ -344,19 +344,24 @@ module scw_ohp
   logic                   announce_slot;
   logic [FRAME_IDX_W-1:0] announce_frame;
   logic [ SLOT_CNT_W-1:0] announce_end;
+  logic                   reached;
+  logic [FRAME_IDX_W-1:0] reached_frame;
 
   always_ff @(posedge clk) begin
     announce_slot  <= oh_slot;
     announce_frame <= oldest.tag.frame_idx + oh_count;
     announce_end   <= current.slot_count + ARM_LEAD_ENDS;
+    reached_frame  <= oldest.tag.frame_idx;
   end
 
   always_ff @(posedge clk) begin
     if (rst || flush) begin
       announce <= 1'b0;
+      reached  <= 1'b0;
     end else begin
       announce <= judge && oldest.tag.pos == '0 && !uncorrectable && oh_announce &&
           oldest.tag.deliver;
+      reached <= judge && oldest.tag.pos == '0;
     end
   end
 
@@ -372,6 +377,8 @@ module scw_ohp
       .announce     (announce),
       .target_slot  (announce_slot),
       .target_frame (announce_frame),
+      .reached      (reached),
+      .reached_frame(reached_frame),
       .arm_slot_end (announce_end),
       .slot_end     (slot_end),
       .slot_count   (slot_count),
@@ -430,7 +437,6 @@ module scw_ohp
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_exit;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_exit = (^exitp.chan_sign) ^ (^exitp.hist_bin) ^ (^exitp.updates)
-                       ^ m_axis.tready;
+  assign unused_exit = (^exitp.chan_sign) ^ (^exitp.hist_bin) ^ (^exitp.updates) ^ m_axis.tready;
 
 endmodule

@@ -14,6 +14,9 @@ module scw_ohp_vote
     input  logic                   announce,
     input  logic                   target_slot,
     input  logic [FRAME_IDX_W-1:0] target_frame,
+    // Frame whose position 0 has its verdict, trusted or not
+    input  logic                   reached,
+    input  logic [FRAME_IDX_W-1:0] reached_frame,
     // Slot count at which the arm is presented, less one slot end
     input  logic [ SLOT_CNT_W-1:0] arm_slot_end,
     // Exit phase 5 and the slot ends counted before it
@@ -36,23 +39,33 @@ module scw_ohp_vote
   logic [FRAME_IDX_W-1:0] vote_frame;
   logic                   pending;
   logic [ SLOT_CNT_W-1:0] pending_end;
+  logic                   ended;
+  logic                   agree;
 
   // --------------------------------------------------------------------------
   // Vote
   // --------------------------------------------------------------------------
+  // A pair ends once the frame at its target index has its verdict, so that
+  // a later switch to the same slot and index modulo 16 is voted afresh. An
+  // announcement in that same frame is counted after the end.
+  assign ended = reached && reached_frame == vote_frame;
+  assign agree = votes != '0 && !ended && target_slot == vote_slot && target_frame == vote_frame;
+
   always_ff @(posedge clk) begin
     if (rst || clear) begin
       votes      <= '0;
       vote_slot  <= 1'b0;
       vote_frame <= '0;
     end else if (announce) begin
-      if (votes != '0 && target_slot == vote_slot && target_frame == vote_frame) begin
+      if (agree) begin
         if (votes != VOTES_FULL) votes <= votes + 1'b1;
       end else begin
         votes      <= VOTES_W'(1'b1);
         vote_slot  <= target_slot;
         vote_frame <= target_frame;
       end
+    end else if (ended) begin
+      votes <= '0;
     end
   end
 
@@ -61,8 +74,7 @@ module scw_ohp_vote
   // --------------------------------------------------------------------------
   logic third;
 
-  assign third = announce && votes == VOTES_LAST && target_slot == vote_slot &&
-      target_frame == vote_frame;
+  assign third = announce && agree && votes == VOTES_LAST;
 
   always_ff @(posedge clk) begin
     if (rst || clear) begin
