@@ -519,7 +519,10 @@ Reference Judge(const std::vector<Position> &stream) {
   }
 
   // Vote, restarted by every clear up to the frame's own judgement. Only the
-  // trusted overhead of a delivered frame votes.
+  // trusted overhead of a delivered frame votes. The vote reaches every frame
+  // whose position 0 is judged, trusted or not, and a pair ends when the
+  // frame at its target index is reached, before that frame's own
+  // announcement is counted.
   int votes = 0, vote_slot = 0, vote_frame = 0;
   int scanned = 0;
   for (int f = 0; f < frames; f++) {
@@ -527,6 +530,7 @@ Reference Judge(const std::vector<Position> &stream) {
     for (; scanned <= base + 4 && scanned < n; scanned++) {
       if (Cut(stream[scanned])) votes = 0;
     }
+    if (ref.judged[base] && stream[base].frame_idx == vote_frame) votes = 0;
     if (!ref.judged[base] || ref.uncorrectable[base] || !stream[base].deliver) continue;
     const std::vector<uint8_t> &word = stream[base].hard;
     if (!word[SCW_OH_ANN_VALID]) continue;
@@ -952,6 +956,85 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
     }
     s.frames.push_back(Plain(0));
     s.frames.push_back(Plain(0));
+    list.push_back(s);
+  }
+
+  // A switch to slot 1 at frame 6 arms after frames 1 to 3, and frames 4 and
+  // 5 repeat it unheeded. Frame 6 ends the pair, so a later switch to slot 1
+  // at frame 22, index 6 again, announced with lead 8, arms at its third
+  // announcement, and its last five are again unheeded.
+  {
+    Scenario s;
+    s.name = "pair announced again";
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 24; f++) {
+      FrameSpec frame = Plain(0);
+      const bool early = f <= 5;
+      const bool late = f >= 14 && f <= 21;
+      frame.announce = early || late;
+      frame.announce_slot = 1;
+      frame.countdown = early ? 6 - f : 22 - f;
+      s.frames.push_back(frame);
+    }
+    list.push_back(s);
+  }
+
+  // Pairs that end at their target with one or two votes. Two agreeing
+  // announcements for frame 4, then an untrusted one, leave two votes when
+  // frame 4 is reached, so frames 12 to 14, which name index 4 again, arm at
+  // their third. One announcement of slot 0 for frame 20 is then ended at
+  // frame 20, so the two for slot 0 and index 4 in frames 26 and 27 do not
+  // arm.
+  {
+    Scenario s;
+    s.name = "partial pair ends";
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 29; f++) {
+      FrameSpec frame = Plain(0);
+      if (f <= 3 || (f >= 12 && f <= 14)) {
+        frame.announce = true;
+        frame.announce_slot = 1;
+        frame.countdown = (f <= 3 ? 4 : 20) - f;
+      }
+      if (f == 3) frame.flips = {BitSpot{0, 1, 5}};
+      if (f == 15 || f == 26 || f == 27) {
+        frame.announce = true;
+        frame.announce_slot = 0;
+        frame.countdown = f == 15 ? 5 : 36 - f;
+      }
+      s.frames.push_back(frame);
+    }
+    list.push_back(s);
+  }
+
+  // The frame that the vote reaches carries an announcement. Frame 6, the
+  // target of an armed pair, starts the vote for the next switch, which arms
+  // at frame 8. Frames 10 and 11 then vote for frame 12, and frame 12 itself
+  // names index 12 with countdown 0, outside the range that a transmitter
+  // sends, which is the one overhead in which the order shows. The pair ends
+  // first, so that announcement is a first vote and frame 13 a second, and
+  // frame 14 arms.
+  {
+    Scenario s;
+    s.name = "reached frame announces";
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    const int counts[15] = {0, 5, 4, 3, 0, 0, 8, 7, 6, 0, 2, 1, 0, 15, 14};
+    for (int f = 1; f <= 17; f++) {
+      FrameSpec frame = Plain(0);
+      frame.announce = (f >= 1 && f <= 3) || (f >= 6 && f <= 8) || (f >= 10 && f <= 14);
+      frame.announce_slot = (f >= 6 && f <= 8) ? 0 : 1;
+      frame.countdown = f < 15 ? counts[f] : 0;
+      s.frames.push_back(frame);
+    }
     list.push_back(s);
   }
 
