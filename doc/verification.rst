@@ -254,7 +254,8 @@ Checker file             Bound to               Top-level builds
                          ``scw_dec``
 ``scw_window_sva.sv``    ``scw_dec``            All four
 ``scw_order_sva.sv``     ``scw_ohp``            All four
-``scw_ohp_sva.sv``       ``scw_ohp_asm``        All four
+``scw_ohp_sva.sv``       ``scw_ohp_asm``,       All four
+                         ``scw_ohp_vote``
 ``scw_enc_sva.sv``       ``scw_enc``            Z = 40 with 12 and with 3 processors,
                                                 Z = 160
 ``scw_txfrm_sva.sv``     ``scw_txfrm``          Z = 40 with 12 and with 3 processors,
