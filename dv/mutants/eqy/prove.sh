@@ -43,6 +43,7 @@ extra_files() {
       "rtl/scw_wmem_seg.sv dv/mutants/eqy/wmem_top.sv" ;;
     M31) echo "rtl/scw_frame_pkg.sv rtl/scw_cfg_if.sv rtl/scw_rxword_if.sv rtl/scw_arm_if.sv rtl/scw_rxctl_if.sv" \
       "rtl/scw_event_if.sv rtl/scw_entry_if.sv rtl/scw_ram_1r1w.sv" ;;
+    M58) echo "rtl/scw_ohp_vote.sv" ;;
   esac
 }
 
@@ -140,6 +141,39 @@ run_m31() {
   return 1
 }
 
+# Vote under the announce and reached registers of the original and faulted
+# deframer. The faulted copy must differ from the original only in the reset
+# value of one of them, and the vote must be their only reader, because the
+# miter takes the two reset values from the faulted copy and nothing else.
+# EXPECT is PASS for the mutant and FAIL for the control fault.
+run_m58() {
+  local name=$1 expect=$2 work=$build/$1 register count changed announce reached status
+  shift 2
+  setup "$work" scw_ohp.sv M58
+  apply_fault M58 "$work/gate/scw_ohp.sv" "$@" || return 1
+  for register in announce reached; do
+    count=$(grep -cw "$register" "$work/gold/scw_ohp.sv")
+    grep -qE "^ +\.$register +\($register\),$" "$work/gold/scw_ohp.sv" && [ "$count" -eq 4 ] ||
+      { echo "$name: $register is read outside the vote"; return 1; }
+  done
+  changed=$(diff "$work/gold/scw_ohp.sv" "$work/gate/scw_ohp.sv" | grep -c '^[<>]')
+  announce=$(grep -oE "^ +announce +<= 1'b[01];$" "$work/gate/scw_ohp.sv" | grep -oE "[01];$" | tr -d ';')
+  reached=$(grep -oE "^ +reached +<= 1'b[01];$" "$work/gate/scw_ohp.sv" | grep -oE "[01];$" | tr -d ';')
+  [ "$changed" -eq 2 ] && [ "${#announce}" -eq 1 ] && [ "${#reached}" -eq 1 ] &&
+    [ "$announce$reached" != 00 ] || { echo "$name: fault is not a reset value of the vote registers"; return 1; }
+  cp "$here/m58_miter.sv" "$root/rtl/scw_ohp_vote.sv" "$work/"
+  cp "$root/rtl/scw_ohp_vote.sv" "$work/gold/"
+  sed -e "s/@ANNOUNCE@/$announce/" -e "s/@REACHED@/$reached/" "$here/M58.sby" > "$work/M58.sby"
+  (cd "$work" && sby -f M58.sby > sby.log 2>&1)
+  status=$(awk '{print $1}' "$work/M58/status" 2>/dev/null)
+  if [ "$status" = "$expect" ]; then
+    echo "$name $status as expected"
+    return 0
+  fi
+  echo "$name ${status:-ERROR}, expected $expect (see $work/sby.log)"
+  return 1
+}
+
 # Digest of all that one proof reads: its row, the RTL and the proof files
 digest() {
   local id=$1 file
@@ -169,7 +203,7 @@ if [ "${1:-}" = --stale ]; then
   done
   exit 0
 fi
-ids=${*:-M18 M36 M9 M12 M30 M31 control}
+ids=${*:-M18 M36 M9 M12 M30 M31 M58 control}
 
 # --------------------------------------------------------------------------
 # Proofs
@@ -188,6 +222,12 @@ for id in $ids; do
       run_m12 M12_control FAIL "? '0 : acc_b1" "? '1 : acc_b1" || failed=$((failed + 1))
       ;;
     M31) run_m31 || failed=$((failed + 1)) ;;
+    M58)
+      run_m58 M58 PASS || failed=$((failed + 1))
+      # The same miter must catch an announcement left set by the clear
+      line=$(grep -n "announce <= 1'b0;" "$root/rtl/scw_ohp.sv" | cut -d: -f1)
+      run_m58 M58_control FAIL "announce <= 1'b0;" "announce <= 1'b1;" "$line" || failed=$((failed + 1))
+      ;;
     control)
       # The eqy flow must catch column sums that lose their last check
       run_eqy M18_control M18 scw_perm.sv FAIL " < Z;" " < Z - 1;" ||
