@@ -234,7 +234,8 @@ for id in $ids; do
         failed=$((failed + 1))
       # The equivalence by matched names must catch a satisfied input tied
       # high in segment 1, whose bin logic reads it
-      run_equiv M30_control M30 scw_wmem.sv FAIL "= sat[i];" "= 1'b1;" 93 ||
+      line=$(grep -n "= sat\[i\];" "$root/rtl/scw_wmem.sv" | cut -d: -f1)
+      run_equiv M30_control M30 scw_wmem.sv FAIL "= sat[i];" "= 1'b1;" "$line" ||
         failed=$((failed + 1))
       ;;
     *) echo "$id has no proof here"; failed=$((failed + 1)) ;;
