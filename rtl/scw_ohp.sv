@@ -266,6 +266,7 @@ module scw_ohp
   logic [  SEQ_W-1:0] verdict_seq;
   logic               verdict_trust;
   logic [TRUST_W-1:0] verdict_frame_idx;
+  logic               exit_step;
   logic               judge;
   logic               uncorrectable;
 
@@ -274,8 +275,8 @@ module scw_ohp
     logic [POS_W-1:0] distance;
     logic             crc_position;
     logic             last_frame;
-    judge = syn_done && oldest.valid && oldest.tag.valid && older.valid && previous.valid &&
-        current.valid;
+    exit_step = syn_done && oldest.valid && older.valid && previous.valid && current.valid;
+    judge = exit_step && oldest.tag.valid;
 
     // Distance from the judged position to the last CRC position
     crc_last = crc_last_pos(oldest.tag.memory);
@@ -339,7 +340,10 @@ module scw_ohp
   // Vote
   // --------------------------------------------------------------------------
   // Position 3 of the voting frame is the current record when position 0 is
-  // judged. Its slot count already includes its own exit slot.
+  // judged. Its slot count already includes its own exit slot. Every frame
+  // that entered reaches the vote, also an invalid one, so that no pair
+  // outlives its target. Exit slots that no frame entered pass only while the
+  // vote is still clear from the flush or reset before them.
   logic                   announce;
   logic                   announce_slot;
   logic [FRAME_IDX_W-1:0] announce_frame;
@@ -361,7 +365,7 @@ module scw_ohp
     end else begin
       announce <= judge && oldest.tag.pos == '0 && !uncorrectable && oh_announce &&
           oldest.tag.deliver;
-      reached <= judge && oldest.tag.pos == '0;
+      reached <= exit_step && oldest.tag.pos == '0;
     end
   end
 
