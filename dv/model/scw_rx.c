@@ -668,6 +668,14 @@ static void emit_blocks(scw_rx_t *rx, frame_t *f)
     }
 }
 
+/* The vote reaches every frame at the verdict of its position 0, trusted or
+   not, and a pair ends when it reaches the frame at its target index. Cleared
+   positions reach an empty vote, because a flush clears it with them. */
+static void reach(scw_rx_t *rx, int frame_idx)
+{
+    if (rx->vote_count > 0 && rx->vote_target == frame_idx) rx->vote_count = 0;
+}
+
 static void vote(scw_rx_t *rx, frame_t *f, long long q)
 {
     int ann_valid = f->info[SCW_OH_ANN_VALID];
@@ -675,6 +683,7 @@ static void vote(scw_rx_t *rx, frame_t *f, long long q)
     int countdown = 0;
     int target;
 
+    reach(rx, f->idx);
     if (!f->trusted || !ann_valid) return;
     for (int i = 0; i < 4; i++) countdown |= f->info[SCW_OH_COUNT + i] << i;
     target = (f->idx + countdown) % 16;
@@ -749,7 +758,10 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
 
     e->judged = 1;
     e->uncorr = uncorr;
-    if (!e->tag.valid) return;
+    if (!e->tag.valid) {
+        if (pos == 0) reach(rx, e->tag.frame_idx);
+        return;
+    }
     if (uncorr && e->tag.deliver) {
         count(rx, SCW_CNT_UNCORR_POS, 1, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));
         raise_error(rx, SCW_ERR_UNCORR, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));

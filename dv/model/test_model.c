@@ -2191,6 +2191,255 @@ static void test_vote_rules(void)
 }
 
 /* ========================================================================== */
+/* End of an announcement pair                                                */
+/* ========================================================================== */
+
+/* Frame g of the TX grid has its word 0 at origin + 72g. An arm for slot 1
+   with lead 8 at frame first announces target first + 8. With cancel_after
+   above 0, a TX reset at word 0 of frame first + cancel_after cancels it and
+   the TX path restarts under slot 0 two frames later, on the same grid. A
+   second arm at frame second then announces target second + 8. */
+#define PAIR_FRAMES 72
+
+typedef struct {
+    int n_proc;
+    int memory3;
+    int first;
+    int first_lead;
+    int cancel_after;
+    int second;
+    int aw_miss;
+    int frames;
+} pair_cfg_t;
+
+typedef struct {
+    int                arms;
+    int                arm_slot[4];
+    long long          arm_vote[4];
+    long long          vote_expected[PAIR_FRAMES];
+    int                rx_slot[PAIR_FRAMES];
+    int                rx_start[PAIR_FRAMES];
+    int                sent[PAIR_FRAMES];
+    int                received[PAIR_FRAMES];
+    int                marked[PAIR_FRAMES];
+    unsigned long long switches;
+    unsigned long long unannounced;
+    unsigned           errors;
+    uncorr_log_t       log;
+    long long          last_frame;
+} pair_res_t;
+
+static void run_pair(const pair_cfg_t *cfg, pair_res_t *res)
+{
+    const int z = 40;
+    const int n = 4 * z;
+    const long long origin = 100;
+    const long long reset = origin + 72LL * (cfg->first + cfg->cancel_after);
+    const long long restart = reset + 72LL * 2;
+    long long tx_frame_of[PAIR_FRAMES * 2];
+    int rx_marked[PAIR_FRAMES * 2] = {0};
+    scw_tx_t *tx = scw_tx_new(z);
+    scw_rx_t *rx = scw_rx_new(z, cfg->n_proc);
+    scw_chan_t *ch = scw_chan_new(z, 20.0 / 24.0, cfg->n_proc < 12 ? EBN0_CLEAN_REDUCED : EBN0_CLEAN, SEED_CHANNEL);
+    scw_prof_t prof[2];
+    scw_rng_t rng;
+    unsigned char bits[160];
+    int *llr = (int *)malloc(sizeof(int) * n);
+    uint32_t word[32];
+    scw_rx_block_t blk;
+    int aw_erased = 0;
+
+    memset(res, 0, sizeof(*res));
+    for (int g = 0; g < PAIR_FRAMES; g++) {
+        res->rx_slot[g] = -1;
+        res->vote_expected[g] = -1;
+    }
+    for (int a = 0; a < 4; a++) res->arm_slot[a] = -1;
+    scw_rng_seed(&rng, SEED_TX);
+    for (int s = 0; s < 2; s++) {
+        scw_ref_prof_reference(s == 0 && cfg->memory3 ? 2 : s, z, &prof[s]);
+        scw_tx_set_slot(tx, s, &prof[s], 1);
+        scw_rx_set_slot(rx, s, &prof[s], 1);
+    }
+    scw_rx_set_frame_hook(rx, log_uncorr, &res->log);
+    scw_tx_start(tx, origin, 0);
+
+    for (long long cycle = 0; cycle < origin + 72LL * cfg->frames; cycle++) {
+        int valid = 0;
+
+        /* Client, arms and the cancelling reset */
+        if (scw_tx_blocks_taken(tx) - scw_tx_blocks_framed(tx) < 79 && scw_rng_next(&rng) % 100 < 50) {
+            random_block(&rng, word);
+            scw_tx_block(tx, cycle, word);
+        }
+        if (cycle == origin + 72LL * cfg->first - 58 && !scw_tx_arm(tx, cycle, 1, cfg->first_lead))
+            res->errors |= 1u << 30;
+        if (cycle == origin + 72LL * cfg->second - 58 && !scw_tx_arm(tx, cycle, 1, 8))
+            res->errors |= 1u << 31;
+        if (cfg->cancel_after && cycle == reset) {
+            scw_tx_reset(tx);
+            scw_tx_start(tx, restart, 0);
+        }
+        if (cycle < origin) continue;
+
+        /* Line word, or a gap word in the TX reset. The AW of the second
+           target can be missed with 11 of its LLRs negated. */
+        if ((cycle - origin) % 72 == 0) {
+            scw_tx_frame_t info;
+            long long g = (cycle - origin) / 72;
+            if (g < PAIR_FRAMES && !scw_tx_frame_at(tx, cycle, &info)) res->sent[g] = info.blocks;
+            aw_erased = cfg->aw_miss && g == cfg->second + 8;
+        }
+        if (scw_tx_word(tx, cycle, word)) {
+            for (int i = 0; i < n; i++) bits[i] = (unsigned char)((word[i / 32] >> (i % 32)) & 1u);
+            valid = scw_chan_word(ch, bits, llr, NULL);
+            if (aw_erased && (cycle - origin) % 72 == 0)
+                for (int i = 0; i < 11; i++) llr[i] = -llr[i];
+        } else {
+            memset(llr, 0, sizeof(int) * n);
+        }
+        scw_rx_push_at(rx, cycle, llr, valid);
+        if (cycle == origin + 72LL * cfg->frames - 1) scw_rx_drain(rx);
+
+        while (scw_rx_pop(rx, &blk))
+            if (blk.marked && blk.frame_number < PAIR_FRAMES * 2) rx_marked[blk.frame_number]++;
+    }
+
+    /* Receive frames on the TX grid. The closing word of aligned word 0
+       follows word 0 on the line by one cycle. */
+    for (long long f = 0; f < PAIR_FRAMES * 2; f++) tx_frame_of[f] = -1;
+    for (long long f = 0; f < scw_rx_frames_entered(rx) && f < PAIR_FRAMES * 2; f++) {
+        scw_rx_frame_info_t info;
+        long long g;
+        if (scw_rx_frame_info(rx, f, &info) || (info.closing_cycle - 1 - origin) % 72) continue;
+        g = (info.closing_cycle - 1 - origin) / 72;
+        if (g < 0 || g >= PAIR_FRAMES) continue;
+        tx_frame_of[f] = g;
+        res->rx_slot[g] = info.valid ? info.slot : -1;
+        res->rx_start[g] = info.chain_start;
+        res->received[g] = info.blocks;
+        res->marked[g] = rx_marked[f];
+        res->vote_expected[g] = info.closing_cycle + 5 + 18LL * cfg->n_proc + 72;
+    }
+    res->last_frame = res->log.last_frames ? tx_frame_of[res->log.last_frame] : -1;
+
+    /* Arms made by the vote */
+    res->arms = scw_rx_arms_made(rx);
+    for (int a = 0; a < res->arms && a < 4; a++) {
+        long long arrival;
+        scw_rx_arm_hold(rx, a, &res->arm_slot[a], &res->arm_vote[a], &arrival);
+    }
+    res->switches = scw_rx_counter(rx, SCW_CNT_RX_SWITCHES);
+    res->unannounced = scw_rx_counter(rx, SCW_CNT_UNANNOUNCED);
+    res->errors |= scw_rx_take_errors(rx);
+    free(llr);
+    scw_tx_free(tx);
+    scw_chan_free(ch);
+    scw_rx_free(rx);
+}
+
+/* Blocks of frames first to last all leave, none marked */
+static int pair_blocks_whole(const pair_res_t *res, int first, int last, int *lost, int *marked)
+{
+    *lost = 0;
+    *marked = 0;
+    for (int g = first; g <= last; g++) {
+        *lost += res->sent[g] - res->received[g];
+        *marked += res->marked[g];
+    }
+    return *lost == 0 && *marked == 0;
+}
+
+static void test_vote_pair_end(void)
+{
+    pair_cfg_t cfg;
+    pair_res_t res;
+    int lost, marked;
+
+    /* A TX reset after the third announcement leaves the pair armed, and the
+       frame at its target enters under slot 0 with its AW hit. A later switch
+       to the same slot whose target is 32 frames on, so equal modulo 16, must
+       arm from its own third announcement. */
+    for (int variant = 0; variant < 8; variant++) {
+        int target1, target2, whole;
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.n_proc = variant & 1 ? 3 : 12;
+        cfg.memory3 = (variant >> 1) & 1;
+        cfg.aw_miss = (variant >> 2) & 1;
+        cfg.first = 20;
+        cfg.first_lead = 8;
+        cfg.cancel_after = 3;
+        cfg.second = 52;
+        cfg.frames = 68;
+        target1 = cfg.first + 8;
+        target2 = cfg.second + 8;
+        run_pair(&cfg, &res);
+        whole = pair_blocks_whole(&res, cfg.first + cfg.cancel_after + 6, target2 + 1, &lost, &marked);
+        snprintf(detail, sizeof(detail),
+                 "N_PROC %d, memory %d, target AW %s, arms %s, %d voted (slot %d at %+lld, slot %d at %+lld), "
+                 "switches %llu, unannounced %llu, target slots %d and %d, last frame %lld, %d blocks lost "
+                 "and %d marked",
+                 cfg.n_proc, cfg.memory3 ? 3 : 2, cfg.aw_miss ? "missed" : "hit",
+                 res.errors >> 30 ? "refused" : "accepted", res.arms, res.arm_slot[0],
+                 res.arm_vote[0] - res.vote_expected[cfg.first + 2], res.arm_slot[1],
+                 res.arm_vote[1] - res.vote_expected[cfg.second + 2], res.switches, res.unannounced,
+                 res.rx_slot[target1], res.rx_slot[target2], res.last_frame, lost, marked);
+        scw_check(&result,
+                  !(res.errors >> 30) && res.arms == 2 && res.arm_slot[0] == 1 &&
+                      res.arm_vote[0] == res.vote_expected[cfg.first + 2] && res.arm_slot[1] == 1 &&
+                      res.arm_vote[1] == res.vote_expected[cfg.second + 2] && res.switches == 1 &&
+                      res.unannounced == 0 && res.rx_slot[target1] == 0 && res.rx_slot[target2] == 1 &&
+                      res.rx_start[target2] && res.log.last_frames == 1 && res.last_frame == target2 - 1 && whole,
+                  "switch announced again after its cancelled arm arms", detail);
+    }
+
+    /* Two announcements before the reset leave a pair of two. It ends at its
+       target, so the later switch arms on its own third announcement and not
+       on its first. */
+    for (int n_proc = 12; n_proc >= 3; n_proc -= 9) {
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.n_proc = n_proc;
+        cfg.first = 20;
+        cfg.first_lead = 8;
+        cfg.cancel_after = 2;
+        cfg.second = 52;
+        cfg.frames = 66;
+        run_pair(&cfg, &res);
+        snprintf(detail, sizeof(detail),
+                 "N_PROC %d, %d voted (slot %d at %+lld from the third announcement), switches %llu, "
+                 "unannounced %llu, target slot %d",
+                 n_proc, res.arms, res.arm_slot[0], res.arm_vote[0] - res.vote_expected[cfg.second + 2],
+                 res.switches, res.unannounced, res.rx_slot[cfg.second + 8]);
+        scw_check(&result,
+                  !(res.errors >> 30) && res.arms == 1 && res.arm_slot[0] == 1 &&
+                      res.arm_vote[0] == res.vote_expected[cfg.second + 2] && res.switches == 1 &&
+                      res.unannounced == 0 && res.rx_slot[cfg.second + 8] == 1,
+                  "partial pair ends at its target", detail);
+    }
+
+    /* Lead 15: the twelve announcements after the arm leave it as it is */
+    for (int n_proc = 12; n_proc >= 3; n_proc -= 9) {
+        memset(&cfg, 0, sizeof(cfg));
+        cfg.n_proc = n_proc;
+        cfg.first = 20;
+        cfg.first_lead = 15;
+        cfg.second = -100;
+        cfg.frames = 40;
+        run_pair(&cfg, &res);
+        snprintf(detail, sizeof(detail),
+                 "N_PROC %d, %d voted (slot %d at %+lld from the third announcement), switches %llu, "
+                 "unannounced %llu, target slot %d",
+                 n_proc, res.arms, res.arm_slot[0], res.arm_vote[0] - res.vote_expected[cfg.first + 2],
+                 res.switches, res.unannounced, res.rx_slot[cfg.first + 15]);
+        scw_check(&result,
+                  !(res.errors >> 30) && res.arms == 1 && res.arm_slot[0] == 1 &&
+                      res.arm_vote[0] == res.vote_expected[cfg.first + 2] && res.switches == 1 &&
+                      res.unannounced == 0 && res.rx_slot[cfg.first + 15] == 1,
+                  "armed pair ignores its later announcements", detail);
+    }
+}
+
+/* ========================================================================== */
 /* Decoder on a noisy chain                                                   */
 /* ========================================================================== */
 
@@ -2244,6 +2493,7 @@ int main(void)
     test_tx_in_use();
     test_arm_write();
     test_vote_rules();
+    test_vote_pair_end();
     test_chain();
     return scw_check_done(&result, "test_model");
 }
