@@ -37,7 +37,8 @@ Specification, section 5.2) and the vote and arm of section 5.5. A frame is
 voted when it leaves the window, two frame times after it entered, so its
 arm can serve frames from the second one after it onwards. An announcement
 therefore arms in time only when its countdown is 2 or more, which stands for
-5 or more in the design. Slot 0 holds a memory-2 profile and slot 1 a
+5 or more in the design. The vote reaches every frame that leaves the window,
+and a pair ends when the frame that leaves holds its target index. Slot 0 holds a memory-2 profile and slot 1 a
 memory-3 profile, so every switch changes the memory, and the arm rule takes
 its minimum chain from the memory of the active TX slot.
 
@@ -133,6 +134,9 @@ Order        Frames leave in the order in which the TX sent them, none twice.
              a TX reset, or through the exception above.
 Messages     An arm never forms for a frame that has already entered, nor
              while an arm for another frame is visible.
+Arming       A chain start that enters after a valid frame of the old chain,
+             with at most one announcement of its switch erased, enters
+             under its own arm.
 Progress     From every state, firmware can reach a state in which an arm
              would be accepted (message model), and the receive path can
              reach a delivery.
@@ -159,34 +163,34 @@ than one of one switch was erased.
 =========
 
 ``make -C dv/murphi check`` runs both models as the specification reads. The
-specification has taken up the amendments of section 6 for C2, C5, C6 and C7
-and the firmware rule for C1, and accepts C3 and C4 as residuals (Known
-Issues), so ``check`` runs the models with those constants. ``make -C
+specification has taken up the amendments of section 6 for C2, C5, C6, C7
+and C8 and the firmware rule for C1, and accepts C3 and C4 as residuals
+(Known Issues), so ``check`` runs the models with those constants. ``make -C
 dv/murphi counterexamples`` replays every counterexample with the constants
 that show it and passes only when each run stops on its own error. ``make
 model`` runs both, and it fails on a run that stops at the limit of 300 s.
 The runs of ``make model`` on the current tree are listed below. They ran
-with the default of two threads each on an otherwise quiet machine. The time
-is the run of the checker alone, without its compilation. On a shared
-machine that carried about five times as many jobs as it has cores, with one
-thread each, the message model took 281 s and the pipeline model 93 s.
-The number of states explored before an error depends on the thread
-schedule.
+with the default of two threads each, on a machine shared with other jobs
+(load average about 5 on 8 cores). The time is the run of the checker
+alone, without its compilation. The number of states explored before an
+error depends on the thread schedule.
 
 ==================================  ==============  ==========  ============================
 Run                                 States          Time        Result
 ==================================  ==============  ==========  ============================
-Message model, ``check``            1,688,840       49 s        passes, all covers hit
-Pipeline model, ``check``           378,432         16 s        passes, all covers hit
-Each counterexample replay          at most         at most     stops on its own error
-                                    128,534         1 s
+Message model, ``check``            239,036         7 s         passes, all covers hit
+Pipeline model, ``check``           12,592          1 s         passes, all covers hit
+Replay of C8, message model         1,507,379       22 s        stops on its own error
+Replay of C8, pipeline model        152,224         3 s         stops on its own error
+Every other counterexample replay   at most         at most     stops on its own error
+                                    133,672         2 s
 ==================================  ==============  ==========  ============================
 
-The message model is the one run close to the limit. An earlier run of the
-same models, with two threads each before the units were merged, explored
-the same numbers of states and took 83 s for the message model and 24 s for
-the pipeline model. A repeat of that message model run on a busier machine
-took 159 s.
+A pair that ends at its target frame leaves the vote empty between switches,
+which removes most of the states. With the earlier reading of the vote
+(``PAIR_RULE`` 0) and the same constants, the message model explores
+1,688,840 states in 51 s and the pipeline model 378,432 states in 16 s, and
+both pass.
 
 5 Decisions
 ===========
@@ -197,11 +201,16 @@ decision given, and the specification should state it.
 * Frames on the line count as in flight for ownership, because a frame
   decoded under a rewritten slot is lost or marked although no in-use rule
   can see it.
-* The vote keeps counting after it arms. Further agreeing announcements arm
-  the same frame again, and the consumption of an arm does not restart the
-  vote.
-* A priming frame, a frame that entered invalid and a gap frame take no part
-  in the vote, because their overhead is not trusted.
+* An armed pair ignores its further announcements, and a pair ends when the
+  vote reaches the frame at its target index, before that frame's own
+  announcement is counted, as the Functional Specification states (section
+  5.5). The constant ``PAIR_RULE`` selects this rule (2), the rule
+  before it, in which an armed pair was kept until another pair or a flush
+  (1), and an earlier reading of the models, in which every agreeing
+  announcement after the third armed the same frame again (0).
+* A priming frame, a frame that entered invalid and a gap frame are not
+  counted by the vote, because their overhead is not trusted. The vote still
+  reaches them, and a pair whose target index such a frame holds ends there.
 * A gap frame enters like a frame whose AW missed. It takes the slot of a
   visible arm or of the frame before it and is valid when that slot is.
 * An arm is consumed when its target frame enters, also when the AW of that
@@ -254,6 +263,7 @@ O1     Last frame before a TX reset lost   specification flaw, found       none
        with lock                           outside the models
 R10    Lead 7 with one announcement        specification flaw, fixed by    ``LEAD_MIN``
        erased arms after rule 5            the minimum lead of 8
+C8     Armed pair outlives its target      specification flaw, fixed       ``PAIR_RULE``
 =====  ==================================  ==============================  ==========================
 
 6.1 C1, slot rewritten under a line frame
@@ -296,6 +306,13 @@ slot (counterexample C3 follows). The specification should state that an arm
 that would become visible after its target frame has entered is dropped. At
 N_PROC = 12 that is an arm whose target index, less the index of the next
 frame to enter, is 13 to 15 modulo 16.
+
+Under the current vote an armed pair ignores the announcements with
+countdowns 3 to 1, so on a clean line the late arm forms only when lock is
+gained during the announcements and the third counted one has a countdown
+of 3 or less. The message model reaches that case and replays C2 under the
+current vote. The pipeline model locks on its first frame and needs the
+earlier reading (``PAIR_RULE`` 0) to replay it.
 
 Test ``switch_late_arm``. Switch on a clean line at lead 8 and at lead 15.
 Check that ``STATUS.RX_ARMED`` falls when the target frame enters and stays
@@ -429,9 +446,11 @@ frame's CRC and block map are not applied to T-1, and its blocks of positions
 announcement to T-5, whose arm is visible from slot 12T-13.
 
 Both models replay the case with a lead one below their minimum (4 in the
-message model and 5 in the pipeline model, each standing for 7) and stop on
-``frame delivered after decoding in a wrong context`` after one erased
-announcement. With the minimum lead restored, ``check`` passes with the same
+message model and 5 in the pipeline model, each standing for 7). The
+pipeline model stops on ``frame delivered after decoding in a wrong
+context`` after one erased announcement. The message model stops one frame
+earlier, on ``announced switch entered without its arm``, because its late
+arm is dropped before the target enters. With the minimum lead restored, ``check`` passes with the same
 erasure, and the cover ``switch armed with one announcement erased`` of the
 pipeline model is hit.
 
@@ -439,6 +458,39 @@ Test ``switch_lead8_erased_announcement``. Under each memory, switch at lead
 8, erase the announcement of the frame with countdown 7 by a zero-LLR burst
 over its position 0 and erase the AW of the target frame. Check that no block
 leaves marked. An arm with lead 7 must be refused with ``ERR.ARM_REFUSED``.
+
+6.10 C8, armed pair outlives its target
+---------------------------------------
+
+Under the rule before the change the vote kept a pair that had armed until
+an announcement of another pair, a loss of lock or a reset. A later switch
+to the same slot whose target index was equal modulo 16 then matched the
+full vote, and all its announcements were ignored. The target frame entered
+with no arm. With its AW hit it was counted and flagged as unannounced, and
+with its AW missed it took the old slot by rule 1, the frame before it was
+not terminated and the frame after it started an unannounced chain.
+
+Both models reach the case with the old rule (``PAIR_RULE`` 1) and stop on
+``announced switch entered without its arm``. In the message model the
+third agreeing announcement of a switch from slot 1 to slot 0 is counted
+after its target, so its arm is dropped, and a TX reset then restarts the TX
+path under slot 1. The next switch to slot 0 has every announcement but one
+counted and still enters unarmed. In the pipeline model a switch from slot
+0 to slot 1 arms, the switch back to slot 0 has all its announcements
+erased, and the next switch to slot 1 names the same index and is ignored,
+so the termination positions of the frame before its target enter as data.
+A TX reset that cancels a switch after its third announcement, with a
+restart that keeps the frame grid, leads to the same state. With the pair
+ended when the vote reaches its target frame (``PAIR_RULE`` 2), ``check``
+passes under both models.
+
+Test ``switch_rearm_same_index``. Under each memory and at both processor
+counts, arm slot 1 at lead 8, reset the TX path from the cycle in which word
+0 of the frame with countdown 5 would leave until the restart keeps the frame
+grid, and arm slot 1 again at lead 8 so that the new target index equals the
+old one modulo 16. Run it with the AW of the new target hit and missed, and
+check that the switch is armed, ``UNANNOUNCED`` stays zero, the frame before
+the target is terminated and no block is lost or marked.
 
 7 Left out
 ===========
@@ -450,6 +502,10 @@ has no effect on slot ownership at frame or slot granularity.
 * ``CTRL.TX_EN`` and ``CTRL.RX_EN``, the iteration count and the offset.
 * Lock acquisition over three hits and loss over four misses, and an aligner
   slip.
+* An announcement with countdown 0, which the overhead format excludes. Only
+  such an announcement names the frame that carries it, so the order in
+  which the vote ends a pair and counts the announcement of the same frame
+  is never exercised.
 * Client blocks, valid maps, the client FIFO, counters and error bits.
 * Delivery of part of a frame when lock is lost in its middle.
 * A reload of a slot that is valid, and illegal profiles.

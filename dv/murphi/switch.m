@@ -61,6 +61,13 @@ const
   -- cost the frame sent last before the reset when this is true.
   RESET_CUT_EXCUSED : false;
 
+  -- 0: every agreeing announcement after the third arms the target again
+  -- 1: an armed pair ignores its announcements until another pair replaces
+  --    it, or a flush
+  -- 2: as 1, and a pair ends when the vote reaches the frame at its target
+  --    index, before that frame's own announcement is counted
+  PAIR_RULE     : 2;
+
 type
   slot_t   : 0..1;
   index_t  : 0..INDEX_MOD-1;
@@ -377,24 +384,45 @@ end;
 procedure rx_exit(trust : boolean);
 var
   target : index_t;
+  same   : boolean;
 begin
   alias e : window[1] do
     if !e.present then return; endif;
     count_vote(e.frame, e.valid & !e.prime & e.good & trust);
 
+    -- The leaving frame lies two behind the frame entering next, and the
+    -- vote reaches it whatever it holds.
+    if PAIR_RULE = 2 & vote_count > 0 then
+      if vote_index = INDEX_MOD - 2 then
+        vote_count := 0;
+        undefine vote_slot;
+        undefine vote_index;
+      endif;
+    endif;
+
     -- vote on a trusted announcement
     if e.valid & !e.prime & !e.frame.gap & e.good & trust then
       if e.frame.countdown > 0 then
         target := e.target;
-        if vote_count > 0 & vote_slot = e.frame.target & vote_index = target then
-          if vote_count < 3 then vote_count := vote_count + 1; endif;
-        else
-          vote_count := 1;
-          vote_slot  := e.frame.target;
-          vote_index := target;
+        same := false;
+        if vote_count > 0 then
+          same := vote_slot = e.frame.target & vote_index = target;
         endif;
-        if vote_count = 3 then
-          take_arm(vote_slot, vote_index, e.frame.countdown < 2);
+        if same & vote_count = 3 then
+          if PAIR_RULE = 0 then
+            take_arm(vote_slot, vote_index, e.frame.countdown < 2);
+          endif;
+        else
+          if same then
+            vote_count := vote_count + 1;
+          else
+            vote_count := 1;
+            vote_slot  := e.frame.target;
+            vote_index := target;
+          endif;
+          if vote_count = 3 then
+            take_arm(vote_slot, vote_index, e.frame.countdown < 2);
+          endif;
         endif;
       endif;
     endif;
@@ -544,6 +572,12 @@ begin
   -- an invalid entry is a loss, allowed only with an excuse
   if !e.valid & !f.gap then
     assert e.excused | e.prime "frame of a valid slot entered invalid";
+  endif;
+
+  -- A chain start that follows a frame of the old chain, with at most the
+  -- spare of its announcements erased so far, must meet its own arm.
+  if !f.gap & f.first & !prev_gap & prev_valid & missed <= SPARE then
+    assert arm_match "announced switch entered without its arm";
   endif;
 
   if e.valid then

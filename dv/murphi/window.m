@@ -63,6 +63,13 @@ const
   -- 2: it is dropped when it forms
   LATE_ARM_RULE : 0;
 
+  -- 0: every agreeing announcement after the third arms the target again
+  -- 1: an armed pair ignores its announcements until another pair replaces
+  --    it, or a flush
+  -- 2: as 1, and a pair ends when the vote reaches the frame at its target
+  --    index, before that frame's own announcement is counted
+  PAIR_RULE     : 2;
+
 type
   slot_t    : 0..1;
   memory_t  : 2..3;
@@ -354,6 +361,12 @@ begin
       assert f.excused | f.prime "frame of a valid slot entered invalid";
     endif;
 
+    -- A chain start that follows a valid frame, with at most the spare of
+    -- its announcements erased so far, must meet its own arm.
+    if f.first & prev_valid & missed <= SPARE then
+      assert arm_match "announced switch entered without its arm";
+    endif;
+
     prev_valid := f.valid;
     prev_slot  := f.rx_slot;
   endalias;
@@ -404,21 +417,46 @@ end;
 -- Vote on position 0 as its verdict is made, and delivery
 -- ----------------------------------------------------------------------------
 procedure vote(i : frame_i; trust : boolean);
+var
+  same : boolean;
 begin
   alias f : frames[i] do
     count_vote(f, f.valid & !f.prime & f.good & trust);
-    if f.valid & !f.prime & f.good & trust & f.countdown > 0 then
-      if vote_count > 0 & vote_slot = f.target & vote_index = f.vote_at then
-        if vote_count < 3 then vote_count := vote_count + 1; endif;
-      else
-        vote_count := 1;
-        vote_slot  := f.target;
-        vote_index := f.vote_at;
+
+    -- The next frame enters later in this slot, so the voting frame lies
+    -- one behind it. The vote reaches every entered frame.
+    if PAIR_RULE = 2 & vote_count > 0 then
+      if vote_index = INDEX_MOD - 1 then
+        vote_count := 0;
+        undefine vote_slot;
+        undefine vote_index;
       endif;
-      if vote_count = 3 then
-        pipe       := ARM_DELAY;
-        pipe_slot  := vote_slot;
-        pipe_index := vote_index;
+    endif;
+
+    if f.valid & !f.prime & f.good & trust & f.countdown > 0 then
+      same := false;
+      if vote_count > 0 then
+        same := vote_slot = f.target & vote_index = f.vote_at;
+      endif;
+      if same & vote_count = 3 then
+        if PAIR_RULE = 0 then
+          pipe       := ARM_DELAY;
+          pipe_slot  := vote_slot;
+          pipe_index := vote_index;
+        endif;
+      else
+        if same then
+          vote_count := vote_count + 1;
+        else
+          vote_count := 1;
+          vote_slot  := f.target;
+          vote_index := f.vote_at;
+        endif;
+        if vote_count = 3 then
+          pipe       := ARM_DELAY;
+          pipe_slot  := vote_slot;
+          pipe_index := vote_index;
+        endif;
       endif;
     endif;
   endalias;
