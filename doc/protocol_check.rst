@@ -37,10 +37,11 @@ Specification, section 5.2) and the vote and arm of section 5.5. A frame is
 voted when it leaves the window, two frame times after it entered, so its
 arm can serve frames from the second one after it onwards. An announcement
 therefore arms in time only when its countdown is 2 or more, which stands for
-5 or more in the design. The vote reaches every frame that leaves the window,
-and a pair ends when the frame that leaves holds its target index. Slot 0 holds a memory-2 profile and slot 1 a
-memory-3 profile, so every switch changes the memory, and the arm rule takes
-its minimum chain from the memory of the active TX slot.
+5 or more in the design. The vote reaches every frame that entered valid as
+it leaves the window, and a pair ends when such a frame holds its target
+index. Slot 0 holds a memory-2 profile and slot 1 a memory-3 profile, so
+every switch changes the memory, and the arm rule takes its minimum chain
+from the memory of the active TX slot.
 
 1.2 Pipeline model
 ------------------
@@ -169,7 +170,9 @@ and C8 and the firmware rule for C1, and accepts C3 and C4 as residuals
 dv/murphi counterexamples`` replays every counterexample with the constants
 that show it and passes only when each run stops on its own error. ``make
 model`` runs both, and it fails on a run that stops at the limit of 300 s.
-The runs of ``make model`` on the current tree are listed below. They ran
+The runs on the current tree are listed below. ``make model`` stops after
+``check`` because the message model fails it (C9), so the replays were run
+with ``make -C dv/murphi counterexamples``. They ran
 with the default of two threads each, on a machine shared with other jobs
 (load average about 5 on 8 cores). The time is the run of the checker
 alone, without its compilation. The number of states explored before an
@@ -178,12 +181,12 @@ error depends on the thread schedule.
 ==================================  ==============  ==========  ============================
 Run                                 States          Time        Result
 ==================================  ==============  ==========  ============================
-Message model, ``check``            239,036         7 s         passes, all covers hit
+Message model, ``check``            497,100         8 s         stops on C9, fails
 Pipeline model, ``check``           12,592          1 s         passes, all covers hit
-Replay of C8, message model         1,507,379       22 s        stops on its own error
-Replay of C8, pipeline model        152,224         3 s         stops on its own error
+Replay of C8, message model         1,512,113       23 s        stops on its own error
+Replay of C8, pipeline model        240,944         6 s         stops on its own error
 Every other counterexample replay   at most         at most     stops on its own error
-                                    133,672         2 s
+                                    126,085         3 s
 ==================================  ==============  ==========  ============================
 
 A pair that ends at its target frame leaves the vote empty between switches,
@@ -208,9 +211,11 @@ decision given, and the specification should state it.
   before it, in which an armed pair was kept until another pair or a flush
   (1), and an earlier reading of the models, in which every agreeing
   announcement after the third armed the same frame again (0).
-* A priming frame, a frame that entered invalid and a gap frame are not
-  counted by the vote, because their overhead is not trusted. The vote still
-  reaches them, and a pair whose target index such a frame holds ends there.
+* A priming frame and a gap frame are not counted by the vote, because
+  their overhead is not trusted. The vote still reaches them, and a pair
+  whose target index such a frame holds ends there. A frame that entered
+  invalid is neither counted nor reached, as the Functional Specification
+  states (section 5.5).
 * A gap frame enters like a frame whose AW missed. It takes the slot of a
   visible arm or of the frame before it and is valid when that slot is.
 * An arm is consumed when its target frame enters, also when the AW of that
@@ -264,6 +269,8 @@ O1     Last frame before a TX reset lost   specification flaw, found       none
 R10    Lead 7 with one announcement        specification flaw, fixed by    ``LEAD_MIN``
        erased arms after rule 5            the minimum lead of 8
 C8     Armed pair outlives its target      specification flaw, fixed       ``PAIR_RULE``
+C9     Armed pair outlives a target that   specification flaw, open        none
+       entered invalid
 =====  ==================================  ==============================  ==========================
 
 6.1 C1, slot rewritten under a line frame
@@ -481,8 +488,8 @@ erased, and the next switch to slot 1 names the same index and is ignored,
 so the termination positions of the frame before its target enter as data.
 A TX reset that cancels a switch after its third announcement, with a
 restart that keeps the frame grid, leads to the same state. With the pair
-ended when the vote reaches its target frame (``PAIR_RULE`` 2), ``check``
-passes under both models.
+ended when the vote reaches its target frame (``PAIR_RULE`` 2), neither
+model reaches this case, but the message model reaches C9.
 
 Test ``switch_rearm_same_index``. Under each memory and at both processor
 counts, arm slot 1 at lead 8, reset the TX path from the cycle in which word
@@ -491,6 +498,36 @@ grid, and arm slot 1 again at lead 8 so that the new target index equals the
 old one modulo 16. Run it with the AW of the new target hit and missed, and
 check that the switch is armed, ``UNANNOUNCED`` stays zero, the frame before
 the target is terminated and no block is lost or marked.
+
+6.11 C9, armed pair outlives a target that entered invalid
+----------------------------------------------------------
+
+Because a frame that entered invalid is never reached by the vote, a pair
+whose target frame entered invalid is kept until a valid frame at the same
+index modulo 16 leaves the window. The message model stops on ``announced
+switch entered without its arm`` under ``check``. A switch to slot 1 is
+armed at the TX path and cancelled by a TX reset, and firmware then starts
+a reload of slot 1. The announcements already on the line still arm the
+receiver. The target's AW is missed, so rule 1 takes slot 1 from the arm,
+and the frame enters invalid. Slot 1 becomes valid again, slot 1 is armed
+once more with a target index equal to the old one, and every announcement
+of that switch is ignored as one of an armed pair. The model keeps lock
+over more than four missed AWs, so its frames between the two targets also
+enter invalid. In the design the same state is reached with one missed AW,
+when the new target is 16 frames after the old one and the frames between
+them entered valid, because the announcements of a lead of 8 to 15 all
+leave the window before the new target does. No amendment is taken here.
+Either ending the pair when the target frame enters, whatever its validity,
+or reaching frames that entered invalid, as the model did before, closes
+the case. Until then the message model fails ``check``, and the run is
+listed as a known issue.
+
+Test ``switch_rearm_after_invalid_target``. At both processor counts, arm
+slot 1 at lead 8, reset the TX path after the third announcement with a
+restart that keeps the frame grid, start a reload of slot 1 that ends after
+the target has entered, miss the target's AW, and arm slot 1 again at lead 8
+so that the new target is 16 frames after the old one. Check that the switch
+is armed and ``UNANNOUNCED`` stays zero.
 
 7 Left out
 ===========

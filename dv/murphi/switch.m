@@ -65,7 +65,8 @@ const
   -- 1: an armed pair ignores its announcements until another pair replaces
   --    it, or a flush
   -- 2: as 1, and a pair ends when the vote reaches the frame at its target
-  --    index, before that frame's own announcement is counted
+  --    index, before that frame's own announcement is counted. The vote
+  --    reaches only frames that entered valid.
   PAIR_RULE     : 2;
 
 type
@@ -390,9 +391,9 @@ begin
     if !e.present then return; endif;
     count_vote(e.frame, e.valid & !e.prime & e.good & trust);
 
-    -- The leaving frame lies two behind the frame entering next, and the
-    -- vote reaches it whatever it holds.
-    if PAIR_RULE = 2 & vote_count > 0 then
+    -- The leaving frame lies two behind the frame entering next. The vote
+    -- reaches it whatever it holds when it entered valid.
+    if PAIR_RULE = 2 & vote_count > 0 & e.valid then
       if vote_index = INDEX_MOD - 2 then
         vote_count := 0;
         undefine vote_slot;
