@@ -668,9 +668,10 @@ static void emit_blocks(scw_rx_t *rx, frame_t *f)
     }
 }
 
-/* The vote reaches a frame that entered valid at the verdict of its position
-   0, trusted or not, and a pair ends when it reaches the frame at its target
-   index. A frame that entered invalid is never reached. */
+/* The vote reaches every entered frame at the verdict of its position 0,
+   valid or not and trusted or not, and a pair ends when it reaches the frame
+   at its target index. Cleared positions reach an empty vote, because a
+   flush clears it with them. */
 static void reach(scw_rx_t *rx, int frame_idx)
 {
     if (rx->vote_count > 0 && rx->vote_target == frame_idx) rx->vote_count = 0;
@@ -758,7 +759,10 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
 
     e->judged = 1;
     e->uncorr = uncorr;
-    if (!e->tag.valid) return;
+    if (!e->tag.valid) {
+        if (pos == 0) reach(rx, e->tag.frame_idx);
+        return;
+    }
     if (uncorr && e->tag.deliver) {
         count(rx, SCW_CNT_UNCORR_POS, 1, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));
         raise_error(rx, SCW_ERR_UNCORR, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));

@@ -2195,13 +2195,13 @@ static void test_vote_rules(void)
 /* ========================================================================== */
 
 /* Frame g of the TX grid has its word 0 at origin + 72g. An arm for slot 1
-   with lead 8 at frame first announces target first + 8. With cancel_after
-   above 0, a TX reset at word 0 of frame first + cancel_after cancels it and
-   the TX path restarts under slot 0 two frames later, on the same grid. A
-   second arm at frame second then announces target second + 8. With
-   invalid_frame above 0, RX slot 0 is not valid from half a frame before to
-   half a frame after word 0 of that frame, so that frame alone enters
-   invalid. */
+   with lead first_lead at frame first announces target first + first_lead.
+   With cancel_after above 0, a TX reset at word 0 of frame first +
+   cancel_after cancels it and the TX path restarts under slot 0 two frames
+   later, on the same grid. A second arm at frame second then announces
+   target second + 8. With invalid_frame above 0, RX slot 0 is not valid from
+   half a frame before to half a frame after word 0 of that frame, so that
+   frame alone enters invalid. */
 #define PAIR_FRAMES 72
 
 typedef struct {
@@ -2446,37 +2446,40 @@ static void test_vote_pair_end(void)
                   "armed pair ignores its later announcements", detail);
     }
 
-    /* A pair of one or two announcements whose target frame enters invalid
-       is not reached there, so it survives. A switch to the same slot whose
-       target is 16 frames on continues its count and arms on its own third
-       announcement less the count that survived. */
-    for (int variant = 0; variant < 4; variant++) {
-        int kept, armed_at;
+    /* A pair of one, two or three announcements at lead 15 whose target
+       frame enters invalid is ended there. A switch to the same slot whose
+       target is 16 frames on must arm on its own third announcement. Lead 15
+       leaves the restarted chain long enough for that switch after a reset
+       that follows the third announcement. */
+    for (int variant = 0; variant < 6; variant++) {
+        int kept, again;
         memset(&cfg, 0, sizeof(cfg));
         cfg.n_proc = variant & 1 ? 3 : 12;
         cfg.first = 20;
-        cfg.first_lead = 8;
-        cfg.cancel_after = variant & 2 ? 1 : 2;
-        cfg.invalid_frame = cfg.first + 8;
-        cfg.second = cfg.first + 16;
+        cfg.first_lead = 15;
+        cfg.cancel_after = 1 + variant / 2;
+        cfg.invalid_frame = cfg.first + 15;
+        cfg.second = cfg.first + 23;
         cfg.frames = cfg.second + 14;
         kept = cfg.cancel_after;
-        armed_at = cfg.second + 2 - kept;
+        again = kept == 3 ? 1 : 0;
         run_pair(&cfg, &res);
         snprintf(detail, sizeof(detail),
-                 "N_PROC %d, pair of %d with its target invalid, %d voted (slot %d at %+lld from announcement "
-                 "%d of the second switch), switches %llu, unannounced %llu, slots %d %d %d around the "
-                 "invalid target, second target slot %d",
-                 cfg.n_proc, kept, res.arms, res.arm_slot[0], res.arm_vote[0] - res.vote_expected[armed_at],
-                 3 - kept, res.switches, res.unannounced, res.rx_slot[cfg.invalid_frame - 1],
-                 res.rx_slot[cfg.invalid_frame], res.rx_slot[cfg.invalid_frame + 1], res.rx_slot[cfg.second + 8]);
+                 "N_PROC %d, pair of %d with its target invalid, %d voted (slot %d at %+lld from the third "
+                 "announcement of the second switch), switches %llu, unannounced %llu, slots %d %d %d around "
+                 "the invalid target, second target slot %d",
+                 cfg.n_proc, kept, res.arms, res.arm_slot[again],
+                 res.arm_vote[again] - res.vote_expected[cfg.second + 2], res.switches, res.unannounced,
+                 res.rx_slot[cfg.invalid_frame - 1], res.rx_slot[cfg.invalid_frame],
+                 res.rx_slot[cfg.invalid_frame + 1], res.rx_slot[cfg.second + 8]);
         scw_check(&result,
-                  !(res.errors >> 30) && (res.errors & (1u << SCW_ERR_RX_SLOT_INV)) && res.arms == 1 &&
-                      res.arm_slot[0] == 1 && res.arm_vote[0] == res.vote_expected[armed_at] &&
+                  !(res.errors >> 30) && (res.errors & (1u << SCW_ERR_RX_SLOT_INV)) && res.arms == again + 1 &&
+                      (!again || (res.arm_slot[0] == 1 && res.arm_vote[0] == res.vote_expected[cfg.first + 2])) &&
+                      res.arm_slot[again] == 1 && res.arm_vote[again] == res.vote_expected[cfg.second + 2] &&
                       res.rx_slot[cfg.invalid_frame - 1] == 0 && res.rx_slot[cfg.invalid_frame] == -1 &&
                       res.rx_slot[cfg.invalid_frame + 1] == 0 && res.switches == 1 && res.unannounced == 0 &&
                       res.rx_slot[cfg.second + 8] == 1 && res.rx_start[cfg.second + 8],
-                  "pair survives its target frame entered invalid", detail);
+                  "pair ends at its target frame entered invalid", detail);
     }
 }
 
