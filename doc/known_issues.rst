@@ -212,15 +212,3 @@ it is by design. An open item is still to be closed.
        last block of each slot, which the model does not track per slot
        across a flush. Every other ``STATUS`` field is compared on every
        read.
-   * - 21
-     - Open
-     - The message model of the protocol check fails ``check`` with
-       ``announced switch entered without its arm`` (counterexample C9). A
-       pair whose target frame entered invalid is not ended there, so a
-       switch announced again to the same slot and to the same target index
-       modulo 16 before a valid frame at that index leaves the window is
-       ignored and enters unarmed. ``make model`` fails on it.
-     - The vote reaches only frames that entered valid (Functional
-       Specification, section 5.5), which keeps such a pair. No amendment
-       has been taken (Protocol Model Check, section 6.11), and the test
-       named there is not yet written.

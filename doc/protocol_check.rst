@@ -37,8 +37,8 @@ Specification, section 5.2) and the vote and arm of section 5.5. A frame is
 voted when it leaves the window, two frame times after it entered, so its
 arm can serve frames from the second one after it onwards. An announcement
 therefore arms in time only when its countdown is 2 or more, which stands for
-5 or more in the design. The vote reaches every frame that entered valid as
-it leaves the window, and a pair ends when such a frame holds its target
+5 or more in the design. The vote reaches every frame as it leaves the
+window, valid or invalid, and a pair ends when that frame holds its target
 index. Slot 0 holds a memory-2 profile and slot 1 a memory-3 profile, so
 every switch changes the memory, and the arm rule takes its minimum chain
 from the memory of the active TX slot.
@@ -164,15 +164,13 @@ than one of one switch was erased.
 =========
 
 ``make -C dv/murphi check`` runs both models as the specification reads. The
-specification has taken up the amendments of section 6 for C2, C5, C6, C7
-and C8 and the firmware rule for C1, and accepts C3 and C4 as residuals
+specification has taken up the amendments of section 6 for C2, C5, C6, C7,
+C8 and C9 and the firmware rule for C1, and accepts C3 and C4 as residuals
 (Known Issues), so ``check`` runs the models with those constants. ``make -C
 dv/murphi counterexamples`` replays every counterexample with the constants
 that show it and passes only when each run stops on its own error. ``make
 model`` runs both, and it fails on a run that stops at the limit of 300 s.
-The runs on the current tree are listed below. ``make model`` stops after
-``check`` because the message model fails it (C9), so the replays were run
-with ``make -C dv/murphi counterexamples``. They ran
+The runs of ``make model`` on the current tree are listed below. They ran
 with the default of two threads each, on a machine shared with other jobs
 (load average about 5 on 8 cores). The time is the run of the checker
 alone, without its compilation. The number of states explored before an
@@ -181,12 +179,13 @@ error depends on the thread schedule.
 ==================================  ==============  ==========  ============================
 Run                                 States          Time        Result
 ==================================  ==============  ==========  ============================
-Message model, ``check``            497,100         8 s         stops on C9, fails
+Message model, ``check``            239,036         7 s         passes, all covers hit
 Pipeline model, ``check``           12,592          1 s         passes, all covers hit
-Replay of C8, message model         1,512,113       23 s        stops on its own error
-Replay of C8, pipeline model        240,944         6 s         stops on its own error
+Replay of C8, message model         1,506,000       26 s        stops on its own error
+Replay of C8, pipeline model        142,891         4 s         stops on its own error
+Replay of C9, message model         502,773         10 s        stops on its own error
 Every other counterexample replay   at most         at most     stops on its own error
-                                    126,085         3 s
+                                    136,271         2 s
 ==================================  ==============  ==========  ============================
 
 A pair that ends at its target frame leaves the vote empty between switches,
@@ -211,11 +210,12 @@ decision given, and the specification should state it.
   before it, in which an armed pair was kept until another pair or a flush
   (1), and an earlier reading of the models, in which every agreeing
   announcement after the third armed the same frame again (0).
-* A priming frame and a gap frame are not counted by the vote, because
-  their overhead is not trusted. The vote still reaches them, and a pair
-  whose target index such a frame holds ends there. A frame that entered
-  invalid is neither counted nor reached, as the Functional Specification
-  states (section 5.5).
+* A priming frame, a frame that entered invalid and a gap frame are not
+  counted by the vote, because their overhead is not trusted. The vote still
+  reaches them, and a pair whose target index such a frame holds ends there,
+  as the Functional Specification states (section 5.5). In the message
+  model, ``INVALID_REACHED`` set to false keeps frames that entered invalid
+  out of the vote, the earlier reading that shows C9.
 * A gap frame enters like a frame whose AW missed. It takes the slot of a
   visible arm or of the frame before it and is valid when that slot is.
 * An arm is consumed when its target frame enters, also when the AW of that
@@ -269,7 +269,7 @@ O1     Last frame before a TX reset lost   specification flaw, found       none
 R10    Lead 7 with one announcement        specification flaw, fixed by    ``LEAD_MIN``
        erased arms after rule 5            the minimum lead of 8
 C8     Armed pair outlives its target      specification flaw, fixed       ``PAIR_RULE``
-C9     Armed pair outlives a target that   specification flaw, open        none
+C9     Armed pair outlives a target that   specification flaw, fixed       ``INVALID_REACHED``
        entered invalid
 =====  ==================================  ==============================  ==========================
 
@@ -489,7 +489,7 @@ so the termination positions of the frame before its target enter as data.
 A TX reset that cancels a switch after its third announcement, with a
 restart that keeps the frame grid, leads to the same state. With the pair
 ended when the vote reaches its target frame (``PAIR_RULE`` 2), neither
-model reaches this case, but the message model reaches C9.
+model reaches this case.
 
 Test ``switch_rearm_same_index``. Under each memory and at both processor
 counts, arm slot 1 at lead 8, reset the TX path from the cycle in which word
@@ -502,32 +502,41 @@ the target is terminated and no block is lost or marked.
 6.11 C9, armed pair outlives a target that entered invalid
 ----------------------------------------------------------
 
-Because a frame that entered invalid is never reached by the vote, a pair
-whose target frame entered invalid is kept until a valid frame at the same
-index modulo 16 leaves the window. The message model stops on ``announced
-switch entered without its arm`` under ``check``. A switch to slot 1 is
-armed at the TX path and cancelled by a TX reset, and firmware then starts
-a reload of slot 1. The announcements already on the line still arm the
-receiver. The target's AW is missed, so rule 1 takes slot 1 from the arm,
-and the frame enters invalid. Slot 1 becomes valid again, slot 1 is armed
-once more with a target index equal to the old one, and every announcement
-of that switch is ignored as one of an armed pair. The model keeps lock
-over more than four missed AWs, so its frames between the two targets also
-enter invalid. In the design the same state is reached with one missed AW,
-when the new target is 16 frames after the old one and the frames between
-them entered valid, because the announcements of a lead of 8 to 15 all
-leave the window before the new target does. No amendment is taken here.
-Either ending the pair when the target frame enters, whatever its validity,
-or reaching frames that entered invalid, as the model did before, closes
-the case. Until then the message model fails ``check``, and the run is
-listed as a known issue.
+An earlier reading of the specification kept frames that entered invalid out
+of the vote. A pair whose target frame entered invalid was then kept until a
+valid frame at the same index modulo 16 left the window. The message model
+stops on ``announced switch entered without its arm`` under that reading. A
+switch to slot 1 is armed at the TX path and cancelled by a TX reset, and
+firmware then starts a reload of slot 1. The announcements already on the
+line still arm the receiver. The target's AW is missed, so rule 1 takes slot
+1 from the arm, and the frame enters invalid. Slot 1 becomes valid again,
+slot 1 is armed once more with a target index equal to the old one, and
+every announcement of that switch is ignored as one of an armed pair. The
+model keeps lock over more than four missed AWs, so its frames between the
+two targets also enter invalid. In the design the same state is reached with
+one missed AW, when the new target is 16 frames after the old one and the
+frames between them entered valid, because the announcements of a lead of 8
+to 15 all leave the window before the new target does.
+
+The Functional Specification, section 5.5, now lets the vote reach every
+frame that entered the window, valid or invalid, so the pair ends at its
+target frame whatever that frame's validity. Under this rule ``check``
+passes in both models, and the replay sets ``INVALID_REACHED`` to false in
+the message model. The reference model's test ``pair ends at its target
+frame entered invalid`` (``test_model``) runs the end of a pair of one, two
+or three announcements in a loopback at both processor counts, with RX slot
+0 made invalid for the entry of the target frame alone and the target's AW
+hit.
 
 Test ``switch_rearm_after_invalid_target``. At both processor counts, arm
-slot 1 at lead 8, reset the TX path after the third announcement with a
+slot 1 at lead 15, reset the TX path after the third announcement with a
 restart that keeps the frame grid, start a reload of slot 1 that ends after
 the target has entered, miss the target's AW, and arm slot 1 again at lead 8
 so that the new target is 16 frames after the old one. Check that the switch
-is armed and ``UNANNOUNCED`` stays zero.
+is armed on its own third announcement and ``UNANNOUNCED`` stays zero. A
+first lead of 8 is not used, because the chain restarted after the reset is
+then shorter than the minimum chain of memory 2 at the second target, and the
+TX path refuses the second arm.
 
 7 Left out
 ===========

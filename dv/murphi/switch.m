@@ -65,9 +65,12 @@ const
   -- 1: an armed pair ignores its announcements until another pair replaces
   --    it, or a flush
   -- 2: as 1, and a pair ends when the vote reaches the frame at its target
-  --    index, before that frame's own announcement is counted. The vote
-  --    reaches only frames that entered valid.
+  --    index, before that frame's own announcement is counted
   PAIR_RULE     : 2;
+
+  -- The vote reaches every frame that leaves the window. False keeps frames
+  -- that entered invalid out of it, the earlier reading that shows C9.
+  INVALID_REACHED : true;
 
 type
   slot_t   : 0..1;
@@ -392,8 +395,8 @@ begin
     count_vote(e.frame, e.valid & !e.prime & e.good & trust);
 
     -- The leaving frame lies two behind the frame entering next. The vote
-    -- reaches it whatever it holds when it entered valid.
-    if PAIR_RULE = 2 & vote_count > 0 & e.valid then
+    -- reaches it whatever it holds.
+    if PAIR_RULE = 2 & vote_count > 0 & (INVALID_REACHED | e.valid) then
       if vote_index = INDEX_MOD - 2 then
         vote_count := 0;
         undefine vote_slot;

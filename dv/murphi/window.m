@@ -67,8 +67,7 @@ const
   -- 1: an armed pair ignores its announcements until another pair replaces
   --    it, or a flush
   -- 2: as 1, and a pair ends when the vote reaches the frame at its target
-  --    index, before that frame's own announcement is counted. The vote
-  --    reaches only frames that entered valid.
+  --    index, before that frame's own announcement is counted
   PAIR_RULE     : 2;
 
 type
@@ -425,8 +424,8 @@ begin
     count_vote(f, f.valid & !f.prime & f.good & trust);
 
     -- The next frame enters later in this slot, so the voting frame lies
-    -- one behind it. The vote reaches every frame that entered valid.
-    if PAIR_RULE = 2 & vote_count > 0 & f.valid then
+    -- one behind it. The vote reaches every entered frame.
+    if PAIR_RULE = 2 & vote_count > 0 then
       if vote_index = INDEX_MOD - 1 then
         vote_count := 0;
         undefine vote_slot;
