@@ -520,9 +520,9 @@ Reference Judge(const std::vector<Position> &stream) {
 
   // Vote, restarted by every clear up to the frame's own judgement. Only the
   // trusted overhead of a delivered frame votes. The vote reaches every frame
-  // whose position 0 is judged, trusted or not, and a pair ends when the
-  // frame at its target index is reached, before that frame's own
-  // announcement is counted.
+  // as its position 3 leaves, valid or invalid, unless a clear cuts it off
+  // first, and a pair ends when the frame at its target index is reached,
+  // before that frame's own announcement is counted.
   int votes = 0, vote_slot = 0, vote_frame = 0;
   int scanned = 0;
   for (int f = 0; f < frames; f++) {
@@ -530,7 +530,8 @@ Reference Judge(const std::vector<Position> &stream) {
     for (; scanned <= base + 4 && scanned < n; scanned++) {
       if (Cut(stream[scanned])) votes = 0;
     }
-    if (ref.judged[base] && stream[base].frame_idx == vote_frame) votes = 0;
+    const bool reached = !cut_at(base + 1) && !cut_at(base + 2) && !cut_at(base + 3) && !cut_at(base + 4);
+    if (reached && stream[base].frame_idx == vote_frame) votes = 0;
     if (!ref.judged[base] || ref.uncorrectable[base] || !stream[base].deliver) continue;
     const std::vector<uint8_t> &word = stream[base].hard;
     if (!word[SCW_OH_ANN_VALID]) continue;
@@ -1033,6 +1034,57 @@ std::vector<Scenario> MakeScenarios(std::mt19937 &rng) {
       frame.announce = (f >= 1 && f <= 3) || (f >= 6 && f <= 8) || (f >= 10 && f <= 14);
       frame.announce_slot = (f >= 6 && f <= 8) ? 0 : 1;
       frame.countdown = f < 15 ? counts[f] : 0;
+      s.frames.push_back(frame);
+    }
+    list.push_back(s);
+  }
+
+  // Pairs whose target frame enters invalid, its slot not being valid. Two
+  // announcements for frame 4, which enters invalid, end there, so frames 12
+  // to 14, which name slot 1 and index 4 again, arm at their third.
+  {
+    Scenario s;
+    s.name = "invalid target, partial pair";
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 21; f++) {
+      FrameSpec frame = Plain(0);
+      if (f <= 2 || (f >= 12 && f <= 14)) {
+        frame.announce = true;
+        frame.announce_slot = 1;
+        frame.countdown = (f <= 2 ? 4 : 20) - f;
+      }
+      frame.valid = f != 4;
+      frame.chain_start = f == 5;
+      frame.priming = f == 5;
+      s.frames.push_back(frame);
+    }
+    list.push_back(s);
+  }
+
+  // A switch to slot 1 at frame 6 arms after frames 1 to 3, and frame 6
+  // enters invalid in slot 1. The pair ends there, and the chain restarts in
+  // slot 0 at frame 7. Frames 14 to 16 announce slot 1 at frame 22, index 6
+  // again, and arm at the third.
+  {
+    Scenario s;
+    s.name = "invalid target, armed pair";
+    FrameSpec first = Plain(0);
+    first.chain_start = true;
+    first.priming = true;
+    s.frames.push_back(first);
+    for (int f = 1; f <= 23; f++) {
+      FrameSpec frame = Plain(f == 6 ? 1 : 0);
+      if (f <= 5 || (f >= 14 && f <= 16)) {
+        frame.announce = true;
+        frame.announce_slot = 1;
+        frame.countdown = (f <= 5 ? 6 : 22) - f;
+      }
+      frame.valid = f != 6;
+      frame.chain_start = f == 7;
+      frame.priming = f == 7;
       s.frames.push_back(frame);
     }
     list.push_back(s);
