@@ -47,8 +47,9 @@ frame that the aligner enters in lock after the source stopped, as over the gap
 of a TX reset or a ``TX_EN`` pulse. Such a frame holds no source frame, so the
 line cannot place it. It is accepted only when its closing word lies on the
 grid of the last source frame, at most four frames later, with a word sent
-without a source in between. Its blocks are still timed, and the test log
-reports how many deliveries took this exception. Position p of the frame enters
+without a source after that frame's word 0 and up to its own word 0. Its
+blocks are still timed, and the test log reports how many deliveries took
+this exception. Position p of the frame enters
 the window 24 cycles after the closing word of its own aligned word 0, which
 comes 6p cycles after that of the frame. These are the 18 cycles to its tag
 cycle and one slot. The first block whose last bit lies in position p must

@@ -813,12 +813,14 @@ module tb_top;
   // reset or TX_EN pulse) lies on the grid of the last source frame before
   // the stop and holds no source frame for the line to mark. It is accepted
   // only up to LOSS_MISSES frames on and only across a stop, so a closing
-  // word off the grid, or on the grid of a running source, still fails.
+  // word off the grid, or on the grid of a running source, still fails. The
+  // stop may fall on the frame's own word 0, the input word before its
+  // closing word, when the last source frame was sent whole.
   function automatic bit after_source_stop(longint closing);
     for (int frames = 1; frames <= LOSS_MISSES; frames++) begin
       longint start = closing - longint'(frames * WORDS_PER_FRAME);
       if (!line_closing.exists(start)) continue;
-      for (longint word = start; word < closing - 1; word++)
+      for (longint word = start; word < closing; word++)
         if (line_idle.exists(word)) return 1;
       return 0;
     end
