@@ -1,5 +1,5 @@
 // ============================================================================
-// tb_arm_tests.svh : slot hold of a pending vote arm
+// tb_arm_tests.svh : vote arms, their slot hold and repeated pairs
 // ============================================================================
 
 // ============================================================================
@@ -423,6 +423,274 @@ task automatic test_arm_release();
   check_all_delivered();
 endtask
 
+// ============================================================================
+// arm_repeat
+// ============================================================================
+// A switch to slot 1 with lead 8 is voted and armed, and a TX reset then
+// cancels it. Grid frame g starts in cycle T6 + 72 g, T6 being the start of
+// the frame with countdown 6. The reset starts in the cycle in which word 0
+// of grid frame 1 would leave, T6 + 120, and ends so that the restarted
+// chain starts with grid frame 3, so the receiver misses two AW checks and
+// keeps lock. Grid frame 6, the old target, enters under slot 0 with its AW
+// hit and consumes the arm. A second arm of slot 1 with lead 8, set up on
+// the start of grid frame 29 (CHAIN_FRAMES 27), names grid frame 38, whose
+// frame index equals that of the old target modulo 16. With
+// +target_aw=miss the AW of grid frame 38 has 11 of its 64 LLRs negated, so
+// its check misses. A frame is 72 words of one cycle at every Z, so the
+// cycle offsets are the same in every build.
+//
+// The second arm must show in RX_ARMED from its vote cycle on, grid frame 38
+// must enter under slot 1, and no block framed from grid frame 7, the fifth
+// restarted frame, to grid frame 40 may be lost or marked. UNANNOUNCED and
+// ERR.UNANNOUNCED must stay clear. UNCORR_POS must not move from well after
+// the restart to the end of the run, which is how an unterminated frame
+// before the target would show at the ports.
+localparam int REPEAT_LLR          = 10;
+localparam int REPEAT_NEGATED      = 11;
+localparam int REPEAT_RESTART      = 3;
+localparam int REPEAT_FIRST_TARGET = 6;
+localparam int REPEAT_SECOND_ARM   = 29;
+localparam int REPEAT_TARGET       = REPEAT_SECOND_ARM + 1 + MIN_LEAD;
+localparam int REPEAT_SPAN_FIRST   = REPEAT_RESTART + 4;
+localparam int REPEAT_SPAN_LAST    = REPEAT_TARGET + 2;
+localparam int REPEAT_COUNT_FRAME  = 20;
+
+// Reads are judged from this many cycles either side of a window entry, so
+// that each range sees one frame only
+localparam int REPEAT_NEAR = 12;
+localparam int REPEAT_FAR  = 60;
+
+typedef struct {
+  longint      setup;
+  logic [31:0] value;
+} repeat_read_t;
+
+repeat_read_t repeat_reads[$];
+
+function automatic longint repeat_start(longint t6, int grid);
+  return t6 + longint'(grid) * WORDS_PER_FRAME;
+endfunction
+
+// Closing word at the receiver of aligned word w of grid frame g
+function automatic longint repeat_closing(longint t6, int grid, int word);
+  return repeat_start(t6, grid) + TX_MAP_LEAD + word + probe_line_latency + 1;
+endfunction
+
+function automatic longint repeat_entry(longint t6, int grid);
+  return repeat_closing(t6, grid, 0) + WINDOW_ENTRY_DELAY;
+endfunction
+
+// Vote cycle of the switch whose third announcement grid frame g carries
+function automatic longint repeat_vote(longint t6, int grid);
+  return repeat_closing(t6, grid, NUM_PHASES - 1) + 18 * N_PROC + 72;
+endfunction
+
+// STATUS reads back to back while a write can still follow at cycle stop_at
+task automatic repeat_poll(longint stop_at);
+  while (longint'(cycle) + 4 <= stop_at) begin
+    repeat_read_t entry;
+    read_status(entry.value);
+    entry.setup = longint'(cycle) - 1;
+    repeat_reads.push_back(entry);
+  end
+endtask
+
+// Every read with its setup from first to last shows the value
+task automatic repeat_expect(longint first, longint last, int bit_index, bit value, string what);
+  int total = 0;
+  int differ = 0;
+  foreach (repeat_reads[i]) begin
+    if (repeat_reads[i].setup < first || repeat_reads[i].setup > last) continue;
+    total++;
+    if (repeat_reads[i].value[bit_index] !== value) differ++;
+  end
+  if (total == 0)
+    fail($sformatf("repeat: no STATUS read from setup cycle %0d to %0d for %s", first, last,
+                   what));
+  else if (differ != 0)
+    fail($sformatf("repeat: %0d of %0d STATUS reads from setup cycle %0d to %0d show %s %0d",
+                   differ, total, first, last, what, !value));
+endtask
+
+// Setup cycle of the first read from first to last that shows RX_ARMED, or -1
+function automatic longint repeat_rise(longint first, longint last);
+  foreach (repeat_reads[i])
+    if (repeat_reads[i].setup >= first && repeat_reads[i].setup <= last &&
+        repeat_reads[i].value[ST_RX_ARMED] === 1'b1)
+      return repeat_reads[i].setup;
+  return -1;
+endfunction
+
+task automatic test_arm_repeat();
+  string           target_aw = "hit";
+  bit              miss;
+  int              target;
+  int              first_frame;
+  int unsigned     first_seq = 0;
+  int              span_blocks = 0;
+  int              lost = 0;
+  int              marked = 0;
+  longint          t6, restart, entry, vote, rise, second_setup;
+  longint unsigned accepted_at;
+  logic [31:0]     data;
+  logic [31:0]     counts_before[NUM_CNT_WORDS];
+  logic [31:0]     counts_middle[NUM_CNT_WORDS];
+  bit              err;
+  bit              intact[int unsigned];
+  bit              marked_seq[int unsigned];
+  void'($value$plusargs("target_aw=%s", target_aw));
+  miss = target_aw == "miss";
+  if (!miss && target_aw != "hit") begin
+    fail($sformatf("repeat: +target_aw=%s, hit or miss wanted", target_aw));
+    return;
+  end
+  repeat_reads.delete();
+
+  // Clean loopback at full client rate
+  bring_up(arg_prof, -1.0, arg_iters);
+  line.noiseless   = 1;
+  line.clean_level = REPEAT_LLR;
+  record_tags      = 1;
+  start_loopback(arg_prof, 0);
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_delivering(8);
+  probe_measure_line();
+
+  // First switch
+  arm_when_allowed(MIN_LEAD, target);
+  accepted_at = cycle;
+  if (target != 1) begin
+    fail($sformatf("repeat: first switch to slot %0d, slot 1 wanted", target));
+    return;
+  end
+  first_frame = frame_taking_arm(accepted_at);
+  t6 = longint'(tx_first_word) - TX_MAP_LEAD + longint'(first_frame + 2) * WORDS_PER_FRAME;
+  restart = repeat_start(t6, REPEAT_RESTART);
+  $display("repeat: memory %0d, AW of the target %0s, T6 in cycle %0d, line latency %0d",
+           memory_of(arg_prof), miss ? "missed" : "hit", t6, probe_line_latency);
+  apb.scw_status();
+  counts_before = apb.counters;
+
+  // TX reset from T6 + 120 to the restart on grid frame 3
+  sb.allow_gap();
+  write_at(repeat_start(t6, 1) + TX_MAP_LEAD - 1, REG_CTRL, ctrl_value(1, 1, 0, 1, 0), err);
+  if (err) fail("repeat: CTRL write setting TX_SRST refused");
+  repeat_poll(restart - 1);
+  write_at(restart - 1, REG_CTRL, ctrl_value(1, 1, 0, 0, 0), err);
+  if (err) fail("repeat: CTRL write clearing TX_SRST refused");
+
+  // The first arm rises and is consumed by grid frame 6 under slot 0
+  entry = repeat_entry(t6, REPEAT_FIRST_TARGET);
+  vote  = repeat_vote(t6, 0);
+  repeat_poll(entry + REPEAT_FAR + 4);
+  if (tx_first_word != restart + TX_MAP_LEAD)
+    fail($sformatf("repeat: restarted chain sends word 0 in cycle %0d, %0d on the old grid",
+                   tx_first_word, restart + TX_MAP_LEAD));
+  probe_origin = tx_first_word;
+  rise = repeat_rise(t6, entry);
+  $display("repeat: first vote in cycle %0d, first RX_ARMED read at setup %0d, entry %0d", vote,
+           rise, entry);
+  if (rise < 0) fail("repeat: the first switch never showed in RX_ARMED");
+  else if (rise < vote)
+    fail($sformatf("repeat: first arm in a read at setup cycle %0d, vote cycle %0d", rise, vote));
+  repeat_expect(entry + REPEAT_NEAR, entry + REPEAT_FAR, ST_RX_ARMED, 0,
+                "RX_ARMED after the first target");
+  repeat_expect(entry + REPEAT_NEAR, entry + REPEAT_FAR, ST_RX_SLOT, 0,
+                "RX_SLOT after the first target");
+  repeat_expect(t6, entry + REPEAT_FAR, ST_RX_LOCK, 1, "RX_LOCK across the TX reset");
+
+  // Counters well after the restart
+  wait_for_cycle(repeat_start(t6, REPEAT_COUNT_FRAME));
+  apb.scw_status();
+  counts_middle = apb.counters;
+  if (counts_middle[CNT_LOCK_LOSS] != counts_before[CNT_LOCK_LOSS])
+    fail("repeat: lock lost on the TX reset");
+  if (counts_middle[CNT_AW_MISS] - counts_before[CNT_AW_MISS] != 2)
+    fail($sformatf("repeat: %0d AW checks missed across the TX reset, 2 expected",
+                   counts_middle[CNT_AW_MISS] - counts_before[CNT_AW_MISS]));
+  if (counts_middle[CNT_RX_SWITCHES] != counts_before[CNT_RX_SWITCHES] ||
+      counts_middle[CNT_UNANNOUNCED] != 0)
+    fail($sformatf("repeat: RX_SWITCHES %0d to %0d and UNANNOUNCED %0d before the second switch",
+                   counts_before[CNT_RX_SWITCHES], counts_middle[CNT_RX_SWITCHES],
+                   counts_middle[CNT_UNANNOUNCED]));
+  apb.read_ok(REG_ERR, data);
+  if (data[ERR_UNANNOUNCED]) fail("repeat: ERR.UNANNOUNCED set before the second switch");
+  apb.write_ok(REG_ERR, 32'h3FF);
+  if (miss)
+    line.add_erasure(repeat_start(t6, REPEAT_TARGET) + TX_MAP_LEAD, 1, REPEAT_NEGATED, 0, 1);
+
+  // Second switch to the same slot and frame index
+  second_setup = repeat_start(t6, REPEAT_SECOND_ARM);
+  write_at(second_setup + 1, REG_ARM, 32'((MIN_LEAD << ARM_LEAD_LSB) | 1), err);
+  if (err) fail($sformatf("repeat: second arm with setup cycle %0d refused", second_setup));
+  entry = repeat_entry(t6, REPEAT_TARGET);
+  vote  = repeat_vote(t6, REPEAT_TARGET - 6);
+  repeat_poll(entry + REPEAT_FAR + 4);
+  rise = repeat_rise(second_setup, entry);
+  $display("repeat: second vote in cycle %0d, first RX_ARMED read at setup %0d, entry %0d", vote,
+           rise, entry);
+  if (rise < 0) fail("repeat: the second switch never showed in RX_ARMED");
+  else if (rise < vote)
+    fail($sformatf("repeat: second arm in a read at setup cycle %0d, vote cycle %0d", rise, vote));
+  repeat_expect(entry - REPEAT_FAR, entry - REPEAT_NEAR, ST_RX_SLOT, 0,
+                "RX_SLOT before the target");
+  repeat_expect(entry + REPEAT_NEAR, entry + REPEAT_FAR, ST_RX_SLOT, 1, "RX_SLOT after the target");
+  repeat_expect(entry + REPEAT_NEAR, entry + REPEAT_FAR, ST_RX_ARMED, 0,
+                "RX_ARMED after the target");
+
+  wait_frames(2 * N_PROC / 3 + 8);
+  drain();
+  check_tx_figures();
+  check_rx_figures(8 * slots_of(arg_prof));
+  check_counters();
+  check_scoreboard(arg_prof);
+  check_all_delivered();
+  probe_check_port_counts();
+  check_switches(1);
+  apb.read_ok(REG_ERR, data);
+  if (data[ERR_UNANNOUNCED]) fail("repeat: ERR.UNANNOUNCED set by the second switch");
+  if (apb.counters[CNT_UNCORR_POS] != counts_middle[CNT_UNCORR_POS])
+    fail($sformatf("repeat: UNCORR_POS moved from %0d to %0d over the second switch",
+                   counts_middle[CNT_UNCORR_POS], apb.counters[CNT_UNCORR_POS]));
+  if (apb.counters[CNT_LOCK_LOSS] != counts_before[CNT_LOCK_LOSS]) fail("repeat: lock lost");
+  if (apb.counters[CNT_AW_MISS] - counts_middle[CNT_AW_MISS] != 32'(miss))
+    fail($sformatf("repeat: %0d AW checks missed after the restart, %0d expected",
+                   apb.counters[CNT_AW_MISS] - counts_middle[CNT_AW_MISS], miss));
+
+  // Blocks of grid frames 7 to 40, restarted frames 4 to 37
+  foreach (source.take_cycle[i])
+    if (longint'(source.take_cycle[i]) < restart) first_seq = 32'(i) + 1;
+  foreach (sink.log[i]) begin
+    int unsigned seq;
+    if (!block_seq(sink.log[i].data, seq) || !sb.sent.exists(seq) ||
+        sb.sent[seq] != sink.log[i].data)
+      continue;
+    if (sink.log[i].tuser) marked_seq[seq] = 1;
+    else intact[seq] = 1;
+  end
+  for (int frame = REPEAT_SPAN_FIRST; frame <= REPEAT_SPAN_LAST; frame++) begin
+    int unsigned seq;
+    int          blocks;
+    seq = probe_frame_seq(frame - REPEAT_RESTART, REPEAT_TARGET - REPEAT_RESTART - 1, blocks,
+                          first_seq);
+    for (int b = 0; b < blocks; b++) begin
+      span_blocks++;
+      if (marked_seq.exists(seq + b)) marked++;
+      else if (!intact.exists(seq + b)) lost++;
+    end
+  end
+  $display("repeat: %0d blocks framed in grid frames %0d to %0d, %0d lost, %0d marked",
+           span_blocks, REPEAT_SPAN_FIRST, REPEAT_SPAN_LAST, lost, marked);
+  if (span_blocks < (REPEAT_SPAN_LAST - REPEAT_SPAN_FIRST) * slots_of(arg_prof))
+    fail($sformatf("repeat: only %0d blocks framed in the judged frames", span_blocks));
+  if (lost != 0 || marked != 0)
+    fail($sformatf("repeat: %0d blocks lost and %0d marked around the second switch", lost,
+                   marked));
+  $display("repeat: RX_SWITCHES %0d, UNANNOUNCED %0d, AW_MISS %0d, UNCORR_POS %0d, LOCK_LOSS %0d",
+           apb.counters[CNT_RX_SWITCHES], apb.counters[CNT_UNANNOUNCED],
+           apb.counters[CNT_AW_MISS], apb.counters[CNT_UNCORR_POS], apb.counters[CNT_LOCK_LOSS]);
+endtask
+
 task automatic run_arm_test(string name, output bit found);
   string edge_name = "held";
   found = 1;
@@ -432,6 +700,7 @@ task automatic run_arm_test(string name, output bit found);
     if (edge_name == "before" && arg_mode == "write") test_arm_write_before();
     else test_arm_hold();
     "arm_release": test_arm_release();
+    "arm_repeat": test_arm_repeat();
     default: found = 0;
   endcase
 endtask

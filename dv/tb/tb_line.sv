@@ -35,6 +35,7 @@ module tb_line
   int unsigned                     bit_offset = 0;
   int                              chan = -1;
   bit                              noiseless = 0;
+  int                              clean_level = 31;
 
   // Channel burst that starts with the word of source tag burst_tag
   longint                          burst_tag = -1;
@@ -45,26 +46,29 @@ module tb_line
   int unsigned                     bursts = 0;
 
   // Erasures after the channel: LLRs 0 to llrs - 1 of the words from source
-  // tag first on are set to zero, over words words, skipping word 5 of each
-  // position counted from first when keep_word5 is set. They erase an
-  // alignment word alone, or the information columns of whole positions
-  // at rate 5/6 and all but column 20 at rate 7/8.
+  // tag first on are set to zero, or negated with negate, over words words,
+  // skipping word 5 of each position counted from first when keep_word5 is
+  // set. They erase an alignment word alone, or the information columns of
+  // whole positions at rate 5/6 and all but column 20 at rate 7/8.
   typedef struct {
     longint first;
     int     words;
     int     llrs;
     bit     keep_word5;
+    bit     negate;
   } erasure_t;
 
   erasure_t                        erasures                            [$];
   int unsigned                     erases = 0;
 
-  function automatic void add_erasure(longint first, int words, int llrs, bit keep_word5);
+  function automatic void add_erasure(longint first, int words, int llrs, bit keep_word5,
+                                      bit negate = 0);
     erasure_t entry;
     entry.first = first;
     entry.words = words;
     entry.llrs = llrs;
     entry.keep_word5 = keep_word5;
+    entry.negate = negate;
     erasures.push_back(entry);
   endfunction
 
@@ -121,10 +125,11 @@ module tb_line
     return both[WORD_BITS-bit_offset+:WORD_BITS];
   endfunction
 
-  // Noiseless 6-bit LLRs of +31 for bit 0 and -31 for bit 1
+  // Noiseless 6-bit LLRs of +clean_level for bit 0 and -clean_level for bit 1
   function automatic llr_bits_t clean_llr(bit [WORD_BITS-1:0] bits);
     llr_bits_t llr;
-    for (int i = 0; i < WORD_BITS; i++) llr[LLR_W*i+:LLR_W] = bits[i] ? 6'(-31) : 6'(31);
+    for (int i = 0; i < WORD_BITS; i++)
+      llr[LLR_W*i+:LLR_W] = bits[i] ? LLR_W'(-clean_level) : LLR_W'(clean_level);
     return llr;
   endfunction
 
@@ -194,7 +199,7 @@ module tb_line
         if (offset < 0 || offset >= erasures[n].words) continue;
         if (erasures[n].keep_word5 && offset % NUM_PHASES == NUM_PHASES - 1) continue;
         for (int i = 0; i < erasures[n].llrs && i < WORD_BITS; i++)
-          entry.llr[LLR_W*i+:LLR_W] = '0;
+          entry.llr[LLR_W*i+:LLR_W] = erasures[n].negate ? -entry.llr[LLR_W*i+:LLR_W] : '0;
         erases++;
       end
     end

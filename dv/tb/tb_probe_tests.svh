@@ -68,9 +68,12 @@ function automatic int probe_frame_slots(int frame, int last_frame);
 endfunction
 
 // First block of TX frame f and its number of blocks, framed by the rule of
-// the Interface Specification (section 3) from the take cycles
-function automatic int probe_frame_seq(int frame, int last_frame, output int blocks);
-  int unsigned seq = 0;
+// the Interface Specification (section 3) from the take cycles. After a TX
+// reset the chain's first frame starts with block first, the first block
+// taken after the reset.
+function automatic int probe_frame_seq(int frame, int last_frame, output int blocks,
+                                       input int unsigned first = 0);
+  int unsigned seq = first;
   blocks = 0;
   for (int f = 0; f <= frame; f++) begin
     longint start;
