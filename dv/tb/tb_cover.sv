@@ -46,6 +46,9 @@ module tb_cover
   localparam int GATE_BY_CTRL = 0;
   localparam int GATE_BY_SCAN = 1;
 
+  localparam int PAIR_ENDED = 0;
+  localparam int PAIR_REARMED = 1;
+
   // Status reads older than this many cycles do not name a reset's state
   localparam int STATUS_AGE_MAX = 16;
 
@@ -164,6 +167,15 @@ module tb_cover
     }
   endgroup
 
+  // An arm that ended at its target frame in lock, and a later arm of the
+  // same slot whose target has the same frame index
+  covergroup cg_pair with function sample (int event_arg);
+    pair_cp: coverpoint event_arg {
+      bins pair_ended = {PAIR_ENDED};
+      bins pair_rearmed = {PAIR_REARMED};
+    }
+  endgroup
+
   cg_lead       lead_cover = new();
   cg_tx_reset   tx_reset_cover = new();
   cg_rx_reset   rx_reset_cover = new();
@@ -181,6 +193,7 @@ module tb_cover
   cg_stop       stop_cover = new();
   cg_stop_change stop_change_cover = new();
   cg_gate_forced gate_forced_cover = new();
+  cg_pair       pair_cover = new();
 
   // Called by the testbench for every processor at which the receive model
   // stopped a row block
@@ -209,6 +222,24 @@ module tb_cover
   longint unsigned              tx_on_cycles = 0;
   bit                           tready_q = 0;
   int unsigned                  bursts_seen = 0;
+
+  // Switch pairs as frame numbers on the grid of the first TX frame. A
+  // restart on the same grid keeps the numbers, so that the receiver's frame
+  // index, which runs on in lock, stays their value modulo 16.
+  longint unsigned              edges = 0;
+  longint unsigned              grid_origin = 0;
+  bit                           grid_known = 0;
+  int                           announced_slot = -1;
+  longint                       announced_frame = -1;
+  int                           armed_slot = -1;
+  longint                       armed_frame = -1;
+  int                           ended_slot = -1;
+  longint                       ended_frame = -1;
+
+  function automatic void forget_pairs();
+    armed_slot = -1;
+    ended_slot = -1;
+  endfunction
 
   // PRBS31 bits of the first frame word, for the overhead fields
   bit              [WORD_BITS-1:0] prbs_word;
@@ -248,6 +279,7 @@ module tb_cover
     done   = rst_n && psel && penable && pready === 1'b1;
     recent = status_valid && status_age <= STATUS_AGE_MAX;
     if (status_age < (1 << 30)) status_age++;
+    edges++;
 
     // Whole-block reset
     if (rst_n_q && !rst_n) begin
@@ -261,6 +293,9 @@ module tb_cover
       memory       = '{MIN_MEMORY, MIN_MEMORY};
       last_tx_slot = -1;
       status_valid = 0;
+      grid_known   = 0;
+      announced_slot = -1;
+      forget_pairs();
     end
     rst_n_q = rst_n;
 
@@ -275,6 +310,7 @@ module tb_cover
             tx_reset_cover.sample(RESET_TX, ctrl[CTRL_TX_EN] ? tx_state_of(status) : TX_IDLE);
           if (next[CTRL_RX_SRST] && !ctrl[CTRL_RX_SRST] && recent && ctrl[CTRL_RX_EN])
             rx_reset_cover.sample(RESET_RX, rx_state_of(status));
+          if (next[CTRL_RX_SRST] && !ctrl[CTRL_RX_SRST]) forget_pairs();
           ctrl = next;
         end
         REG_DEC: begin
@@ -315,6 +351,24 @@ module tb_cover
         end
         if (status[ST_RX_RUN] && rows[status[ST_RX_SLOT]] != 0)
           memory_cover.sample(rows[status[ST_RX_SLOT]], memory[status[ST_RX_SLOT]]);
+
+        // Arms rise with the pair last announced on tx_data
+        if (status_valid && status_before[ST_RX_LOCK] && status[ST_RX_LOCK]) begin
+          if (!status_before[ST_RX_ARMED] && status[ST_RX_ARMED] && announced_slot >= 0) begin
+            armed_slot  = announced_slot;
+            armed_frame = announced_frame;
+            if (armed_slot == ended_slot && armed_frame != ended_frame &&
+                (armed_frame - ended_frame) % (1 << FRAME_IDX_W) == 0)
+              pair_cover.sample(PAIR_REARMED);
+          end
+          if (status_before[ST_RX_ARMED] && !status[ST_RX_ARMED] && armed_slot >= 0) begin
+            ended_slot  = armed_slot;
+            ended_frame = armed_frame;
+            armed_slot  = -1;
+            pair_cover.sample(PAIR_ENDED);
+          end
+        end
+        if (!status[ST_RX_LOCK]) forget_pairs();
         status_valid = 1;
         status_age   = 0;
       end
@@ -355,6 +409,17 @@ module tb_cover
         int                   blocks;
         plain  = tx_data ^ prbs_word;
         slot   = int'(plain[OH_SLOT_BIT]);
+        if (!grid_known || (edges - grid_origin) % WORDS_PER_FRAME != 0) begin
+          grid_origin    = edges;
+          grid_known     = 1;
+          announced_slot = -1;
+          forget_pairs();
+        end
+        if (plain[OH_ANN_VALID_BIT]) begin
+          announced_slot  = int'(plain[OH_ANN_SLOT_BIT]);
+          announced_frame = longint'((edges - grid_origin) / WORDS_PER_FRAME) +
+              longint'(plain[OH_COUNT_LSB+:OH_COUNT_W]);
+        end
         blocks = 0;
         for (int b = 0; b < MAX_BLOCKS; b++) if (plain[OH_MAP_LSB+b]) blocks++;
         if (rows[slot] != 0) begin
@@ -391,7 +456,7 @@ module tb_cover
         profile_cover == null || fifo_cover == null || burst_cover == null ||
         zero_burst_cover == null || chain_end_cover == null || memory_cover == null ||
         tx_switch_cover == null || rx_switch_cover == null || stop_cover == null ||
-        stop_change_cover == null || gate_forced_cover == null)
+        stop_change_cover == null || gate_forced_cover == null || pair_cover == null)
       $error("cover: a cover group was never made");
   end
 
