@@ -153,6 +153,78 @@ cycles after the vote). At 3 processors the fourth missed alignment word
 after a gap comes after the arm reaches window entry, so no line gap puts a
 loss of lock in the wait, and the entries run only at 12 processors.
 
+The ``arm_repeat`` entries repeat a switch whose arm a TX reset has
+cancelled. The line is a clean loopback with LLRs of magnitude 10, and the
+client runs at full rate. With T6 the start of the frame with countdown 6 of
+a switch to slot 1 with lead 8, the TX reset has its setup cycles at
+T6 + 118 and T6 + 214, so it starts in the cycle in which word 0 of the frame
+with countdown 5 would leave and the restarted chain keeps the frame grid.
+The receiver votes the switch, misses two AW checks and keeps lock, and the
+old target frame enters under slot 0 with its AW hit, which consumes the arm.
+A second arm of slot 1 with lead 8 has its setup cycle at T6 + 2088, on a
+frame start with ``CHAIN_FRAMES`` at 27. Its target starts at T6 + 2736, 32
+frames after the old one, so both have the same frame index. A frame is 72
+words of one cycle each at every Z, so these cycles hold in every build. In
+the ``miss`` entries 11 of the 64 LLRs of the target's AW are negated, so its
+check misses.
+
+Besides the comparison with the model, each entry checks the following at
+the ports. Lock and the frame grid must hold across the reset, ``AW_MISS``
+must rise by two, and the first arm must show in ``RX_ARMED`` from its vote
+cycle and be gone after its target enters. The second arm must show in
+``RX_ARMED`` from its vote cycle on (Interface Specification, section 2.5),
+and never before it. The reads from 12 to 60 cycles after word 0 of the
+target enters must show ``RX_SLOT`` at 1 and ``RX_ARMED`` clear, and those
+from 60 to 12 cycles before it ``RX_SLOT`` at 0. No block framed from the
+fifth restarted frame to two frames after the target may be lost or leave
+marked. ``UNCORR_POS`` must not move from 17 frames after the restart to the
+end of the run, and ``UNANNOUNCED`` and ``ERR.UNANNOUNCED`` must stay clear.
+A frame before the target that enters unterminated shows at the ports only
+through these counts and blocks. The entries are listed below.
+
+==============================  =================================================================
+Entry                           Case
+==============================  =================================================================
+``arm_repeat_hit``              Memory 2, target AW hit, 12 processors
+``arm_repeat_miss``             Memory 2, target AW missed, 12 processors
+``arm_repeat_hit_m3``           Memory 3, target AW hit, 12 processors
+``arm_repeat_miss_m3``          Memory 3, target AW missed, 12 processors
+``arm_repeat_hit_z40p3``        Memory 2, target AW hit, 3 processors
+``arm_repeat_miss_z40p3``       Memory 2, target AW missed, 3 processors
+``arm_repeat_hit_m3_z40p3``     Memory 3, target AW hit, 3 processors
+``arm_repeat_miss_m3_z40p3``    Memory 3, target AW missed, 3 processors
+==============================  =================================================================
+
+The eight entries were run on the RTL and model whose vote never ends an
+armed pair (``make tb-test BUILD_NAME=z40p12`` and ``BUILD_NAME=z40p3`` with
+the entries in ``TESTS``). Every entry fails on its port checks, while every
+block, counter snapshot, error read and ``STATUS`` read matches the model,
+which follows the same rule. The second arm never shows in ``RX_ARMED``,
+``UNANNOUNCED`` counts the chain start and ``ERR.UNANNOUNCED`` is set in all
+eight. With the target's AW hit the AW gives the target its slot and the
+frame before it its termination, so every judged block arrives. With the AW
+missed the target enters under slot 0 and the frame after it starts the
+chain. The results are listed below.
+
+==============================  ==================  ===========  ==================
+Entry                           Slot of the target  UNCORR_POS   Judged blocks lost
+                                                    change       and marked
+==============================  ==================  ===========  ==================
+``arm_repeat_hit``              1                   0            0 and 0 of 274
+``arm_repeat_miss``             0                   17           10 and 8 of 274
+``arm_repeat_hit_m3``           1                   0            0 and 0 of 273
+``arm_repeat_miss_m3``          0                   22           11 and 9 of 273
+``arm_repeat_hit_z40p3``        1                   0            0 and 0 of 274
+``arm_repeat_miss_z40p3``       0                   20           12 and 8 of 274
+``arm_repeat_hit_m3_z40p3``     1                   0            0 and 0 of 273
+``arm_repeat_miss_m3_z40p3``    0                   23           10 and 10 of 273
+==============================  ==================  ===========  ==================
+
+A judged block counts as lost when no delivery carries it unchanged, so a
+corrupt marked block that stands for it in the block scoreboard still counts.
+The entries are marked as expected to fail in the test list until the vote
+ends a pair at its target frame (Functional Specification, section 5.5).
+
 1.2 Block scoreboard
 --------------------
 
@@ -328,7 +400,7 @@ Target                                      Checks
                                             proofs, and their checkers in the simulator
 ``make mutants``                            The 36 rows of the mutant table
 ``make tb-test BUILD_NAME=z160p12``         Smoke, throughput and latency at full size
-``make tb-test BUILD_NAME=z40p3``           Three tests of the reduced build
+``make tb-test BUILD_NAME=z40p3``           The tests of the reduced build
 ``make model``                              Murphi models of the profile switch
 ``make synth``, ``make synth-units``        Cell counts and timing estimates
 ``make pnr``                                Layout of the reduced build, unit by unit, and
@@ -742,6 +814,18 @@ two switch groups are separate cover groups with bin names of their own.
 Every bin of both groups was hit in the coverage files of ``switch``,
 ``switch_m2_m3_min``, ``switch_m3_m3`` and the 14 ``arm_*`` entries. The
 whole ``make coverage`` was not run with the two groups.
+
+The ``pair_cover`` group covers a vote pair that is armed again after it
+has ended. Its ``pair_ended`` bin is sampled when two ``STATUS`` reads in lock
+show ``RX_ARMED`` fall, and its ``pair_rearmed`` bin when a later rise comes
+after an announcement on ``tx_data`` of the same slot whose target frame lies
+a nonzero multiple of 16 frames after the ended one. Frames are numbered on
+the grid of the first TX frame, so a restart on that grid keeps their
+numbers, and a loss of lock, an RX reset or a restart off the grid forgets
+the pairs. In the runs of the eight ``arm_repeat`` entries above
+``pair_ended`` was hit and ``pair_rearmed`` was not, so ``make coverage``
+reports ``pair_rearmed`` as never hit until the vote ends its pairs. The
+whole ``make coverage`` was not run with the group.
 
 The saturation of the window memory's two-delta tap cannot be seen at the
 ports, so it is counted in the window unit bench (``dv/unit/wmem``). Its
