@@ -212,15 +212,3 @@ it is by design. An open item is still to be closed.
        last block of each slot, which the model does not track per slot
        across a flush. Every other ``STATUS`` field is compared on every
        read.
-   * - 21
-     - Open
-     - The vote never ends a pair that has armed, so a switch announced
-       again later to the same slot and to the same frame index modulo 16 is
-       not armed (Functional Specification, section 5.5). The eight
-       ``arm_repeat`` entries fail on it and are marked as expected to fail,
-       and the ``pair_rearmed`` cover point is never hit.
-     - The RTL and the model do not yet follow the rule. In the entries the
-       second arm never shows in ``RX_ARMED`` and its chain start counts as
-       unannounced. With the target's AW missed, 10 to 12 of about 274
-       judged blocks are lost and 8 to 10 leave marked (Verification
-       Summary, section 1.1).
