@@ -164,9 +164,12 @@ The units of the reduced build are listed below. Each was synthesized alone
 from ``rtl/scw_reduced.f`` by ``make synth-units SYNTH_THREADS=3`` on commit
 ``9f9bb9b``, which runs ``make synth-part-reduced-UNIT`` for every unit of the
 partition and adds them up with each unit counted as often as it is
-instantiated. Its RTL is that of ``648acac``, the frozen RTL of release 1.2.
-The gates are the clock gate cells of the unit. The run took 104 s of wall
-time, and no unit run used more than 1.2 GB of memory.
+instantiated. The gates are the clock gate cells of the unit. The run took
+104 s of wall time, and no unit run used more than 1.2 GB of memory. The
+target was run again by ``make synth-units SYNTH_THREADS=2`` on commit
+``5259efe``, whose deframer carries the vote that ends a pair at its target
+frame, and the table gives that run. It differs from the first only in the
+row of ``scw_ohp`` and the sums.
 
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
@@ -178,11 +181,11 @@ Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Sl
 ``scw_wmem``         1      248,433     98,151     6       0      40,695      22.4        272.8
 ``scw_proc.0``       1      260,869     29,973     28      10     35,277      97.8        3.6
 ``scw_proc.1``       2      359,906     37,658     42      11     49,196      61.7        27.8
-``scw_ohp``          1      46,619      7,224      23      0      8,387       247.2       -449.5
+``scw_ohp``          1      46,644      7,227      23      0      8,390       256.0       -632.9
 ``scw_stat``         1      4,569       1,152      0       0      618         13.3        -174.8
 ``scw_txfrm``        1      21,078      5,024      36      0      10,849      0.9         52.4
 ``scw_enc``          1      58,840      5,595      0       0      7,735       678.5       788.2
-Sum                         1,485,539   261,214    177     32     220,993     0.9
+Sum                         1,485,564   261,217    177     32     220,996     0.9
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
 ``make synth-units`` passes on this commit. Every unit is within the limit of
@@ -226,7 +229,7 @@ gave no unit input a delay.
 ==============================  ==============  ==============
 Figure                          Release 1.1     Release 1.2
 ==============================  ==============  ==============
-Sum of the units (cells)        1,501,929       1,485,539
+Sum of the units (cells)        1,501,929       1,485,564
 Largest unit (cells)            365,178         359,906
 Largest unit                    ``scw_proc.1``  ``scw_proc.1``
 Clock gates                     0               32
@@ -235,7 +238,7 @@ Worst slack (ps)                8.5             0.9
 Unit with the worst slack       ``scw_top``     ``scw_txfrm``
 ==============================  ==============  ==============
 
-The build is 16,390 cells smaller. The processors, which now carry the early
+The build is 16,365 cells smaller. The processors, which now carry the early
 stop and the clock gates, are 5,257 cells smaller in ``scw_proc.0`` and 5,272
 in each copy of ``scw_proc.1``. The worst slacks of the two releases are not
 comparable, because the paths from unit inputs were not timed in release 1.1.
@@ -267,9 +270,12 @@ The full build is given as the sum of its units, each synthesized alone from
 memory of one run. ``make synth`` runs them one after another and adds them up
 with each unit counted as often as it is instantiated, and it fails when a
 summary is missing or a unit holds a latch. Every unit below was run by
-``make synth SYNTH_THREADS=3`` on commit ``9f9bb9b``, whose RTL and full-size
-synthesis settings are those of ``648acac``, and the target passed. The run
-took 515 s of wall time, and no unit run used more than 4.3 GB of memory.
+``make synth SYNTH_THREADS=3`` on commit ``9f9bb9b`` and again by ``make
+synth SYNTH_THREADS=2`` on commit ``5259efe``, whose deframer carries the vote
+that ends a pair at its target frame, and the target passed both times. The
+first run took 515 s of wall time, and no unit run used more than 4.3 GB of
+memory. The table gives the second run, which differs from the first only in
+the row of ``scw_ohp`` and the sums.
 
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Slack (ps)  Ideal (ps)
@@ -285,11 +291,11 @@ Unit                 Count  Cells       Registers  Macros  Gates  Area (um2)  Sl
 ``scw_proc.0``       1      1,087,464   117,909    112     10     146,634     1.2         -4,781.8
 ``scw_proc.1``       10     1,490,700   148,634    168     11     202,730     8.5         -5,873.3
 ``scw_proc.11``      1      1,465,649   138,388    112     10     194,308     10.4        -5,395.9
-``scw_ohp``          1      153,756     17,756     23      0      22,517      147.4       -470.7
+``scw_ohp``          1      153,851     17,759     23      0      22,533      138.1       -605.8
 ``scw_stat``         1      6,903       1,728      0       0      928         17.5        -189.5
 ``scw_txfrm``        1      32,100      6,950      46      0      13,307      4.2         -75.4
 ``scw_enc``          1      201,562     10,875     14      0      26,880      416.9       418.2
-Sum                         21,543,310  3,125,492  2,027   130    3,011,500   1.2
+Sum                         21,543,405  3,125,495  2,027   130    3,011,515   1.2
 ===================  =====  ==========  =========  ======  =====  ==========  ==========  ==========
 
 The lane is 21.5 million cells by this sum, with 130 clock gates and no
@@ -312,8 +318,8 @@ input a delay.
 ==============================  ================  ================
 Figure                          Release 1.1       Release 1.2
 ==============================  ================  ================
-Sum of the units (cells)        21,871,446        21,543,310
-Registers                       3,125,717         3,125,492
+Sum of the units (cells)        21,871,446        21,543,405
+Registers                       3,125,717         3,125,495
 Clock gates                     0                 130
 Unit inputs timed               no                yes
 Worst slack (ps)                12.6              1.2

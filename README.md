@@ -104,8 +104,8 @@ Each figure gives the commit it was measured on.
 | CI run on two cores | half an hour, at most one hour | not measured for this release: a clean-clone run held to two cores was cut short by a full disk. The checks of `2efc567` took 7,398 s of processor time, so a two-core run is expected near 3,700 s, above the limit (Known Issues). Release 1.1 took 2,461 s on `a4b872e` | `.ci/run` under `taskset -c 0,1` | `2efc567` |
 | CI run on eight cores | | 1,407 s, every check passed (268 checks, 7,398 s of processor time), with another test build running beside it | `.ci/run` | `2efc567` |
 | Murphi models of the profile switch | every model and case passes | 2 of 2 models and 13 of 13 counterexample replays | `make model` | `5259efe` |
-| Largest unit of the reduced build, and timing | at most 400,000 cells, no negative slack at 384 MHz | 359,906 cells (check processors 1 and 2, with 11 clock gates each), worst slack 0.9 ps (framer, reset input to an output), every unit input timed, with the reduced top synthesized at the highest effort | `make synth-units` | `9f9bb9b` |
-| Full build size and timing | `make synth` completes at 384 MHz | 21,543,310 cells as a sum of unit runs, worst slack 1.2 ps (check processor 0), every unit input timed | `make synth` | `9f9bb9b` |
+| Largest unit of the reduced build, and timing | at most 400,000 cells, no negative slack at 384 MHz | 359,906 cells (check processors 1 and 2, with 11 clock gates each), worst slack 0.9 ps (framer, reset input to an output), every unit input timed, with the reduced top synthesized at the highest effort | `make synth-units` | `5259efe` |
+| Full build size and timing | `make synth` completes at 384 MHz | 21,543,405 cells as a sum of unit runs, worst slack 1.2 ps (check processor 0), every unit input timed | `make synth` | `5259efe` |
 | Layout of the reduced build | every unit closes at WC and BC | in one `make pnr` run 9 of 10 units close: every net routed, no DRC, slew or capacitance violation, no negative slack, clock gating checks met, every routed netlist proved equal. `scw_txfrm` missed BC hold by 6.50 ps there and closes at 14.68 ps in a unit run with a layout setting of commit `e48910f` | `make pnr`, `make pnr-unit-scw_txfrm` | `648acac` |
 | Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X (1,448,003 cells with 31 clock gates in the run on `648acac`) | `make pnr-netlist` | `2efc567` |
 
