@@ -42,9 +42,12 @@ pnr-log    = $(call pnr-work,$(1))/logs/asap7/$(1)/base
 PNR_SYNTH_LIBS = $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(ASAP7_LIB_DIR)/$(lib))
 PNR_EQ_LIBS    = $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),'$(ASAP7_LIB_DIR)/$(lib)')
 
-# The longest units start first, so that a run of several jobs ends soonest
-PNR_LONG_UNITS ?= scw_proc.0 scw_proc.1
-PNR_ORDER       = $(filter $(PNR_LONG_UNITS),$(PNR_UNITS)) $(filter-out $(PNR_LONG_UNITS),$(PNR_UNITS))
+# The longest units start first, so that a run of several jobs ends soonest.
+# The window memory goes between the processors, so that two jobs do not lay
+# out both processors at once, whose layouts peaked at 7.1 and 5.1 GB.
+PNR_LONG_UNITS ?= scw_proc.1 scw_wmem scw_proc.0
+PNR_ORDER       = $(foreach unit,$(PNR_LONG_UNITS),$(filter $(unit),$(PNR_UNITS))) \
+                  $(filter-out $(PNR_LONG_UNITS),$(PNR_UNITS))
 
 .PHONY: pnr pnr-units pnr-jobs
 
@@ -116,6 +119,24 @@ pnr-synth-%: tool-check-$(SYNTH_TOOL)
 # The netlist and constraints are put in place by hand and passed with -o,
 # because otherwise every make call of the flow runs every stage again. The
 # flow's stages run one at a time (-j1), outside the job slots of make pnr.
+#
+# Every stage of the flow writes a database of the whole layout, and these
+# copies take about four fifths of a unit's folder. A whole run of make pnr
+# beside other work once filled the disk, so only the final layout
+# (6_final.*) is kept once the flow has finished. The report check reads only
+# reports and logs, and the equivalence check only 6_final.v. A failed flow
+# keeps every stage, and PNR_KEEP_STAGES=1 keeps them always.
+PNR_KEEP_STAGES ?= 0
+
+define pnr-drop-stages
+@cd $(call pnr-result,$(1)) && \
+	stages=$$(find . -maxdepth 1 -type f \( -name '[1-5]_*.odb' -o -name '6_1_*' -o -name route.guide \)); \
+	if [ -n "$$stages" ]; then \
+	  echo "$(1): $$(du -cm $$stages | tail -n 1 | cut -f 1) MB of stage files removed"; \
+	  rm -f $$stages; \
+	fi
+endef
+
 pnr-flow-%: tool-check-$(PNR_TOOL)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	@test -f $(call pnr-unit,$*)/synth/$*.v || { echo "no netlist for $*" >&2; exit 1; }
@@ -132,6 +153,7 @@ pnr-flow-%: tool-check-$(PNR_TOOL)
 	  -o $(call pnr-result,$*)/1_2_yosys.v -o $(call pnr-result,$*)/1_2_yosys.sdc \
 	  finish > $(call pnr-unit,$*)/flow.log 2>&1 \
 	  || { tail -n 30 $(call pnr-unit,$*)/flow.log; exit 1; }
+	$(if $(filter 1,$(PNR_KEEP_STAGES)),,$(call pnr-drop-stages,$*))
 
 # ----------------------------------------------------------------------------
 # Equivalence of the routed netlist with the RTL
