@@ -122,7 +122,7 @@ it is by design. An open item is still to be closed.
        corners and one timing view of the macros.
      - Neither the ASAP7 libraries nor the constraints set a fan-out limit,
        and the platform gives one set of RC rules and one macro view (Layout
-       Results, section 8).
+       Results, section 9).
    * - 12
      - Open
      - A mutant row of the register and window benches runs their builds

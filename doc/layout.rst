@@ -54,6 +54,11 @@ Equivalence            The routed netlist (without fill, tap and decap cells)
                        paired as cells, and a latch of the RTL fails the step.
 =====================  ==========================================================
 
+Once the flow of a unit has finished, the databases that its stages wrote are
+deleted and only the final layout is kept, because they take about four
+fifths of a unit's folder and whole runs beside other work filled the disk.
+A failed flow keeps them, and ``PNR_KEEP_STAGES=1`` keeps them always.
+
 The report check reads the sign-off report that ``signoff_report.tcl`` writes
 after extraction. For each corner it holds the worst setup and hold path, and
 the worst pin and every violating pin of the maximum slew, capacitance and
@@ -97,8 +102,10 @@ File                              Contents
 ==========
 
 The corners are WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C). The macros
-have one Liberty view, which is read at both corners. The flow settings that
-differ from the platform's defaults are listed below.
+have one Liberty view, which is read at both corners. The flow settings of
+``syn/pnr/config.mk`` that shape the layout are listed below. The hooks of
+the reset exception are described in section 3, and that of the sign-off
+report in section 1.
 
 =========================  ======================  ======================================
 Variable                   Value                   Reason
@@ -108,6 +115,7 @@ Variable                   Value                   Reason
                            ``scw_wmem``            The 32,799 pins of ``scw_wmem`` need a
                                                    die edge of 1,574 um or more
 ``CORE_ASPECT_RATIO``      1
+``CORE_MARGIN``            2 um
 ``PLACE_DENSITY``          0.60, 0.45 in the       Room beside the hold chains at the
                            processors, and 0.35    inputs and, in ``scw_wmem``, the
                            in ``scw_wmem``         conveyor (section 7)
@@ -120,10 +128,12 @@ Variable                   Value                   Reason
                                                    escape between the macros and the die
                                                    edge
 ``TNS_END_PERCENT``        100                     Every failing end is repaired
-``SETUP_SLACK_MARGIN``     0, and 50 ps in         Hold cells are placed only where 50 ps
-                           ``scw_wmem``,           of setup slack stays for the routes
-                           ``scw_txfrm`` and the
-                           processors
+``SETUP_SLACK_MARGIN``     0, 50 ps in             Hold cells are placed only where this
+                           ``scw_wmem``,           much setup slack stays for the routes.
+                           ``scw_txfrm`` and       The input paths of ``scw_proc.1`` also
+                           ``scw_proc.0``, and     carry its four-to-one lane select,
+                           120 ps in               and with 50 ps one of them missed WC
+                           ``scw_proc.1``          setup by 40.24 ps
 ``HOLD_SLACK_MARGIN``      20 ps, and 10 ps in     Hold repair works on global-route
                            ``scw_wctl`` and the    parasitics, and extraction after
                            processors              detailed routing took up to 4 ps of
@@ -143,8 +153,7 @@ Variable                   Value                   Reason
                            processors
 ``HOLD_BUFFER_PERCENT``    60 %, and 100 % in      Cell limit of that repair, as a share
                            ``scw_wmem`` and        of the unit's cells. ``scw_wmem``
-                           ``scw_stat``
-                                                   needed some 280,000 hold cells
+                           ``scw_stat``            needed some 280,000 hold cells
                                                    under the earlier constraints
                                                    (section 7), and 100 % is the most
                                                    that the repair accepts
@@ -179,12 +188,14 @@ Variable                   Value                   Reason
 
 Every unit and the top are constrained by ``syn/pnr/scw_unit.sdc``. Its
 period, setup uncertainty and port delays are those of the synthesis
-constraints of the top (``syn/scw.sdc``). It differs from them in three
+constraints of the top (``syn/scw.sdc``). It differs from them in four
 ways. The ports are taken from the design (every input but the clock, and
 every output) instead of being named, because the units have ports of their
 own that the top's list does not hold. The port delays are timed from a
-virtual clock (``clk_boundary``) that carries a source latency of 400 ps.
-The hold uncertainty is 20 ps, apart from the setup uncertainty of 50 ps.
+virtual clock (``clk_boundary``) that carries a source latency of 400 ps,
+and ``clk`` carries the same latency as an ideal latency until the clock
+tree is built. The hold uncertainty is 20 ps, apart from the setup
+uncertainty of 50 ps.
 The values are listed below.
 
 ============================  ==================  =============================
@@ -209,8 +220,8 @@ balanced clock tree as the registers of the unit, so it is clocked about as
 late as they are. The port delays are therefore taken from a clock edge that
 stands for the insertion delay of a unit's tree, not from the ideal edge at
 the clock port. One value serves every unit and both corners, although the
-trees differ by unit and the BC tree is about 0.6 times as fast as the WC
-tree. A value below a unit's register latency asks for hold cells on its
+trees differ by unit and the BC tree has about 0.6 times the latency of the
+WC tree. A value below a unit's register latency asks for hold cells on its
 inputs, and a value above it asks for hold cells on its outputs (an output
 hold check is the latency less 50 ps of minimum delay plus 20 ps of
 uncertainty). The value of 400 ps lies between the BC and WC register
