@@ -43,8 +43,10 @@ PNR_SYNTH_LIBS = $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),--lib $(AS
 PNR_EQ_LIBS    = $(foreach lib,$(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS),'$(ASAP7_LIB_DIR)/$(lib)')
 
 # The longest units start first, so that a run of several jobs ends soonest.
-# The window memory goes between the processors, so that two jobs do not lay
-# out both processors at once, whose layouts peaked at 7.1 and 5.1 GB.
+# The window memory goes between the processors, so that with two jobs
+# scw_proc.0 starts only when scw_wmem ends, about halfway through
+# scw_proc.1, and the largest layout steps of the two processors (about 7
+# and 5 GB) come at different times.
 PNR_LONG_UNITS ?= scw_proc.1 scw_wmem scw_proc.0
 PNR_ORDER       = $(foreach unit,$(PNR_LONG_UNITS),$(filter $(unit),$(PNR_UNITS))) \
                   $(filter-out $(PNR_LONG_UNITS),$(PNR_UNITS))
@@ -121,8 +123,8 @@ pnr-synth-%: tool-check-$(SYNTH_TOOL)
 # flow's stages run one at a time (-j1), outside the job slots of make pnr.
 #
 # Every stage of the flow writes a database of the whole layout, and these
-# copies take about four fifths of a unit's folder. A whole run of make pnr
-# beside other work once filled the disk, so only the final layout
+# copies took 25 of the 36 GB that a whole run of make pnr wrote. Such runs
+# beside other work filled the disk, so only the final layout
 # (6_final.*) is kept once the flow has finished. The report check reads only
 # reports and logs, and the equivalence check only 6_final.v. A failed flow
 # keeps every stage, and PNR_KEEP_STAGES=1 keeps them always.
