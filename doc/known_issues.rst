@@ -142,27 +142,17 @@ it is by design. An open item is still to be closed.
        with the model block for block.
    * - 14
      - Open
-     - ``make pnr`` has not passed from start to end on one commit. In the
-       whole run on commit ``648acac`` nine of ten units closed, ``scw_txfrm``
-       missed BC hold by 6.50 ps, and the top netlist failed
-       ``e2e_awgn_z40p3`` because the testbench of that commit left
-       ``scan_en`` open. With the framer's layout setting of commit
-       ``e48910f`` it closes at 14.68 ps in a unit run, and with the
-       testbench driving ``scan_en`` the netlist passes both tests and the
-       reset check (``make pnr-netlist`` on ``2efc567``). A second whole run
-       was stopped by a full disk (Layout Results, sections 5.2 and 6).
-     - The whole run takes about 33 minutes on a loaded machine, and the
-       second one did not finish before the disk filled.
-   * - 15
-     - Open
      - The reset gates of ``scw_top`` leave combinational paths from
        ``rst_n`` and from the RX reset of ``scw_regs`` to ``m_axis_tvalid``,
-       ``s_axis_tready`` and ``tx_valid``. They meet the clock only when the
-       reduced top is synthesized at the highest effort, with 4.9 ps.
+       ``s_axis_tready`` and ``tx_valid``. With the units as black boxes
+       they meet the clock only when the reduced top is synthesized at the
+       highest effort, with 4.9 ps. The flat top that ``make pnr``
+       synthesizes meets it with 16 ps by the same estimate, on the path
+       from ``rst_n`` to ``tx_valid`` (commit ``29a0a01``).
      - A register after each reset gate would end these paths inside the
        top, at one cycle of output latency, which the Interface
        Specification's reset timing would have to state.
-   * - 16
+   * - 15
      - Open
      - The cause of the equivalence check of the routed ``scw_regs`` that
        took 3,289 s of its 3,600 s budget on a loaded machine is not found.
@@ -172,7 +162,7 @@ it is by design. An open item is still to be closed.
      - The check's options and the unit's settings are those of the slow
        run. A check that ends with no answer fails the unit, and the budget
        is kept.
-   * - 17
+   * - 16
      - Open
      - The release of a voted arm while it waits in the deframer is run at
        the top level only at 12 processors, and ``make coverage`` was not
@@ -183,7 +173,7 @@ it is by design. An open item is still to be closed.
        coverage files of the ``switch``, ``switch_m2_m3_min``,
        ``switch_m3_m3`` and ``arm_*`` entries (Verification Summary,
        section 5).
-   * - 18
+   * - 17
      - Open
      - The gate-enable proof covers the processor's control
        (``scw_proc_ctl``) only. Which gated clock each register takes, and
@@ -193,7 +183,7 @@ it is by design. An open item is still to be closed.
        reach. A bank on a wrong gate or without its load enable changes
        decoded values, which the bench and every top-level test compare with
        the model (Formal Proofs, section 8).
-   * - 19
+   * - 18
      - Open
      - No proof reaches a stopped row-block record. The window proof drives
        the processors' satisfied flags freely, but at two processors a
@@ -202,7 +192,7 @@ it is by design. An open item is still to be closed.
        checked by the window bench's own reference and by the bound
        assertions that a stop stays set and that a processor that did not
        read a row block sets no flag for it.
-   * - 20
+   * - 19
      - Open
      - After a flush on loss of lock or an RX reset, the model keeps both
        ``RX_IN_USE`` bits set for the whole flush horizon, also for a slot

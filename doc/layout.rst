@@ -16,18 +16,12 @@ The check processors of release 1.2 clock their register banks through
 clock gates (``scw_clkgate``, an ``ICGx1_ASAP7_75t_R`` cell each), and the
 layout checks the enables of those gates at both corners.
 
-The figures of this document come from one run of ``make pnr PNR_JOBS=3
-PNR_CORES=2`` on commit ``648acac``, the frozen RTL of release 1.2, unless a
-row says otherwise. The run took 1,991 s of wall time while other jobs kept
-the machine at a load average of 4 to 19, and the target failed on two
-checks. ``scw_txfrm`` missed BC hold by 6.50 ps, and the top netlist failed
-``e2e_awgn_z40p3``. The framer was then given one more layout setting on
-commit ``e48910f`` and laid out again by ``make pnr-unit-scw_txfrm`` on the
-same RTL, and it met every target (section 5). Every other unit comes from
-the whole run. The reset check of the top netlist did not run in the whole
-run, because the target stopped after the failed test. It was run on the
-same netlist by ``make pnr-netlist-reset`` (section 6), and the make rules
-now run it after a failed test as well.
+The figures of this document come from one run of ``make pnr PNR_JOBS=2
+PNR_CORES=2`` on commit ``29a0a01``, whose RTL, constraints and layout
+settings are those of ``858bbcb``. Every unit met every target, the top
+netlist passed both tests and the reset check, and the target passed. The run
+took 2,174 s of wall time while other jobs kept the machine at a load average
+of 6 to 17, and its jobs together held at most 8.9 GB of memory.
 
 1 Flow
 ======
@@ -55,9 +49,10 @@ Equivalence            The routed netlist (without fill, tap and decap cells)
 =====================  ==========================================================
 
 Once the flow of a unit has finished, the databases that its stages wrote are
-deleted and only the final layout is kept, because they take about four
-fifths of a unit's folder and whole runs beside other work filled the disk.
-A failed flow keeps them, and ``PNR_KEEP_STAGES=1`` keeps them always.
+deleted and only the final layout is kept, because whole runs beside other
+work filled the disk. In the run of section 5 they came to 25.0 GB, and the
+run left 10.8 GB in the build folder. A failed flow keeps them, and
+``PNR_KEEP_STAGES=1`` keeps them always.
 
 The report check reads the sign-off report that ``signoff_report.tcl`` writes
 after extraction. For each corner it holds the worst setup and hold path, and
@@ -187,16 +182,14 @@ Variable                   Value                   Reason
 =============
 
 Every unit and the top are constrained by ``syn/pnr/scw_unit.sdc``. Its
-period, setup uncertainty and port delays are those of the synthesis
-constraints of the top (``syn/scw.sdc``). It differs from them in four
-ways. The ports are taken from the design (every input but the clock, and
-every output) instead of being named, because the units have ports of their
-own that the top's list does not hold. The port delays are timed from a
-virtual clock (``clk_boundary``) that carries a source latency of 400 ps,
-and ``clk`` carries the same latency as an ideal latency until the clock
-tree is built. The hold uncertainty is 20 ps, apart from the setup
-uncertainty of 50 ps.
-The values are listed below.
+period, setup uncertainty, port delays, driving cell and load are those of
+the synthesis constraints (``syn/scw.sdc``), and like them it takes the
+ports from the design, every input but the clock and every output. It
+differs from them in three ways. The port delays are timed from a virtual
+clock (``clk_boundary``) that carries a source latency of 400 ps, and
+``clk`` carries the same latency as an ideal latency until the clock tree is
+built. The hold uncertainty is 20 ps, apart from the setup uncertainty of
+50 ps. The values are listed below.
 
 ============================  ==================  =============================
 Constraint                    Value               Ports or clocks
@@ -308,18 +301,16 @@ Unit             Function                         Synthesized  Routed   Macros  
 ``scw_wmem``     Window memory                    249,218      424,017  6       173,019
 ``scw_proc.0``   Check processor 0                261,069      348,042  28      92,066
 ``scw_proc.1``   Check processors 1 and 2         359,994      484,472  42      127,947
-``scw_ohp``      Syndromes, vote, client blocks   46,534       61,024   23      23,298
+``scw_ohp``      Syndromes, vote, client blocks   46,585       60,953   23      23,315
 ``scw_stat``     Counters and histogram           4,569        8,748    0       1,876
 ``scw_txfrm``    Client FIFO, framer, line stage  24,188       37,513   36      29,401
 ``scw_enc``      Coupled encoder                  58,761       71,034   0       20,596
 ===============  ===============================  ===========  =======  ======  =========
 
-The row of ``scw_txfrm`` is that of its run on commit ``e48910f``. Its
-netlist before layout is the same as in the whole run. ``scw_enc`` and
-``scw_txfrm`` are synthesized with their registers kept under the names of
-the RTL, because the equivalence check of their routed netlists found no
-partner for some RTL registers and gave no answer when synthesis was free to
-merge and recode them.
+``scw_enc`` and ``scw_txfrm`` are synthesized with their registers kept under
+the names of the RTL, because the equivalence check of their routed netlists
+found no partner for some RTL registers and gave no answer when synthesis was
+free to merge and recode them.
 
 5 Results
 =========
@@ -331,20 +322,20 @@ The results of each unit are listed below. The target of every slack is
 0 ps or more, and of the DRC and unrouted counts zero. Slacks are in
 picoseconds.
 
-===============  ========  =======  ========  =======  ===  ========  ===========  ===============
-Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence  Run
-===============  ========  =======  ========  =======  ===  ========  ===========  ===============
-``scw_regs``     363.45    57.18    415.37    14.48    0    0         proved       whole run
-``scw_rxalign``  1,053.17  58.00    1,144.65  8.59     0    0         proved       whole run
-``scw_wctl``     23.01     42.88    256.97    4.97     0    0         proved       whole run
-``scw_wmem``     228.41    31.91    710.55    1.89     0    0         proved       whole run
-``scw_proc.0``   411.10    33.33    788.84    7.86     0    0         proved       whole run
-``scw_proc.1``   300.80    11.07    727.05    2.62     0    0         proved       whole run
-``scw_ohp``      31.09     62.75    268.95    10.69    0    0         proved       whole run
-``scw_stat``     144.09    67.28    649.01    12.15    0    0         proved       whole run
-``scw_txfrm``    83.82     55.80    284.59    14.68    0    0         proved       ``e48910f``
-``scw_enc``      1,013.93  65.32    1,067.57  0.68     0    0         proved       whole run
-===============  ========  =======  ========  =======  ===  ========  ===========  ===============
+===============  ========  =======  ========  =======  ===  ========  ===========
+Unit             WC setup  WC hold  BC setup  BC hold  DRC  Unrouted  Equivalence
+===============  ========  =======  ========  =======  ===  ========  ===========
+``scw_regs``     363.45    57.18    415.37    14.48    0    0         proved
+``scw_rxalign``  1,053.17  58.00    1,144.65  8.59     0    0         proved
+``scw_wctl``     23.01     42.88    256.97    4.97     0    0         proved
+``scw_wmem``     228.41    31.91    710.55    1.89     0    0         proved
+``scw_proc.0``   411.10    33.33    788.84    7.86     0    0         proved
+``scw_proc.1``   300.80    11.07    727.05    2.62     0    0         proved
+``scw_ohp``      29.56     55.21    268.01    9.34     0    0         proved
+``scw_stat``     144.09    67.28    649.01    12.15    0    0         proved
+``scw_txfrm``    83.82     55.80    284.59    14.68    0    0         proved
+``scw_enc``      1,013.93  65.32    1,067.57  0.68     0    0         proved
+===============  ========  =======  ========  =======  ===  ========  ===========
 
 After extraction no unit has a slew or capacitance violation at either
 corner, and no pin has a fanout limit (section 3). The counts are listed
@@ -356,50 +347,39 @@ Unit             Slew WC  Cap WC  Slew BC  Cap BC  Fanout
 every unit       0        0       0        0       no limit
 ===============  =======  ======  =======  ======  ========
 
-Every unit meets every target, ``scw_txfrm`` after its second run. The
-thinnest margins are at BC hold on output ports. In ``scw_enc`` the path
-from ``out_data[94]`` to the ``out.data[94]`` output keeps 0.68 ps, in
-``scw_wmem`` the path from ``cell_q[17][55]`` of segment 2 to
-``rd_post[2615]`` keeps 1.89 ps, and in ``scw_wctl`` the path from
-``word_q[176]`` to ``entry.word[176]`` keeps 4.97 ps. The worst WC setup
-paths of ``scw_wctl`` (23.01 ps) and ``scw_ohp`` (31.09 ps) run from an input
+Every unit meets every target. The thinnest margins are at BC hold on output
+ports. In ``scw_enc`` the path from ``out_data[94]`` to the ``out.data[94]``
+output keeps 0.68 ps, in ``scw_wmem`` the path from ``cell_q[17][55]`` of
+segment 2 to ``rd_post[2615]`` keeps 1.89 ps, and in ``scw_wctl`` the path
+from ``word_q[176]`` to ``entry.word[176]`` keeps 4.97 ps. The worst WC setup
+paths of ``scw_wctl`` (23.01 ps) and ``scw_ohp`` (29.56 ps) run from an input
 port straight to an output port (``arm.frame_idx[1]`` to ``rxctl.claim[1]``,
 and ``arm.clear`` to ``rxctl.arm_pending[1]``). The worst BC hold path of
-``scw_proc.0`` runs from ``u_ctl.tag_desc[48]`` to ``u_ctl.tag_desc[63]``
-and that of ``scw_proc.1`` from ``msg_lanes[56]`` to ``delta_lanes[56]``,
-two banks behind different gates.
+``scw_proc.0`` runs from ``u_ctl.tag_desc[48]`` to ``u_ctl.tag_desc[63]`` and
+that of ``scw_proc.1`` from ``msg_lanes[56]`` to ``delta_lanes[56]``, two
+banks behind different gates.
 
 5.2 Framer
 ----------
 
-In the whole run ``scw_txfrm`` met every target but BC hold, which it missed
-by 6.50 ps on the path from ``u_fifo.stored[5]`` to the ``ev.tx_block``
-output. Its registers are clocked about 204 ps after the clock port at BC,
-so the output hold check asks for some 370 ps of path (400 ps of boundary
-latency and 20 ps of uncertainty, less 50 ps of minimum output delay). Hold
-repair on global routes had padded the path with hold buffers, and
-extraction after detailed routing took the rest of its margin and 6.50 ps
-more. The processors had missed hold on their outputs in the same way in
-release 1.1, because a change of the tree's delay after extraction moves the
-launch of a path to a port but not the boundary clock that captures it.
+The registers of ``scw_txfrm`` are clocked about 204 ps after the clock port
+at BC, so the hold check of each output asks for some 370 ps of path (400 ps
+of boundary latency and 20 ps of uncertainty, less 50 ps of minimum output
+delay). Hold repair on global routes pads these paths with hold cells, and
+extraction after detailed routing takes part of their margin, because a
+change of the tree's delay moves the launch of a path to a port but not the
+boundary clock that captures it. With the settings of the other small units
+the path from ``u_fifo.stored[5]`` to the ``ev.tx_block`` output missed BC
+hold by 6.50 ps after extraction.
 
 The framer therefore takes the setting of the processors. Its last hold
 repair, after global routing, sees 60 ps of hold uncertainty from ``clk`` to
 ``clk_boundary`` (``PORT_HOLD_UNCERTAINTY``), which is taken back after the
-repair, so sign-off times the 20 ps of the constraints. No constraint was
-changed. The two runs are listed below, with slacks in picoseconds.
-
-=======  ===========  ===========================  ========  =======  ========  =======  ===========
-Attempt  Commit       Target                       WC setup  WC hold  BC setup  BC hold  Equivalence
-=======  ===========  ===========================  ========  =======  ========  =======  ===========
-1        ``648acac``  ``make pnr``                 85.92     58.16    292.29    -6.50    proved
-2        ``e48910f``  ``make pnr-unit-scw_txfrm``  83.82     55.80    284.59    14.68    proved
-=======  ===========  ===========================  ========  =======  ========  =======  ===========
-
-In the second run the repair after global routing inserted 1,657 hold cells
-instead of 960. The worst BC hold path now lies between the gearbox
-registers (``u_gear.g0_frame[0]`` to ``u_gear.g1_frame[0]``), and the worst
-output path at BC, to ``tx_data[1]``, keeps 33.36 ps.
+repair, so sign-off times the 20 ps of the constraints. That repair inserts
+1,657 hold cells (section 7). The worst BC hold path then lies between the
+gearbox registers (``u_gear.g0_frame[0]`` to ``u_gear.g1_frame[0]``), with
+14.68 ps, and the worst output path at BC, to ``tx_data[1]``, keeps
+33.36 ps.
 
 5.3 Clock Gates
 ---------------
@@ -421,59 +401,57 @@ Unit             Gates  WC setup  WC hold  BC setup  BC hold  Latches
 ===============  =====  ========  =======  ========  =======  =======
 
 The enables start at flip-flops of the ungated control and their paths are
-short, so the gating checks are far from their limits. The processors'
-netlists before layout and every figure of their reports are the same as in
-their unit runs on commit ``8dcc7c4``, whose processor RTL and layout
-settings this commit keeps.
+short, so the gating checks are far from their limits.
 
 5.4 Equivalence
 ---------------
 
-The compare points of each equivalence check (outputs and macro pins) and
-the registers of the two sides are listed below. The check leaves
-registers free, so they need not pair one to one, and the RTL side can hold
-more registers, because synthesis removes those that are unread, constant or
-equal to another. Every check ended with exit 0 within its budget of
-3,600 s (``PNR_EQ_WALL``).
+The compare points of each equivalence check (outputs and macro pins), the
+registers of the two sides, and the wall time and peak memory of each check
+are listed below. The check leaves registers free, so they need not pair one
+to one, and the RTL side can hold more registers, because synthesis removes
+those that are unread, constant or equal to another. Every check ended with
+exit 0 within its budget of 3,600 s (``PNR_EQ_WALL``).
 
-===============  ==============  =============  =================  =========
-Unit             Compare points  RTL registers  Netlist registers  Wall time
-===============  ==============  =============  =================  =========
-``scw_regs``     2,578           9,878          9,795              113 s
-``scw_rxalign``  977             10,718         10,289             109 s
-``scw_wctl``     1,487           18,863         18,695             31 s
-``scw_wmem``     16,830          98,200         98,151             84 s
-``scw_proc.0``   11,293          32,038         29,983             188 s
-``scw_proc.1``   12,777          37,804         37,669             215 s
-``scw_ohp``      3,476           7,470          7,224              23 s
-``scw_stat``     608             1,152          1,152              2 s
-``scw_txfrm``    5,387           5,037          5,030              9 s
-``scw_enc``      171             5,705          5,595              19 s
-===============  ==============  =============  =================  =========
+===============  ==============  =============  =================  =========  ======
+Unit             Compare points  RTL registers  Netlist registers  Wall time  Peak
+===============  ==============  =============  =================  =========  ======
+``scw_regs``     2,578           9,878          9,795              128 s      1.7 GB
+``scw_rxalign``  977             10,718         10,289             70 s       1.6 GB
+``scw_wctl``     1,487           18,863         18,695             7 s        0.9 GB
+``scw_wmem``     16,830          98,200         98,151             136 s      3.8 GB
+``scw_proc.0``   11,323          32,038         29,983             95 s       3.5 GB
+``scw_proc.1``   12,810          37,804         37,669             231 s      4.9 GB
+``scw_ohp``      3,476           7,475          7,227              16 s       1.0 GB
+``scw_stat``     608             1,152          1,152              1 s        0.2 GB
+``scw_txfrm``    5,387           5,037          5,030              7 s        0.7 GB
+``scw_enc``      171             5,705          5,595              15 s       0.9 GB
+===============  ==============  =============  =================  =========  ======
 
 5.5 Run Times
 -------------
 
-The run times of each unit in the whole run and the peak memory of its
-largest layout step are listed below. The layout time is the sum of the
-flow's steps, and the unit's time runs from the start of its synthesis to
-the end of its equivalence check. Three units ran side by side with two
-threads each. The row of ``scw_txfrm`` gives its run on commit ``e48910f``,
-which ran alone beside other jobs.
+The run times of each unit and the peak memory of its largest layout step are
+listed below. The layout time is the sum of the flow's steps, and the unit's
+time runs from the start of its synthesis to the end of its equivalence
+check. Two units ran side by side with two threads each, ``scw_proc.1`` and
+``scw_wmem`` first, then ``scw_proc.0`` and the smaller units, and the top
+netlist last. The run's jobs together held at most 8.9 GB, while
+``scw_proc.1`` ran beside ``scw_proc.0``.
 
 ===============  =========  ========  ========  ===========
 Unit             Synthesis  Layout    Unit      Layout peak
 ===============  =========  ========  ========  ===========
-``scw_regs``     9 s        2.4 min   5.0 min   1.0 GB
-``scw_rxalign``  9 s        1.8 min   4.4 min   0.9 GB
-``scw_wctl``     3 s        1.5 min   3.0 min   0.7 GB
-``scw_wmem``     49 s       12.2 min  15.5 min  4.4 GB
-``scw_proc.0``   49 s       15.2 min  20.2 min  5.1 GB
-``scw_proc.1``   72 s       23.6 min  29.3 min  7.1 GB
-``scw_ohp``      8 s        2.8 min   4.1 min   1.0 GB
-``scw_stat``     1 s        0.3 min   0.9 min   0.4 GB
-``scw_txfrm``    3 s        0.9 min   1.5 min   0.8 GB
-``scw_enc``      5 s        2.0 min   2.9 min   1.1 GB
+``scw_regs``     8 s        2.4 min   5.2 min   1.0 GB
+``scw_rxalign``  11 s       1.9 min   3.8 min   0.9 GB
+``scw_wctl``     3 s        0.7 min   1.3 min   0.7 GB
+``scw_wmem``     23 s       9.6 min   13.2 min  4.1 GB
+``scw_proc.0``   63 s       10.6 min  14.0 min  4.9 GB
+``scw_proc.1``   74 s       19.1 min  25.0 min  6.8 GB
+``scw_ohp``      4 s        1.0 min   1.7 min   1.0 GB
+``scw_stat``     under 1 s  0.2 min   0.5 min   0.4 GB
+``scw_txfrm``    2 s        0.8 min   1.3 min   0.8 GB
+``scw_enc``      4 s        1.3 min   1.9 min   1.0 GB
 ===============  =========  ========  ========  ===========
 
 6 Top Netlist
@@ -486,20 +464,20 @@ netlist in place of the RTL inside a shell of the same name and parameters
 than those that the netlist was built with. The cell models of the platform
 run without their specify blocks, the platform's model of the clock gate
 cell runs in place of the project's, and the register file macros run from
-the project's own models. The results of the whole run on commit
-``648acac`` are listed below.
+the project's own models. The results of the run of section 5 are listed
+below.
 
 =========================  ==========================  ====================  ==========================
 Check                      Target                      Result                Measured by
 =========================  ==========================  ====================  ==========================
-Top netlist                one netlist of the top      1,448,003 cells       ``make pnr``
-                                                       (255,058 registers,
+Top netlist                one netlist of the top      1,445,879 cells       ``make pnr``
+                                                       (255,061 registers,
                                                        163 macros, 31 clock
                                                        gates, no latch)
 Test ``regs_basic_z40p3``  passes                      passes at cycle 8606  ``make pnr``
-Test ``e2e_awgn_z40p3``    passes                      fails, 13 errors at   ``make pnr``
-                                                       cycle 2609
-Reset from X               every control output known  known for 256 cycles  ``make pnr-netlist-reset``
+Test ``e2e_awgn_z40p3``    passes                      passes at cycle       ``make pnr``
+                                                       2609, no error
+Reset from X               every control output known  known for 256 cycles  ``make pnr``
 =========================  ==========================  ====================  ==========================
 
 The tests are named by ``PNR_NETLIST_TESTS`` and taken from the top-level
@@ -511,32 +489,14 @@ APB and carries no client traffic.
 traffic of 12 frames through the transmitter, the model's AWGN channel at
 6.0 dB and the receiver, with the decoder at 3 iterations. Every delivered
 block must equal the model's, ``m_axis_tvalid`` must be known in every
-cycle, and the ``STATUS`` reads must match the model. On the netlist
-``m_axis_tvalid`` is unknown from cycle 794 on. Of 91 blocks sent none is
-delivered, the ``STATUS`` read of cycle 2568 shows ``RX_ARMED`` and
-``RX_IN_USE[1]`` unknown where the model has 0, 8 of 18 counter snapshot
-words differ, and the test ends with 13 errors at cycle 2609.
+cycle, and the ``STATUS`` reads must match the model. On the netlist 76 of
+the 91 blocks sent were delivered, each equal to the model's, none was lost
+after the first delivery, and the 18 counter snapshot words and every
+``STATUS`` read matched the model. The testbench drives ``scan_en`` low, so
+every clock gate of the netlist follows its enable.
 
-The cause is in the testbench, not in the netlist. The top-level testbench
-leaves the ``scan_en`` input of ``scw_top`` unconnected. In the four-state
-simulator an open input reads Z, which makes the test enable of every gate
-unknown, and the gated clocks of the processors go unknown with it. The
-testbench must drive ``scan_en`` low. The same test on the RTL does not run
-on this commit, because ``make tb-test BUILD_NAME=z40p3
-TESTS=e2e_awgn_z40p3`` refuses the testbench build on the warning for the
-missing ``scan_en`` pin of ``dv/tb/tb_top.sv``. Two runs were made by hand
-as a diagnosis, and neither is a pass of a target:
-
-- The RTL bench, linked from the same build past that refusal, passed the
-  test at cycle 2609. The two-state simulator reads the open input as 0.
-- The netlist in a copy of the shell that ties ``scan_en`` low passed the
-  test at cycle 2609 with no error.
-
-The testbench drives ``scan_en`` low from commit ``71e7277`` on. On commit
-``2efc567``, whose RTL is that of ``648acac``, ``make pnr-netlist`` synthesized
-the top again and passed ``regs_basic_z40p3`` (cycle 8606), ``e2e_awgn_z40p3``
-(cycle 2609, no error) and the reset check. That run is outside the whole
-``make pnr`` run of the table above.
+By the estimate of the synthesis the flat top meets the clock with 16 ps, on
+the path from ``rst_n`` to ``tx_valid`` (section 8).
 
 The reset check starts every register of the netlist at X, holds ``rst_n``
 low for 16 cycles with the APB, client and line controls idle, ``scan_en``
@@ -545,8 +505,9 @@ low and every data input at X, and then watches the control outputs
 ``m_axis_tvalid``, ``m_axis_tuser``) for 256 cycles. Any X or Z on any of
 them at any sample fails it.
 
-The synthesis of the top took 170 s with two threads, the two tests 55 s and
-92 s, and the reset check 7 s.
+The synthesis of the top took 117 s with two threads and 3.4 GB of memory,
+the two tests about 18 s and 17 s with their compilation, and the reset check
+about 4 s.
 
 7 Hold Chains and Limits
 ========================
@@ -556,7 +517,7 @@ are chains of registers that feed each other directly and need hold cells.
 Under the present constraints the outputs of the units with shallow trees
 need hold chains as well, because the boundary latency of 400 ps lies above
 their register latencies (section 3). The hold cells that each repair
-inserted in the runs of section 5 are listed below. Besides the ends that
+inserted in the run of section 5 are listed below. Besides the ends that
 miss hold, each repair pads ends that meet it narrowly. Units without the
 hook after the clock tree show no figure in its column.
 
@@ -569,7 +530,7 @@ Unit             Clock tree  Hook after  Global routing  Limit repair
 ``scw_wmem``     60,048      53,137      6,502           4,080
 ``scw_proc.0``   17,943      9,832       4,922           2,816
 ``scw_proc.1``   21,186      9,663       7,505           4,263
-``scw_ohp``      2,703                   337             16
+``scw_ohp``      2,705                   213             40
 ``scw_stat``     1,132       1,730       131             78
 ``scw_txfrm``    1,197                   1,057           1,657
 ``scw_enc``      1,616                   584             93
@@ -597,21 +558,20 @@ the platform's hold buffers, which it had put back as the last cell before
 46 macro pins. The last column of the table above gives the hold cells of
 that final repair.
 
-8 Findings for the RTL and Testbench
-====================================
+8 Findings for the RTL
+======================
 
-The layout of release 1.2 meets every target of every unit. The following
-are left for the RTL and the testbench, and none was changed here:
+Every unit meets every target in the run of section 5. The following are
+left for the RTL, and none was changed here:
 
-- The top-level testbench did not drive ``scan_en`` of ``scw_top`` on
-  commit ``648acac``. It does from commit ``71e7277`` on, and the top netlist
-  then passes ``e2e_awgn_z40p3`` (section 6).
 - The valid and ready outputs of ``scw_top`` are gated by the reset through
   logic alone, so paths run from the ``rst_n`` input and from ``cfg.rx_rst``
   of ``scw_regs`` straight to ``m_axis_tvalid``, ``s_axis_tready`` and
-  ``tx_valid``. By the synthesis estimate they meet the clock only at the
-  highest effort, with 4.9 ps (Synthesis Results, section 4). A register
-  after the reset gate would end them inside the top.
+  ``tx_valid``. With the units as black boxes they meet the clock only when
+  the top is synthesized at the highest effort, with 4.9 ps by the synthesis
+  estimate (Synthesis Results, section 4). The flat top of section 6 meets
+  it with 16 ps, from ``rst_n`` to ``tx_valid``. A register after the reset
+  gate would end them inside the top.
 - The thinnest hold margins are on output ports of ``scw_enc``
   (``out.data``, 0.68 ps) and ``scw_wmem`` (``rd_post``, 1.89 ps) at BC.
   Both meet their targets.
@@ -621,13 +581,8 @@ are left for the RTL and the testbench, and none was changed here:
 
 The following were not run or are not covered:
 
-- A second run of ``make pnr`` from start to end with the framer's new
-  setting. The framer alone was laid out again (section 5.2). Such a run was
-  started on commit ``c86d7af`` and stopped when the disk filled, after
-  ``scw_regs``, ``scw_rxalign`` and ``scw_wctl`` had given the same figures
-  as in the first run.
-- A pass of ``e2e_awgn_z40p3`` on the top netlist within one whole ``make
-  pnr`` run. It passed in a separate ``make pnr-netlist`` run (section 6).
+- The register latencies of section 3 in this run. They come from the
+  layouts named in their table.
 - The gated processors with the gates forced open (``scan_en`` or the debug
   bit) in any netlist run. The timing of ``scan_en`` to the gates is in the
   clock gating checks of section 5.3.

@@ -106,8 +106,8 @@ Each figure gives the commit it was measured on.
 | Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays | `make model` | `638298d` |
 | Largest unit of the reduced build, and timing | at most 400,000 cells, no negative slack at 384 MHz | 359,906 cells (check processors 1 and 2, with 11 clock gates each), worst slack 0.9 ps (framer, reset input to an output), every unit input timed, with the reduced top synthesized at the highest effort | `make synth-units` | `9f9bb9b` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,543,310 cells as a sum of unit runs, worst slack 1.2 ps (check processor 0), every unit input timed | `make synth` | `9f9bb9b` |
-| Layout of the reduced build | every unit closes at WC and BC | in one `make pnr` run 9 of 10 units close: every net routed, no DRC, slew or capacitance violation, no negative slack, clock gating checks met, every routed netlist proved equal. `scw_txfrm` missed BC hold by 6.50 ps there and closes at 14.68 ps in a unit run with a layout setting of commit `e48910f` | `make pnr`, `make pnr-unit-scw_txfrm` | `648acac` |
-| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X (1,448,003 cells with 31 clock gates in the run on `648acac`) | `make pnr-netlist` | `2efc567` |
+| Layout of the reduced build | every unit closes at WC and BC | in one `make pnr` run all 10 units close: every net routed, no DRC, slew or capacitance violation, no negative setup or hold slack at WC or BC, clock gating checks met, every routed netlist proved equal. Thinnest margin 0.68 ps (BC hold, `scw_enc` output), 2,174 s of wall time with two jobs | `make pnr` | `29a0a01` |
+| Synthesized reduced top in the simulator | passes a top-level test, every control output known after reset from X | `regs_basic_z40p3` and `e2e_awgn_z40p3` pass, every control output known for 256 cycles after reset from X (1,445,879 cells with 31 clock gates), in the same run | `make pnr` | `29a0a01` |
 
 The Known Issues document (`doc/known_issues.rst`) lists every missed target,
 unproved property and missing part, and each document of the datasheet says
