@@ -202,3 +202,27 @@ it is by design. An open item is still to be closed.
        last block of each slot, which the model does not track per slot
        across a flush. Every other ``STATUS`` field is compared on every
        read.
+   * - 20
+     - Open
+     - ``arm_repeat_miss_z40p3`` and ``arm_repeat_miss_m3_z40p3`` fail their
+       port check and are marked as expected to fail. With 11 of the 64 AW
+       LLRs of the target frame negated on a line of magnitude 10, the
+       target frame's 9 blocks leave marked and ``UNCORR_POS`` rises by 3
+       (memory 2) or 4 (memory 3). No block is lost, and every block and
+       counter matches the model.
+     - The error is beyond what 3 iterations of the rate 7/8 reference
+       profiles correct in position 0. The model marks the same error in
+       mid-chain with no switch as well (5 or 7 positions), and corrects it
+       from 5 iterations under memory 2 and 7 under memory 3. The
+       ``arm_repeat_weak`` entries miss the same AW with wrong signs of
+       magnitude 1 and lose and mark nothing.
+   * - 21
+     - Open
+     - A record of an exit slot that no frame entered also reaches the vote,
+       with a stale frame index. No assertion checks that this happens only
+       while the vote is clear.
+     - Such records come only from a gap, a loss of lock or a reset, which
+       clear the vote one cycle later, and the window is in order, so they
+       leave before the first frame that can vote (read from the design, not
+       run). The rule of the Functional Specification, section 5.5, names
+       only frames that entered.

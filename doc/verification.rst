@@ -193,37 +193,42 @@ Entry                           Case
 ``arm_repeat_miss_z40p3``       Memory 2, target AW missed, 3 processors
 ``arm_repeat_hit_m3_z40p3``     Memory 3, target AW hit, 3 processors
 ``arm_repeat_miss_m3_z40p3``    Memory 3, target AW missed, 3 processors
+``arm_repeat_weak_z40p3``       Memory 2, target AW missed by weak wrong signs, 3 processors
+``arm_repeat_weak_m3_z40p3``    Memory 3, target AW missed by weak wrong signs, 3 processors
 ==============================  =================================================================
 
-The eight entries were run on the RTL and model whose vote never ends an
-armed pair (``make tb-test BUILD_NAME=z40p12`` and ``BUILD_NAME=z40p3`` with
-the entries in ``TESTS``). Every entry fails on its port checks, while every
-block, counter snapshot, error read and ``STATUS`` read matches the model,
-which follows the same rule. The second arm never shows in ``RX_ARMED``,
-``UNANNOUNCED`` counts the chain start and ``ERR.UNANNOUNCED`` is set in all
-eight. With the target's AW hit the AW gives the target its slot and the
-frame before it its termination, so every judged block arrives. With the AW
-missed the target enters under slot 0 and the frame after it starts the
-chain. The results are listed below.
+The ``weak`` entries miss the target's AW with the same 11 LLRs given the
+wrong sign at magnitude 1 (``+aw_magnitude=1``) instead of negated. Negated
+LLRs of magnitude 10 in position 0 are beyond what 3 iterations of the rate
+7/8 reference profiles correct, with or without a switch, so the reduced
+build runs both forms (Known Issues). Every entry was run on commit
+``a838674`` by ``make tb-test BUILD_NAME=z40p12`` and ``BUILD_NAME=z40p3``
+with the entries in ``TESTS``, and every block, counter snapshot, error read
+and ``STATUS`` read matched the model. The results are listed below.
 
-==============================  ==================  ===========  ==================
-Entry                           Slot of the target  UNCORR_POS   Judged blocks lost
-                                                    change       and marked
-==============================  ==================  ===========  ==================
-``arm_repeat_hit``              1                   0            0 and 0 of 274
-``arm_repeat_miss``             0                   17           10 and 8 of 274
-``arm_repeat_hit_m3``           1                   0            0 and 0 of 273
-``arm_repeat_miss_m3``          0                   22           11 and 9 of 273
-``arm_repeat_hit_z40p3``        1                   0            0 and 0 of 274
-``arm_repeat_miss_z40p3``       0                   20           12 and 8 of 274
-``arm_repeat_hit_m3_z40p3``     1                   0            0 and 0 of 273
-``arm_repeat_miss_m3_z40p3``    0                   23           10 and 10 of 273
-==============================  ==================  ===========  ==================
+==============================  ========  ===========  ==================  ==============
+Entry                           AW_MISS   UNCORR_POS   Judged blocks lost  Result
+                                          change       and marked
+==============================  ========  ===========  ==================  ==============
+``arm_repeat_hit``              2         0            0 and 0 of 274      pass
+``arm_repeat_miss``             3         0            0 and 0 of 274      pass
+``arm_repeat_hit_m3``           2         0            0 and 0 of 273      pass
+``arm_repeat_miss_m3``          3         0            0 and 0 of 273      pass
+``arm_repeat_hit_z40p3``        2         0            0 and 0 of 274      pass
+``arm_repeat_miss_z40p3``       3         3            0 and 9 of 274      expected fail
+``arm_repeat_hit_m3_z40p3``     2         0            0 and 0 of 273      pass
+``arm_repeat_miss_m3_z40p3``    3         4            0 and 9 of 273      expected fail
+``arm_repeat_weak_z40p3``       3         0            0 and 0 of 274      pass
+``arm_repeat_weak_m3_z40p3``    3         0            0 and 0 of 273      pass
+==============================  ========  ===========  ==================  ==============
 
-A judged block counts as lost when no delivery carries it unchanged, so a
-corrupt marked block that stands for it in the block scoreboard still counts.
-The entries are marked as expected to fail in the test list until the vote
-ends a pair at its target frame (Functional Specification, section 5.5).
+In every entry the second arm shows in ``RX_ARMED`` from its vote cycle, the
+target enters under slot 1, and ``UNANNOUNCED`` stays at 0. A judged block
+counts as lost when no delivery carries it unchanged, so a corrupt marked
+block that stands for it in the block scoreboard still counts. On the design
+whose vote kept an armed pair until another pair came, all eight negated and
+hit entries failed their port checks while matching a model of the same
+rule, which shows that the checks see the fault.
 
 1.2 Block scoreboard
 --------------------
@@ -823,10 +828,8 @@ after an announcement on ``tx_data`` of the same slot whose target frame lies
 a nonzero multiple of 16 frames after the ended one. Frames are numbered on
 the grid of the first TX frame, so a restart on that grid keeps their
 numbers, and a loss of lock, an RX reset or a restart off the grid forgets
-the pairs. In the runs of the eight ``arm_repeat`` entries above
-``pair_ended`` was hit and ``pair_rearmed`` was not, so ``make coverage``
-reports ``pair_rearmed`` as never hit until the vote ends its pairs. The
-whole ``make coverage`` was not run with the group.
+the pairs. The ``arm_repeat`` entries of the 12-processor build hit both
+bins.
 
 The saturation of the window memory's two-delta tap cannot be seen at the
 ports, so it is counted in the window unit bench (``dv/unit/wmem``). Its

@@ -436,7 +436,10 @@ endtask
 // the start of grid frame 29 (CHAIN_FRAMES 27), names grid frame 38, whose
 // frame index equals that of the old target modulo 16. With
 // +target_aw=miss the AW of grid frame 38 has 11 of its 64 LLRs negated, so
-// its check misses. A frame is 72 words of one cycle at every Z, so the
+// its check misses. With +aw_magnitude=N those LLRs instead take magnitude N
+// and the wrong sign. The negated ones are beyond what 3 iterations of the
+// rate 7/8 profiles correct, also in mid-chain with no switch, so the
+// reduced build runs the miss with wrong signs of magnitude 1 as well. A frame is 72 words of one cycle at every Z, so the
 // cycle offsets are the same in every build.
 //
 // The second arm must show in RX_ARMED from its vote cycle on, grid frame 38
@@ -524,6 +527,7 @@ endfunction
 task automatic test_arm_repeat();
   string           target_aw = "hit";
   bit              miss;
+  int              aw_magnitude = 0;
   int              target;
   int              first_frame;
   int unsigned     first_seq = 0;
@@ -539,6 +543,7 @@ task automatic test_arm_repeat();
   bit              intact[int unsigned];
   bit              marked_seq[int unsigned];
   void'($value$plusargs("target_aw=%s", target_aw));
+  void'($value$plusargs("aw_magnitude=%d", aw_magnitude));
   miss = target_aw == "miss";
   if (!miss && target_aw != "hit") begin
     fail($sformatf("repeat: +target_aw=%s, hit or miss wanted", target_aw));
@@ -617,7 +622,8 @@ task automatic test_arm_repeat();
   if (data[ERR_UNANNOUNCED]) fail("repeat: ERR.UNANNOUNCED set before the second switch");
   apb.write_ok(REG_ERR, 32'h3FF);
   if (miss)
-    line.add_erasure(repeat_start(t6, REPEAT_TARGET) + TX_MAP_LEAD, 1, REPEAT_NEGATED, 0, 1);
+    line.add_erasure(repeat_start(t6, REPEAT_TARGET) + TX_MAP_LEAD, 1, REPEAT_NEGATED, 0, 1,
+                     aw_magnitude);
 
   // Second switch to the same slot and frame index
   second_setup = repeat_start(t6, REPEAT_SECOND_ARM);

@@ -47,6 +47,8 @@ module tb_line
 
   // Erasures after the channel: LLRs 0 to llrs - 1 of the words from source
   // tag first on are set to zero, or negated with negate, over words words,
+  // or with negate and a nonzero magnitude given that magnitude and the wrong
+  // sign,
   // skipping word 5 of each position counted from first when keep_word5 is
   // set. They erase an alignment word alone, or the information columns of
   // whole positions at rate 5/6 and all but column 20 at rate 7/8.
@@ -56,19 +58,21 @@ module tb_line
     int     llrs;
     bit     keep_word5;
     bit     negate;
+    int     magnitude;
   } erasure_t;
 
   erasure_t                        erasures                            [$];
   int unsigned                     erases = 0;
 
   function automatic void add_erasure(longint first, int words, int llrs, bit keep_word5,
-                                      bit negate = 0);
+                                      bit negate = 0, int magnitude = 0);
     erasure_t entry;
     entry.first = first;
     entry.words = words;
     entry.llrs = llrs;
     entry.keep_word5 = keep_word5;
     entry.negate = negate;
+    entry.magnitude = magnitude;
     erasures.push_back(entry);
   endfunction
 
@@ -198,8 +202,15 @@ module tb_line
         offset = tag - erasures[n].first;
         if (offset < 0 || offset >= erasures[n].words) continue;
         if (erasures[n].keep_word5 && offset % NUM_PHASES == NUM_PHASES - 1) continue;
-        for (int i = 0; i < erasures[n].llrs && i < WORD_BITS; i++)
-          entry.llr[LLR_W*i+:LLR_W] = erasures[n].negate ? -entry.llr[LLR_W*i+:LLR_W] : '0;
+        for (int i = 0; i < erasures[n].llrs && i < WORD_BITS; i++) begin
+          logic signed [LLR_W-1:0] value;
+          value = entry.llr[LLR_W*i+:LLR_W];
+          if (!erasures[n].negate) value = '0;
+          else if (erasures[n].magnitude == 0) value = -value;
+          else if (value < 0) value = LLR_W'(erasures[n].magnitude);
+          else value = -LLR_W'(erasures[n].magnitude);
+          entry.llr[LLR_W*i+:LLR_W] = value;
+        end
         erases++;
       end
     end
