@@ -157,7 +157,7 @@ static void build_frame(scw_tx_t *tx)
     if (tx->new_chain) {
         if (tx->committed_pending) {
             tx->old_slot = tx->slot;
-            tx->old_until = start + TX_MAP_LEAD;
+            tx->old_until = start + TX_MAP_LEAD + 1;
             tx->slot = tx->count_slot;
         }
         tx->chain_frames = 0;

@@ -87,8 +87,9 @@ int       scw_tx_position_bits(scw_tx_t *tx, long long cycle, int pos, unsigned 
 
 /* Slots in TX use at cycle, bit per slot, after the events of that cycle.
    The active slot and an armed target are in use. After a commit the old
-   slot stays in use up to the cycle before word 0 of the new chain, in
-   which the last word of the old chain has left tx_data. */
+   slot stays in use up to the cycle in which word 0 of the new chain
+   leaves tx_data, 48 cycles after its frame start, and is free from the
+   next cycle. */
 unsigned  scw_tx_in_use(scw_tx_t *tx, long long cycle);
 
 /* Blocks in the client FIFO at cycle: taken before cycle, less those framed

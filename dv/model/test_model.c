@@ -1876,13 +1876,13 @@ static void test_tx_in_use(void)
     }
     scw_tx_start(tx, origin, 0);
     for (long long cycle = 0; cycle < word0_new + 200; cycle++) {
-        unsigned expect = cycle < arm_cycle ? 1u : cycle < word0_new ? 3u : 2u;
+        unsigned expect = cycle < arm_cycle ? 1u : cycle <= word0_new ? 3u : 2u;
         if (cycle == arm_cycle) accepted = scw_tx_arm(tx, cycle, 1, lead);
         if (scw_tx_in_use(tx, cycle) != expect && !bad++) first_bad = cycle;
     }
     snprintf(detail, sizeof(detail), "arm %s, %d cycles wrong, first at %lld", accepted ? "accepted" : "refused",
              bad, first_bad);
-    scw_check(&result, accepted && bad == 0, "TX slot use ends with the last word of the old chain", detail);
+    scw_check(&result, accepted && bad == 0, "TX slot use ends after word 0 of the new chain leaves", detail);
     scw_tx_free(tx);
 }
 
