@@ -737,6 +737,48 @@ task automatic read_across(longint target, longint stop_at, int slot, string wha
   if (!landed) fail($sformatf("edges: no read with setup cycle %0d", target));
 endtask
 
+// The TX path keeps the old slot of a switch in use up to the cycle in which
+// word 0 of the new chain leaves, 48 cycles after the frame start T of the
+// new chain, and frees it in the next. Reads land on T + 46, T + 48 and
+// T + 50 (phase 0) or on T + 47, T + 49 and T + 51 (phase 1). T is the
+// cycle in which the TX model commits.
+task automatic read_tx_release(int target_slot, int phase);
+  longint          commit = -1;
+  longint          last_held;
+  longint unsigned deadline;
+  logic [31:0]     value;
+  deadline = cycle + longint'(MAX_LEAD + 2) * WORDS_PER_FRAME;
+  while (commit < 0 && cycle < deadline) begin
+    int run, slot, pending, countdown, chain_frames;
+    @(negedge clk);
+    scw_dpi_tx_status(tx_model, longint'(cycle) - 1, run, slot, pending, countdown, chain_frames);
+    if (run != 0 && slot == target_slot) commit = longint'(cycle) - 1;
+  end
+  @(posedge clk);
+  if (commit < 0) begin
+    fail("edges: no TX commit to the target slot");
+    return;
+  end
+  last_held = commit + TX_WORD0_DELAY;
+  if ((last_held - longint'(tx_first_word)) % WORDS_PER_FRAME != 0)
+    fail($sformatf("edges: TX commit in cycle %0d is not 48 cycles before a frame's word 0", commit));
+  for (longint setup = last_held - 2 + phase; setup <= last_held + 2 + phase; setup += 2) begin
+    bit held;
+    int model_in_use;
+    read_status_at(setup, value);
+    held = setup <= last_held;
+    model_in_use = scw_dpi_tx_in_use(tx_model, setup);
+    $display("edges: TX commit in cycle %0d, read with setup cycle %0d (T + %0d) shows TX_IN_USE %b, old slot expected %0d, model %b",
+             commit, setup, setup - commit, value[ST_TX_IN_USE+:2], held, 2'(model_in_use));
+    if (value[ST_TX_IN_USE+1-target_slot] !== held || value[ST_TX_IN_USE+target_slot] !== 1'b1)
+      fail($sformatf("edges: read with setup cycle %0d, %0d after the TX commit, shows TX_IN_USE %b",
+                     setup, setup - commit, value[ST_TX_IN_USE+:2]));
+    if (2'(model_in_use) !== value[ST_TX_IN_USE+:2])
+      fail($sformatf("edges: TX model has TX_IN_USE %b in cycle %0d, the read %b",
+                     2'(model_in_use), setup, value[ST_TX_IN_USE+:2]));
+  end
+endtask
+
 task automatic test_status_edges();
   int          phase = 0;
   int          lead = 8;
@@ -759,9 +801,11 @@ task automatic test_status_edges();
   end
   read_across(claim - 1 + phase, claim + EDGE_MARGIN, 0, "first claim after lock");
 
-  // Release of the old slot after a switch
+  // Release of the old slot after a switch, by the TX path and then by the
+  // receive path
   arm_when_allowed(lead, target_slot);
   start = longint'(cycle);
+  read_tx_release(target_slot, phase);
   deadline = start + longint'(lead + 4) * WORDS_PER_FRAME;
   while (!model_entered(target_slot, start) && longint'(cycle) < deadline) read_status(value);
   release_cycle = model_in_use_change(1 - target_slot, 0, longint'(cycle), 8 * WORDS_PER_FRAME);
@@ -932,6 +976,16 @@ task automatic test_err_irq();
   line.burst_tag   = line.gen_cycle + 2;
   wait_status(ST_RX_LOCK, 0, 7);
   wait_frames(1);
+  // ERR takes its strobes per byte, so a write without pstrb[1] leaves
+  // LOCK_LOSS set
+  apb.read_ok(REG_ERR, data);
+  if (!data[ERR_LOCK_LOSS]) fail("ERR.LOCK_LOSS not set after the lock dropped");
+  apb.apb_write(REG_ERR, 32'(1 << ERR_LOCK_LOSS), err, 4'b1101);
+  if (err) fail("ERR write without pstrb[1] gave pslverr");
+  apb.read_ok(REG_ERR, data);
+  if (!data[ERR_LOCK_LOSS]) fail("ERR.LOCK_LOSS cleared by a write without pstrb[1]");
+  $display("err: LOCK_LOSS kept by a write of 1 with pstrb 1101");
+
   // Positions of the gap that leave before the lock drops follow the
   // design's latency, so UNCORR is not compared here.
   expect_error(ERR_LOCK_LOSS, "an input gap of five frames", RX_ERR_BITS & ~32'(1 << ERR_UNCORR));
@@ -1143,14 +1197,71 @@ endtask
 task automatic tx_reset_pulse(int tx_state, string what);
   logic [31:0]     data;
   bit              err;
+  bit              err_first;
   longint unsigned release_at;
+  longint unsigned set_at;
   bit              enabled;
+  int              pending_slot;
+  logic [1:0]      in_use_before;
   enabled = ctrl_q[CTRL_TX_EN];
   read_status(data);
   expect_state(data, tx_state, -1, what);
+  if (tx_state > 0 && data[ST_TX_IN_USE+:2] == 2'b00)
+    fail($sformatf("%s: no slot in TX use before the TX reset", what));
+  pending_slot = 1 - int'(data[ST_TX_SLOT]);
+  in_use_before = data[ST_TX_IN_USE+:2];
   sb.allow_gap();
   apb.ctrl_write(enabled, 1, 0, 1, 0);
-  wait_cycles(40);
+  set_at = cycle;
+
+  // No slot in TX use from the first cycle of the reset. The target of a
+  // cancelled switch is held by nothing else here, so a write to it in that
+  // cycle is taken, and the slot is loaded again with its own value.
+  if (tx_state == 2) begin
+    longint setup;
+    int     held, defined;
+    if (in_use_before != 2'b11)
+      fail($sformatf("%s: TX_IN_USE %b before the TX reset, both slots wanted", what,
+                     in_use_before));
+    setup = longint'(cycle) + 1;
+    apb.apb_write(apb.entry_addr(pending_slot, 0, 0, 0),
+                  32'(tb_prof_entry(slot_id[pending_slot], 0, 0, 0)), err_first);
+    if (!err_first) begin
+      scw_dpi_tx_set_slot(tx_model, pending_slot, slot_id[pending_slot], 0);
+      scw_dpi_rx_set_slot(rx_model, pending_slot, slot_id[pending_slot], 0);
+    end
+    read_status(data);
+    $display("reset: TX reset %s, TX_IN_USE %b before, slot %0d write with setup cycle %0d %s, read with setup cycle %0d shows TX_IN_USE %b RX_IN_USE %b",
+             what, in_use_before, pending_slot, setup, err_first ? "refused" : "accepted",
+             setup + 2, data[ST_TX_IN_USE+:2], data[ST_RX_IN_USE+:2]);
+    if (data[ST_TX_IN_USE+:2] != 2'b00)
+      fail($sformatf("%s: TX_IN_USE %b in the third cycle of the TX reset", what,
+                     data[ST_TX_IN_USE+:2]));
+    apb.apb_write(REG_PROF_CMD, 32'((1 << PCMD_LOAD) | pending_slot), err);
+    if (err) fail($sformatf("%s: load of slot %0d refused in the TX reset", what, pending_slot));
+    do apb.read_ok(REG_PROF_STATUS, data); while (data[PST_BUSY]);
+    if (!data[PST_VALID+pending_slot]) fail($sformatf("%s: slot %0d not valid after its reload", what, pending_slot));
+    scw_dpi_tx_set_slot(tx_model, pending_slot, slot_id[pending_slot], 1);
+    scw_dpi_rx_set_slot(rx_model, pending_slot, slot_id[pending_slot], 1);
+
+    // Judged against the receive model once it has passed the write
+    wait_for_cycle(set_at + WINDOW_ENTRY_DELAY + 8);
+    held = scw_dpi_rx_in_use(rx_model, setup, WINDOW_ENTRY_DELAY, defined);
+    if (!defined[pending_slot])
+      fail($sformatf("%s: receive model leaves slot %0d open in cycle %0d", what, pending_slot,
+                     setup));
+    else if (err_first != held[pending_slot])
+      fail($sformatf("%s: slot %0d write in the first cycle of the TX reset %s, receive path holds it %0d",
+                     what, pending_slot, err_first ? "refused" : "accepted", held[pending_slot]));
+  end else begin
+    read_status(data);
+    $display("reset: TX reset %s, TX_IN_USE %b before, read with setup cycle %0d shows %b", what,
+             in_use_before, set_at + 1, data[ST_TX_IN_USE+:2]);
+    if (data[ST_TX_IN_USE+:2] != 2'b00)
+      fail($sformatf("%s: TX_IN_USE %b in the first cycle of the TX reset", what,
+                     data[ST_TX_IN_USE+:2]));
+  end
+  wait_for_cycle(set_at + 40);
   offer_after_release();
   apb.ctrl_write(enabled, 1, 0, 0, 0);
   release_at = cycle;
@@ -1171,11 +1282,17 @@ task automatic rx_reset_pulse(int rx_state, string what);
   logic [31:0]     data;
   bit              err;
   longint unsigned release_at;
+  longint unsigned set_at;
   read_status(data);
   expect_state(data, -1, rx_state, what);
   sb.allow_gap();
   apb.ctrl_write(ctrl_q[CTRL_TX_EN], 1, 0, 0, 1);
-  wait_cycles(60);
+  set_at = cycle;
+  read_status(data);
+  $display("reset: RX reset %s, read with setup cycle %0d, the first of the reset, shows RX_IN_USE %b RX_ARMED %0d",
+           what, set_at + 1, data[ST_RX_IN_USE+:2], data[ST_RX_ARMED]);
+  check_flush_hold(longint'(set_at) + 1, $sformatf("RX reset %s", what));
+  wait_for_cycle(set_at + 60);
   offer_after_release();
   apb.ctrl_write(ctrl_q[CTRL_TX_EN], 1, 0, 0, 0);
   release_at = cycle;

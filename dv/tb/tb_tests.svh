@@ -18,6 +18,11 @@ real arg_ebn0 = -1.0;
 string arg_mode = "";
 bit arg_early_stop = 0;
 
+// Cycle counts of the Interface Specification that the tests check directly
+localparam int TX_WORD0_DELAY  = 48;  // frame start to word 0 on tx_data
+localparam int FLUSH_HOLD_LAST = 40;  // last cycle after L or a reset start with flushed slots held
+localparam int RX_EN_TAIL      = 5;   // last cycle after an RX_EN clear with blocks or counts
+
 task automatic read_args();
   void'($value$plusargs("prof=%d", arg_prof));
   void'($value$plusargs("prof2=%d", arg_prof2));
@@ -231,6 +236,25 @@ task automatic test_regs_basic();
   if (data !== dec_q) fail($sformatf("DEC changed by a refused write: 0x%08h", data));
   apb.read_ok(REG_ERR, data);
   if (!data[ERR_ITER_RANGE]) fail("ERR.ITER_RANGE not set");
+
+  // Byte strobes on ERR
+  apb.apb_read(unlisted[0], data, err);
+  if (!err) fail("read of an unlisted address gave no pslverr");
+  apb.apb_write(REG_ERR, 32'h0000_03FF, err, 4'b1110);
+  if (err) fail("ERR write without pstrb[0] gave pslverr");
+  apb.read_ok(REG_ERR, data);
+  if (!data[ERR_ADDR] || !data[ERR_ITER_RANGE])
+    fail($sformatf("ERR 0x%03h after a write of ones without pstrb[0]", data[9:0]));
+  apb.apb_write(REG_ERR, 32'(1 << ERR_ADDR), err, 4'b0001);
+  apb.read_ok(REG_ERR, data);
+  if (data[ERR_ADDR] || !data[ERR_ITER_RANGE])
+    fail($sformatf("ERR 0x%03h after clearing ADDR through pstrb[0] alone", data[9:0]));
+  apb.apb_write(REG_ERR, 32'(1 << ERR_ITER_RANGE), err, 4'b0001);
+  apb.read_ok(REG_ERR, data);
+  if (data[ERR_ADDR] || data[ERR_ITER_RANGE])
+    fail($sformatf("ERR 0x%03h after clearing ITER_RANGE through pstrb[0] alone", data[9:0]));
+  $display("regs: ERR bits of byte 0 kept by pstrb 1110 and cleared one at a time by pstrb 0001");
+
   apb.scw_set_iters(1, err);
   if (err) fail("ITERS 1 refused");
   apb.scw_set_offset(3);
@@ -281,6 +305,23 @@ task automatic test_regs_basic();
   check_load(1, scw_dpi_prof_cause(PROF_WORK, Z), "shift");
   apb.read_ok(REG_ERR, data);
   if (!data[ERR_PROF_ILLEGAL]) fail("ERR.PROF_ILLEGAL not set");
+
+  // Command registers read as zero after nonzero writes
+  apb.write_ok(REG_ERR, 32'h3FF);
+  apb.write_ok(REG_SNAP, 32'(1 << SNAP_TAKE));
+  apb.scw_prof_arm(1, MIN_LEAD, err);
+  if (!err) fail("arm with the TX path stopped accepted");
+  begin
+    logic [15:0] commands[3] = '{REG_PROF_CMD, REG_ARM, REG_SNAP};
+    foreach (commands[i]) begin
+      apb.apb_read(commands[i], data, err);
+      if (err || data !== 32'h0)
+        fail($sformatf("read of command register 0x%04h gave 0x%08h, pslverr %0d", commands[i],
+                       data, err));
+    end
+  end
+  apb.read_ok(REG_ERR, data);
+  if (data[ERR_ADDR]) fail("read of a command register set ERR.ADDR");
 
   // A write to a slot clears its valid bit
   apb.read_ok(REG_PROF_STATUS, data);
@@ -430,6 +471,7 @@ endtask
 // ============================================================================
 task automatic test_relock();
   longint unsigned slip_cycle;
+  longint          loss;
   bring_up(arg_prof, arg_ebn0, arg_iters);
   start_loopback(arg_prof, arg_load);
   wait_status(ST_RX_LOCK, 1, 8);
@@ -439,6 +481,16 @@ task automatic test_relock();
   slip_cycle = cycle;
   sb.allow_gap();
   line.bit_offset = 1;
+  wait_model_loss(8, loss);
+  if (loss >= 0) begin
+    logic [31:0] value;
+    read_status_at(loss + 2, value);
+    $display("flush: loss of lock at cycle %0d, read with setup cycle %0d shows RX_IN_USE %b RX_LOCK %0d",
+             loss, loss + 2, value[ST_RX_IN_USE+:2], value[ST_RX_LOCK]);
+    if (!value[ST_RX_LOCK])
+      fail($sformatf("relock: RX_LOCK low at cycle %0d, before LOCK_LOSS counts", loss + 2));
+    check_flush_hold(loss, "loss of lock");
+  end
   wait_status(ST_RX_LOCK, 0, 8);
   wait_status(ST_RX_LOCK, 1, 8);
   wait_frames(6);
@@ -455,6 +507,160 @@ task automatic test_relock();
          ));
   check_all_delivered();
   $display("relock: slip at cycle %0d", slip_cycle);
+  rx_disable_in_traffic();
+endtask
+
+// STATUS read whose setup cycle is setup
+task automatic read_status_at(longint setup, output logic [31:0] value);
+  value = 'x;
+  if (longint'(cycle) + 1 > setup) begin
+    fail($sformatf("STATUS read for setup cycle %0d asked for at cycle %0d", setup, cycle));
+    return;
+  end
+  wait_for_cycle(longint'(setup) - 1);
+  read_status(value);
+  if (longint'(cycle) - 1 != setup)
+    fail($sformatf("STATUS read meant for setup cycle %0d came at %0d", setup, cycle - 1));
+endtask
+
+// Closing word L of the AW check that drops lock, the cycle in which the
+// receive model leaves lock. Its LOCK_LOSS error must fall six cycles later.
+localparam int LOCK_COUNT_DELAY = 6;
+
+task automatic wait_model_loss(int limit_frames, output longint loss);
+  longint unsigned deadline;
+  deadline = cycle + longint'(limit_frames) * WORDS_PER_FRAME;
+  loss = -1;
+  while (loss < 0 && cycle < deadline) begin
+    @(negedge clk);
+    if ((scw_dpi_rx_status(rx_model) & 1) == 0) loss = longint'(cycle) - 1;
+  end
+  @(posedge clk);
+  if (loss < 0) begin
+    fail($sformatf("model still in lock after %0d frames", limit_frames));
+    return;
+  end
+  if ((scw_dpi_rx_errors_between(rx_model, loss + LOCK_COUNT_DELAY, loss + LOCK_COUNT_DELAY) &
+       (1 << ERR_LOCK_LOSS)) == 0)
+    fail($sformatf("model left lock at cycle %0d with no LOCK_LOSS error %0d cycles later", loss,
+                   LOCK_COUNT_DELAY));
+endtask
+
+// Positions flushed by a loss of lock or an RX reset hold their slot up to
+// 40 cycles after from at the latest. No claim or arm holds a slot by then,
+// so the read in the next cycle must show none in use.
+task automatic check_flush_hold(longint from, string what);
+  logic [31:0] value;
+  read_status_at(from + FLUSH_HOLD_LAST + 1, value);
+  $display("flush: %s from cycle %0d, read with setup cycle %0d shows RX_IN_USE %b RX_ARMED %0d",
+           what, from, from + FLUSH_HOLD_LAST + 1, value[ST_RX_IN_USE+:2], value[ST_RX_ARMED]);
+  if (value[ST_RX_IN_USE+:2] !== 2'b00 || value[ST_RX_ARMED] !== 1'b0)
+    fail($sformatf("flush: %s from cycle %0d, STATUS 0x%08h in cycle %0d", what, from, value,
+                   from + FLUSH_HOLD_LAST + 1));
+endtask
+
+// ============================================================================
+// RX_EN cleared in traffic
+// ============================================================================
+// The receive model does not follow an RX_EN clear, whose last blocks and
+// counts may fall anywhere in the five cycles after its access, so this step
+// runs last with the model detached and checks the bounds directly. A
+// negative access takes the snapshot at once.
+task automatic snapshot_words(longint access, output logic [31:0] words[$]);
+  logic [31:0] data;
+  bit          err;
+  words.delete();
+  if (access < 0) apb.write_ok(REG_SNAP, 32'(1 << SNAP_TAKE));
+  else write_at(access, REG_SNAP, 32'(1 << SNAP_TAKE), err);
+  for (int word = 0; word < NUM_CNT_WORDS; word++) begin
+    apb.read_ok(REG_CNT_BASE + 16'(4 * word), data);
+    words.push_back(data);
+  end
+  if (HISTOGRAM != 0)
+    for (int bin = 0; bin <= N_PROC; bin++) begin
+      apb.read_ok(REG_HIST_BASE + 16'(4 * bin), data);
+      words.push_back(data);
+    end
+endtask
+
+task automatic wait_deliveries(int unsigned blocks, int limit_frames);
+  int unsigned     start;
+  longint unsigned deadline;
+  start = sink.count;
+  deadline = cycle + longint'(limit_frames) * WORDS_PER_FRAME;
+  while (sink.count < start + blocks && cycle < deadline) wait_cycles(NUM_PHASES);
+  if (sink.count < start + blocks)
+    fail($sformatf("%0d blocks delivered in %0d frames, %0d wanted", sink.count - start,
+                   limit_frames, blocks));
+endtask
+
+task automatic rx_disable_in_traffic();
+  logic [31:0]     at_start[$];
+  logic [31:0]     at_tail[$];
+  logic [31:0]     at_end[$];
+  logic [31:0]     relocked[$];
+  logic [31:0]     value;
+  longint unsigned access;
+  int unsigned     recent = 0;
+
+  // Blocks in flight
+  source.enable = 1;
+  wait_deliveries(slots_of(arg_prof), 12);
+  snapshot_words(-1, at_start);
+
+  // Model detached
+  match_blocks();
+  note_stops();
+  check_stops();
+  rx_compare = 0;
+  model_q.delete();
+  dut_q.delete();
+  rx_model = -1;
+  sb.allow_gap();
+
+  apb.ctrl_write(1, 0, 0, 0, 0);
+  access = cycle;
+  snapshot_words(longint'(access) + RX_EN_TAIL + 1, at_tail);
+  wait_frames(2);
+  read_status(value);
+  snapshot_words(-1, at_end);
+
+  // Blocks and counts stop within five cycles, and no lock loss counts
+  foreach (sink.log[i])
+    if (sink.log[i].cycle + 12 > access && sink.log[i].cycle <= access + RX_EN_TAIL) recent++;
+  $display("rx_en: cleared in access cycle %0d, %0d blocks from cycle %0d, last delivery in cycle %0d",
+           access, recent, access - 11, sink.last_cycle);
+  $display("rx_en: DEC_LO %0d before, %0d in the snapshot of cycle %0d, %0d two frames on",
+           at_start[CNT_DEC_LO], at_tail[CNT_DEC_LO], access + RX_EN_TAIL + 1, at_end[CNT_DEC_LO]);
+  if (sink.last_cycle > access + RX_EN_TAIL)
+    fail($sformatf("rx_en: block delivered in cycle %0d, RX_EN cleared in access cycle %0d",
+                   sink.last_cycle, access));
+  foreach (at_tail[word]) begin
+    if (word == CNT_TX_BLOCKS || at_tail[word] === at_end[word]) continue;
+    fail($sformatf("rx_en: %s %0d moved from %0d to %0d after cycle %0d",
+                   word < NUM_CNT_WORDS ? "counter word" : "histogram bin",
+                   word < NUM_CNT_WORDS ? word : word - NUM_CNT_WORDS, at_tail[word], at_end[word],
+                   access + RX_EN_TAIL));
+  end
+  if (at_end[CNT_LOCK_LOSS] != at_start[CNT_LOCK_LOSS])
+    fail($sformatf("rx_en: LOCK_LOSS %0d after the clear, %0d before", at_end[CNT_LOCK_LOSS],
+                   at_start[CNT_LOCK_LOSS]));
+  if (value[ST_RX_LOCK] || value[ST_RX_ARMED] || value[ST_RX_IN_USE+:2] != 2'b00)
+    fail($sformatf("rx_en: STATUS 0x%08h two frames after the clear", value));
+
+  // Hunt and lock again
+  apb.ctrl_write(1, 1, 0, 0, 0);
+  wait_status(ST_RX_LOCK, 1, 8);
+  wait_deliveries(slots_of(arg_prof), 12);
+  drain();
+  snapshot_words(-1, relocked);
+  $display("rx_en: LOCK_GAIN %0d to %0d, LOCK_LOSS %0d to %0d", at_start[CNT_LOCK_GAIN],
+           relocked[CNT_LOCK_GAIN], at_start[CNT_LOCK_LOSS], relocked[CNT_LOCK_LOSS]);
+  if (relocked[CNT_LOCK_GAIN] != at_start[CNT_LOCK_GAIN] + 1 ||
+      relocked[CNT_LOCK_LOSS] != at_start[CNT_LOCK_LOSS])
+    fail("rx_en: lock not regained from hunt once, or a lock loss counted");
+  check_scoreboard(arg_prof);
+  check_all_delivered();
 endtask
 
 // ============================================================================
