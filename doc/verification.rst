@@ -307,6 +307,78 @@ failed on ``a_phase_step`` of ``scw_proc_read_sva`` for processor 4 at every
 frame, first at cycle 753, before any block comparison failed. The other
 relaxed assertions of the table were not shown again on a planted fault.
 
+1.5 Slot release, reset, RX_EN and register checks
+---------------------------------------------------
+
+The rules below are checked by steps added to existing entries of the test
+list, so they add no entry and little run time. They are listed below.
+
+==========================================  =======================================  ==================================================
+Rule                                        Entries                                  Check
+==========================================  =======================================  ==================================================
+Old slot of a TX switch in use up to word   ``status_edges_before``,                 The transmit model gives the commit cycle T, which
+0 of the new chain (Functional              ``status_edges_on`` and their ``_m3``    must lie 48 cycles before a word 0 on ``tx_data``.
+Specification, section 4.2)                 copies                                   Reads with their setup cycle on T + 46, T + 48 and
+                                                                                     T + 50 (``before``) or T + 47, T + 49 and T + 51
+                                                                                     (``on``) must show the old slot in ``TX_IN_USE``
+                                                                                     up to T + 48 only, the new slot in each, and equal
+                                                                                     the transmit model
+No slot in TX use from the first cycle of   ``reset_traffic_tx``,                    A read with its setup cycle in the first cycle of
+a TX reset (Interface Specification,        ``tx_reset_mid_m3``, ``stop_reset_tx``,  every reset must show ``TX_IN_USE`` clear. With a
+section 4.3)                                ``tx_reset_last_frame_m2`` and           switch pending, a write to its target in that
+                                            ``tx_reset_last_frame_m3``               cycle must be accepted unless the receive model
+                                                                                     holds the slot, and a read two cycles later must
+                                                                                     show ``TX_IN_USE`` clear
+Flushed positions hold their slot at most   ``relock``, ``relock_m3``,               L is the cycle in which the receive model drops
+40 cycles (Interface Specification,         ``relock_m3_78``, ``stop_relock``,       lock, and its LOCK_LOSS error must fall in L + 6.
+section 2.5)                                ``stop_relock_m3_78``,                   A read in L + 41, or 41 cycles after the first
+                                            ``reset_traffic_rx``,                    cycle of each RX reset, must show ``RX_IN_USE``
+                                            ``rx_reset_mid_m3`` and                  and ``RX_ARMED`` clear, because no claim or arm
+                                            ``stop_reset_rx``                        can hold a slot by then. A read in L + 2 must
+                                                                                     still show ``RX_LOCK``
+``RX_EN`` cleared in traffic (Interface     The five ``relock`` entries              See below
+Specification, section 2.2)
+Byte strobes on ``ERR``, reads of command   ``regs_basic``, ``regs_basic_z40p3``,    A write of ones without ``pstrb[0]`` must keep
+registers (Interface Specification,         ``regs_basic_rxonly`` and ``err_irq``    ``ADDR`` and ``ITER_RANGE``, and each clears alone
+section 2)                                                                           through ``pstrb[0]``. A write without ``pstrb[1]``
+                                                                                     must keep ``LOCK_LOSS``. After writes of 0x101 to
+                                                                                     ``PROF_CMD``, 0x801 to ``ARM`` and 1 to ``SNAP``,
+                                                                                     each reads as zero without ``pslverr`` or
+                                                                                     ``ERR.ADDR``
+==========================================  =======================================  ==================================================
+
+The last blocks and counts of an ``RX_EN`` clear may fall anywhere in the five
+cycles after its access cycle, which the receive model cannot follow. The
+``relock`` entries therefore end with this step, after all their model
+comparisons, and detach the model for it. With the client running again and
+blocks leaving, a snapshot is taken, ``RX_EN`` is cleared, and a second
+snapshot has its access in the sixth cycle after that of the clear. Two
+frames later no block may have left after the fifth cycle, a third snapshot
+must equal the second in every counter word but TX_BLOCKS and in every
+histogram bin, LOCK_LOSS must equal that of the first, and ``STATUS`` must
+show no lock, arm or slot in use. ``RX_EN`` is then set, and after the drain
+LOCK_GAIN must be one above the first snapshot and LOCK_LOSS unchanged, so
+the aligner hunted again. The block scoreboard allows one gap for the step.
+
+The transmit model frees the old slot of a switch in the cycle after word 0
+of the new chain leaves, as section 4.2 of the Functional Specification
+gives, so ``status_fields``, the ``random_ops`` entries and ``status_edges``
+compare ``TX_IN_USE`` with the model under that rule.
+
+Every entry of the table passes, and so do ``status_fields`` and the ten
+``random_ops`` entries after the change of the transmit model (``make
+tb-test`` on the three Z = 40 builds). Under both memories the old slot
+showed in ``TX_IN_USE`` in T + 48 and not in T + 49. A TX reset in mid-frame
+took ``TX_IN_USE`` from 01 to 00 in its first cycle, and one with a switch
+pending from 11 to 00, the write to the cancelled target in that cycle being
+accepted. An RX reset in lock or with a switch armed showed ``RX_IN_USE`` 01
+or 11 in its first cycle and 00 41 cycles later, and after the loss of lock
+of ``relock`` it was 01 in L + 2 and 00 in L + 41. In the ``RX_EN`` step the
+last block left one to seven cycles before the access cycle, so no block of
+these runs fell in the five cycles after it. DEC_LO moved up to the snapshot
+of the sixth cycle and not after it, and LOCK_GAIN rose by one with LOCK_LOSS
+unchanged.
+
 2 What Is Run
 =============
 
