@@ -379,6 +379,28 @@ these runs fell in the five cycles after it. DEC_LO moved up to the snapshot
 of the sixth cycle and not after it, and LOCK_GAIN rose by one with LOCK_LOSS
 unchanged.
 
+Each new check was run once against a wrong expectation, in a copy of the
+testbench with deliberate test bugs. The planted expectations are listed
+below, and every one of them failed its entry at the check that it changed.
+
+=============================  ==============================================================
+Entry                          Planted expectation
+=============================  ==============================================================
+``status_edges_before``        Old slot free in T + 48
+``status_edges_on``            Old slot still in use in T + 49
+``reset_traffic_tx``           ``TX_IN_USE`` in the first cycle of a TX reset as before it, and
+                               the write to the cancelled target refused
+``relock``                     No counter or bin moving after the snapshot before the clear, no
+                               block in the 60 cycles before it, and one lock loss counted
+``regs_basic``                 ``ERR`` cleared through all bytes by a write without
+                               ``pstrb[0]``, and each command register reading its last write
+``err_irq``                    ``LOCK_LOSS`` cleared by a write without ``pstrb[1]``
+=============================  ==============================================================
+
+The bound of 40 cycles on flushed positions was not shown on a planted
+expectation. Its logs show the slot in use in the first cycle of an RX reset
+in lock and in L + 2, and free in the read that the check judges.
+
 2 What Is Run
 =============
 
