@@ -636,11 +636,12 @@ task automatic rx_disable_in_traffic();
     fail($sformatf("rx_en: block delivered in cycle %0d, RX_EN cleared in access cycle %0d",
                    sink.last_cycle, access));
   foreach (at_tail[word]) begin
+    string name;
     if (word == CNT_TX_BLOCKS || at_tail[word] === at_end[word]) continue;
-    fail($sformatf("rx_en: %s %0d moved from %0d to %0d after cycle %0d",
-                   word < NUM_CNT_WORDS ? "counter word" : "histogram bin",
-                   word < NUM_CNT_WORDS ? word : word - NUM_CNT_WORDS, at_tail[word], at_end[word],
-                   access + RX_EN_TAIL));
+    if (word < NUM_CNT_WORDS) name = $sformatf("counter word %0d", word);
+    else name = $sformatf("histogram bin %0d", word - NUM_CNT_WORDS);
+    fail($sformatf("rx_en: %s moved from %0d to %0d after cycle %0d", name, at_tail[word],
+                   at_end[word], access + RX_EN_TAIL));
   end
   if (at_end[CNT_LOCK_LOSS] != at_start[CNT_LOCK_LOSS])
     fail($sformatf("rx_en: LOCK_LOSS %0d after the clear, %0d before", at_end[CNT_LOCK_LOSS],
