@@ -53,9 +53,16 @@ TB_C       := $(TB_DIR)/tb_glue.c $(addprefix dv/model/,$(TB_MODEL_C))
 # outweighs the run time of the tests. The code that runs once at start-up
 # and the test sequences (sequences.mk) are compiled without optimization,
 # and the rest at -O1.
+#
+# The simulator inlines every function that a test calls, and the variables
+# of each copy are written and read by the one initial block of the tests.
+# Its duplicate-logic search walks every input of that block once for each
+# variable that the block drives, which took over 290 s of the conversion
+# and found no duplicate, so -fno-dedup turns it off. The generated code is
+# the same without it.
 TB_VFLAGS := --binary --timing --assert -Wall -Wno-fatal --top-module tb_top \
              --x-assign unique --x-initial unique \
-             $(SCW_BENCH_FLAGS) -O2 --timescale 1ps/1ps \
+             $(SCW_BENCH_FLAGS) -O2 -fno-dedup --timescale 1ps/1ps \
              -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 -f $(CURDIR)/$(TB_DIR)/sequences.mk" \
              -CFLAGS "-I$(CURDIR)/dv/model -I$(CURDIR)/sw" \
              +incdir+$(TB_DIR) $(TB_DIR)/tb_waivers.vlt
