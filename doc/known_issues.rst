@@ -58,18 +58,19 @@ it is by design. An open item is still to be closed.
        firmware can load any other legal profile.
    * - 5
      - Open
-     - The time of ``.ci/run`` on two cores is not measured for release
-       1.2, and is expected above the limit of 3,600 s. The checks of commit
-       ``2efc567`` took 7,398 s of processor time, against 4,757 s for
-       release 1.1, whose two-core run took 2,461 s (commit ``a4b872e``).
-       The clean-clone run of release 1.2 held to two cores was cut short by
-       a full disk. A clean-clone run of ``2efc567`` on eight cores passed
-       every check in 1,407 s.
-     - The two top-level bench builds take 1,137 s and 1,084 s of processor
-       time (the conversion alone took 503 s of one core in one build; its
-       growth since release 1.1 was not traced), and the early-stopping
-       entries, the activity monitor and
-       eight mutant rows add the rest. The aim of 1,800 s was already missed.
+     - ``.ci/run`` on two cores takes 2,778 s, within the limit of 3,600 s
+       but above the aim of 1,800 s. The run was made on a clean clone of
+       commit ``48df855`` held to two cores (``taskset -c 6,7``,
+       ``CI=true``, an empty HOME), and its 268 checks passed in 5,024 s of
+       processor time. Other work shared the machine's memory and disk, and
+       was not kept off those two cores.
+     - The checks need about 5,000 s of processor time, so two cores cannot
+       end them in half an hour. The 190 top-level entries take 2,044 s, the
+       two top-level bench builds 460 s and 409 s, the 44 mutant rows
+       722 s, and the proofs with their simulator runs 546 s. The
+       duplicate-logic search of the bench conversion, which took 290 s of
+       the Z = 40 build with 12 processors and found nothing, is turned off
+       (``make tb-build BUILD_NAME=z40p12``).
    * - 6
      - Open
      - The block order at the deframer is proved without bound only at

@@ -101,7 +101,7 @@ Each figure gives the commit it was measured on.
 | Line and branch coverage, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 125 of 125 cover points hit | `make coverage` | `2efc567` |
 | Formal proofs | every proof passes | 14 of 14 proof tasks of the window schedule, the conveyor, slot ownership, block order and the processor gate enables, unbounded but for block order without the priming rule (88 cycles), and 4 of 4 simulator runs of their assertions | `make formal` | `2efc567` |
 | Mutants | none survives untested | 44 rows: 39 killed, 5 proved equivalent, none survives or is waived | `make mutants` | `2efc567` |
-| CI run on two cores | half an hour, at most one hour | not measured for this release: a clean-clone run held to two cores was cut short by a full disk. The checks of `2efc567` took 7,398 s of processor time, so a two-core run is expected near 3,700 s, above the limit (Known Issues). Release 1.1 took 2,461 s on `a4b872e` | `.ci/run` under `taskset -c 0,1` | `2efc567` |
+| CI run on two cores | half an hour, at most one hour | 2,778 s, every check passed (268 checks, 5,024 s of processor time), above the aim of half an hour (Known Issues). Other work shared the machine's memory and disk | `.ci/run` on a clean clone under `taskset -c 6,7` | `48df855` |
 | CI run on eight cores | | 1,407 s, every check passed (268 checks, 7,398 s of processor time), with another test build running beside it | `.ci/run` | `2efc567` |
 | Murphi models of the profile switch | every model and case passes | 2 of 2 models and 10 of 10 counterexample replays | `make model` | `638298d` |
 | Largest unit of the reduced build, and timing | at most 400,000 cells, no negative slack at 384 MHz | 359,773 cells (check processors 1 and 2, with 11 clock gates each), worst slack 4.9 ps, with the reduced top synthesized at the highest effort (commit `03942c4`) | `make synth-units` | `648acac` |
