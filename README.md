@@ -92,17 +92,17 @@ Each figure gives the commit it was measured on.
 | Fixed with early stopping against floating point without it, at BER 1e-5 | at most 0.15 dB | 0.025 and 0.017 dB at rates 5/6 and 7/8 under memory 2, 0.019 and 0.012 dB under memory 3, at 11.2 to 11.8 mean iterations per row block | `make -C dv/model test` | `2efc567` |
 | Throughput at 12 iterations, full build, early stopping off | one position per 6 cycles | 0.9986 positions per 6 cycles at rate 5/6 and 1.0035 at rate 7/8 from delivered blocks (0.9967 from the decoded-bit counter), under each memory | `make tb-test BUILD_NAME=z160p12` | `a4b872e` |
 | Throughput at 12 iterations, full build, early stopping on | one position per 6 cycles | 0.9985, 1.0002, 0.9985 and 1.0002 positions per 6 cycles for the reference profiles 0 to 3 | `make tb-test BUILD_NAME=z160p12` | `9d4de30` |
-| Throughput across a switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles, memory 2 to 2, 2 to 3 and 3 to 2, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30` |
-| Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 297 cycles in every run, for each rate and memory and across each switch, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30` |
-| Switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30` |
+| Throughput across a switch at 6.0 dB, full build | one position per 6 cycles | 1.0000 positions per 6 cycles, memory 2 to 2, 2 to 3 and 3 to 2, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30`, `f353d17` |
+| Latency, last LLR in to last payload bit out, full build | at most 360 cycles | 297 cycles in every run, for each rate and memory and across each switch, with early stopping off and on | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30`, `f353d17` |
+| Switch at 6.0 dB, full build | error-free, no block lost | no block marked or lost, every block equal to the model, with early stopping off and on, and across a switch armed again to the same slot and frame index with its target AW missed | `make tb-test BUILD_NAME=z160p12` | `a4b872e`, `9d4de30`, `f353d17` |
 | Processor activity at 6.0 dB, full build (reported, no target) | | with early stopping on: 0.229 to 0.238 of the gated register clocks, 0.307 to 0.320 of the delay-line accesses, 3.47 to 3.63 mean iterations per row block; off: 0.705, 1.000 and 12 | `make tb-test BUILD_NAME=z160p12` | `9d4de30` |
 | Processor activity at BER 1e-5, full build (reported, no target) | | with early stopping on: 0.686 to 0.698 of the gated register clocks, 0.978 to 0.992 of the delay-line accesses, 11.49 to 11.80 mean iterations per row block; off: 0.705, 1.000 and 12 | `make tb-test BUILD_NAME=z160p12` | `9d4de30` |
-| Top-level tests with every checker bound | all pass | full build 31 of 31 (`9d4de30`), Z = 40 with 12 processors 186 of 186, receive-only 4 of 4, reduced build: the early-stopping entry passes (`23b52f2`), the four older entries were not run again | `make tb-test BUILD_NAME=...`, `make test` | `2efc567` |
-| Line and branch coverage, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 125 of 125 cover points hit | `make coverage` | `2efc567` |
-| Formal proofs | every proof passes | 14 of 14 proof tasks of the window schedule, the conveyor, slot ownership, block order and the processor gate enables, unbounded but for block order without the priming rule (88 cycles), and 4 of 4 simulator runs of their assertions | `make formal` | `2efc567` |
-| Mutants | none survives untested | 44 rows: 39 killed, 5 proved equivalent, none survives or is waived | `make mutants` | `2efc567` |
+| Top-level tests with every checker bound | all pass | Z = 40 with 12 processors 190 of 190 and receive-only 4 of 4 (`5fde567`); reduced build 9 of 11 with the other two failing as expected (Known Issues, `f353d17`); full build: the smoke, the six switch runs and the two repeated-switch entries pass (`f353d17`), the other 24 passed at `9d4de30` and were not run again | `make test`, `make tb-test BUILD_NAME=...` | `5fde567`, `f353d17` |
+| Line and branch coverage, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 128 of 128 cover points hit | `make coverage` | `5fde567` |
+| Formal proofs | every proof passes | 14 of 14 proof tasks of the window schedule, the conveyor, slot ownership, block order and the processor gate enables, unbounded but for block order without the priming rule (88 cycles), and 4 of 4 simulator runs of their assertions | `make formal` | `5fde567` |
+| Mutants | none survives untested | 46 rows: 40 killed, 6 proved equivalent, none survives or is waived | `make mutants` | `5fde567` |
 | CI run on two cores | half an hour, at most one hour | 2,778 s, every check passed (268 checks, 5,024 s of processor time), above the aim of half an hour (Known Issues). Other work shared the machine's memory and disk | `.ci/run` on a clean clone under `taskset -c 6,7` | `48df855` |
-| CI run on eight cores | | 1,407 s, every check passed (268 checks, 7,398 s of processor time), with another test build running beside it | `.ci/run` | `2efc567` |
+| CI run on six cores | | 925 s, every check passed (274 checks, 5,471 s of processor time), beside the two-core run of the same commit | `.ci/run` on a clean clone under `taskset -c 2-7` | `5fde567` |
 | Murphi models of the profile switch | every model and case passes | 2 of 2 models and 13 of 13 counterexample replays | `make model` | `5259efe` |
 | Largest unit of the reduced build, and timing | at most 400,000 cells, no negative slack at 384 MHz | 359,906 cells (check processors 1 and 2, with 11 clock gates each), worst slack 0.9 ps (framer, reset input to an output), every unit input timed, with the reduced top synthesized at the highest effort | `make synth-units` | `5259efe` |
 | Full build size and timing | `make synth` completes at 384 MHz | 21,543,405 cells as a sum of unit runs, worst slack 1.2 ps (check processor 0), every unit input timed | `make synth` | `5259efe` |
