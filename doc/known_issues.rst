@@ -58,19 +58,19 @@ it is by design. An open item is still to be closed.
        firmware can load any other legal profile.
    * - 5
      - Open
-     - ``.ci/run`` on two cores takes 2,778 s, within the limit of 3,600 s
+     - ``.ci/run`` on two cores takes 2,571 s, within the limit of 3,600 s
        but above the aim of 1,800 s. The run was made on a clean clone of
-       commit ``48df855`` held to two cores (``taskset -c 6,7``,
-       ``CI=true``, an empty HOME), and its 268 checks passed in 5,024 s of
-       processor time. Other work shared the machine's memory and disk, and
-       was not kept off those two cores.
-     - The checks need about 5,000 s of processor time, so two cores cannot
-       end them in half an hour. The 190 top-level entries take 2,044 s, the
-       two top-level bench builds 460 s and 409 s, the 44 mutant rows
-       722 s, and the proofs with their simulator runs 546 s. The
-       duplicate-logic search of the bench conversion, which took 290 s of
-       the Z = 40 build with 12 processors and found nothing, is turned off
-       (``make tb-build BUILD_NAME=z40p12``).
+       commit ``5fde567`` held to two cores (``taskset -c 0,1``,
+       ``CI=true``, an empty HOME), and its 274 checks passed in 5,106 s of
+       processor time. A run of the same commit on the other six cores
+       shared the machine's memory and disk.
+     - The checks need about 5,100 s of processor time, so two cores cannot
+       end them in half an hour. The two top-level bench builds take 431 s
+       and 421 s, the model 252 s and ``align_offsets`` 177 s, and the 194
+       top-level entries, 46 mutant rows and the proofs with their simulator
+       runs take most of the rest. The duplicate-logic search of the bench
+       conversion, which took 290 s of the Z = 40 build with 12 processors
+       and found nothing, is turned off (``make tb-build BUILD_NAME=z40p12``).
    * - 6
      - Open
      - The block order at the deframer is proved without bound only at

@@ -516,33 +516,33 @@ failing tests with their reasons in the Known Issues document.
 
 ``make ci`` runs every check of the CI set from one list, two at a time on a
 two-core machine, and prints the wall and processor time of each check. A
-clean clone of commit ``a4b872e`` ran ``.ci/run`` in 2,461 s held to two
-cores (``taskset -c 0,1``, ``CI=true``, an empty HOME, nothing else running
-on the machine), and its 214 checks took 4,757 s of processor time. The
-costliest checks of that run are listed below.
+clean clone of commit ``5fde567`` ran ``.ci/run`` in 2,571 s held to two
+cores (``taskset -c 0,1``, ``CI=true``, an empty HOME), while a run of the
+same commit used the other six cores, and its 274 checks took 5,106 s of
+processor time. The costliest checks of that run are listed below.
 
 =============================  ================
 Check                          Processor time
 =============================  ================
-``build-z40p12_rxonly``        611 s
-``build-z40p12``               568 s
-``z40p12/align_offsets``       222 s
-``model``                      196 s
-``regs``                       119 s
-``proc``                       106 s
-``wmem``                       91 s
-``formal-order-cover``         89 s
-``formal-window-cover``        76 s
-``formal-order-prove``         51 s
+``build-z40p12``               431 s
+``build-z40p12_rxonly``        421 s
+``model``                      252 s
+``z40p12/align_offsets``       177 s
+``proc``                       131 s
+``regs``                       124 s
+``wmem``                       107 s
+``formal-order-cover``         85 s
+``formal-window-cover``        85 s
+``M53``                        81 s
 =============================  ================
 
-The two top-level bench builds take a quarter of the run. The simulator
+The two top-level bench builds take a sixth of the run. The simulator
 inlines every task that the test sequences call, so the initial blocks of
 the testbench become coroutines of up to 44 MB of C++, which are compiled
 without optimization because their code runs only a few thousand times a
 test (``dv/tb/sequences.mk``). A test at Z = 40 takes 7 to 45 s of
 processor time, mostly in the evaluation of the decoder, and
-``align_offsets``, which tries every bit offset, takes 222 s. After a block reset the bench loads a
+``align_offsets``, which tries every bit offset, takes 177 s. After a block reset the bench loads a
 profile by writing only its nonzero entries, because every entry resets to
 zero, and ``regs_basic`` reads back the reset value of every entry.
 

@@ -101,7 +101,7 @@ Each figure gives the commit it was measured on.
 | Line and branch coverage, cover points | 90% of lines and branches, every bin hit | 100.0% of lines, 99.0% of branches, 128 of 128 cover points hit | `make coverage` | `5fde567` |
 | Formal proofs | every proof passes | 14 of 14 proof tasks of the window schedule, the conveyor, slot ownership, block order and the processor gate enables, unbounded but for block order without the priming rule (88 cycles), and 4 of 4 simulator runs of their assertions | `make formal` | `5fde567` |
 | Mutants | none survives untested | 46 rows: 40 killed, 6 proved equivalent, none survives or is waived | `make mutants` | `5fde567` |
-| CI run on two cores | half an hour, at most one hour | 2,778 s, every check passed (268 checks, 5,024 s of processor time), above the aim of half an hour (Known Issues). Other work shared the machine's memory and disk | `.ci/run` on a clean clone under `taskset -c 6,7` | `48df855` |
+| CI run on two cores | half an hour, at most one hour | 2,571 s, every check passed (274 checks, 5,106 s of processor time), above the aim of half an hour (Known Issues). A run of the same commit on the other six cores shared the machine's memory and disk | `.ci/run` on a clean clone under `taskset -c 0,1` | `5fde567` |
 | CI run on six cores | | 925 s, every check passed (274 checks, 5,471 s of processor time), beside the two-core run of the same commit | `.ci/run` on a clean clone under `taskset -c 2-7` | `5fde567` |
 | Murphi models of the profile switch | every model and case passes | 2 of 2 models and 13 of 13 counterexample replays | `make model` | `5259efe` |
 | Largest unit of the reduced build, and timing | at most 400,000 cells, no negative slack at 384 MHz | 359,906 cells (check processors 1 and 2, with 11 clock gates each), worst slack 0.9 ps (framer, reset input to an output), every unit input timed, with the reduced top synthesized at the highest effort | `make synth-units` | `5259efe` |
