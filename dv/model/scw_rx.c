@@ -684,7 +684,6 @@ static void vote(scw_rx_t *rx, frame_t *f, long long q)
     int countdown = 0;
     int target;
 
-    reach(rx, f->idx);
     if (!f->trusted || !ann_valid) return;
     for (int i = 0; i < 4; i++) countdown |= f->info[SCW_OH_COUNT + i] << i;
     target = (f->idx + countdown) % 16;
@@ -759,10 +758,8 @@ static void judge(scw_rx_t *rx, exited_t *e, int last_frame)
 
     e->judged = 1;
     e->uncorr = uncorr;
-    if (!e->tag.valid) {
-        if (pos == 0) reach(rx, e->tag.frame_idx);
-        return;
-    }
+    if (pos == 0) reach(rx, e->tag.frame_idx);
+    if (!e->tag.valid) return;
     if (uncorr && e->tag.deliver) {
         count(rx, SCW_CNT_UNCORR_POS, 1, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));
         raise_error(rx, SCW_ERR_UNCORR, e->tag.ref_cycle + JUDGE_COUNT_DELAY(rx->n_proc));
